@@ -1,0 +1,57 @@
+# Build, lint and test entry points of Hodder-BLS.
+SHELL := /bin/bash
+.DEFAULT_GOAL := all
+
+BUILD ?= build
+VERILATOR ?= verilator
+SLANG ?= slang
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+SEED ?= 1
+
+# RTL FILE LISTS
+BUILDS := default no_pairing no_g1
+RTL_FILES = $(wildcard rtl/*/*.sv rtl/*/*.f)
+
+# SIMULATION
+# Random initial state of every variable, assertions on, fixed seeds.
+VERILATE = $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
+	--x-assign unique --x-initial unique -Irtl/pkg
+SIM_ARGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+UNIT_TESTS :=
+TOP_TESTS :=
+KNOWN_FAIL_TESTS :=
+include $(sort $(wildcard dv/units/*/unit.mk))
+-include dv/tb/top.mk
+-include tools/tools.mk
+
+.PHONY: all lint test elab mutants perf clean $(UNIT_TESTS) $(TOP_TESTS)
+
+all: lint test elab
+
+# LINT
+LINT_TOP ?=
+lint: $(addprefix $(BUILD)/lint/verilator-,$(BUILDS)) $(addprefix $(BUILD)/lint/slang-,$(BUILDS))
+
+$(BUILD)/lint/verilator-%: rtl/hbv_%.f rtl/lint.vlt $(RTL_FILES)
+	@mkdir -p $(BUILD)/lint
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f rtl/hbv_$*.f $(if $(LINT_TOP),--top-module $(LINT_TOP),-Wno-MULTITOP)
+	@touch $@
+
+# Waivers: the package serves every unit, so each build leaves parts of it unused. Case
+# statements on enumerations close with a default item rather than listing every value.
+SLANG_WAIVERS = -Wno-unused-package-parameter -Wno-unused-package-typedef \
+	-Wno-unused-package-subroutine -Wno-case-enum-explicit $(if $(LINT_TOP),,-Wno-missing-top)
+
+$(BUILD)/lint/slang-%: rtl/hbv_%.f $(RTL_FILES)
+	@mkdir -p $(BUILD)/lint
+	$(SLANG) --quiet -Weverything -Werror $(SLANG_WAIVERS) -f rtl/hbv_$*.f $(if $(LINT_TOP),--top $(LINT_TOP),)
+	@touch $@
+
+# TESTS
+test: $(UNIT_TESTS) $(TOP_TESTS)
+	@echo "known issues (failing tests that do not fail this target): $(if $(KNOWN_FAIL_TESTS),$(KNOWN_FAIL_TESTS),none)"
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,543 @@
+// Configuration, encodings and unit interface types shared by every Hodder-BLS unit.
+package hbv_pkg;
+
+  // CONFIGURATION
+  typedef struct packed {
+    int unsigned num_contexts;  // jobs in flight, at most MAX_CONTEXTS
+    int unsigned num_pairs;     // pairs of one multi-pairing
+    logic        has_pairing;
+    logic        has_g1;
+  } hbv_cfg_t;
+
+  localparam hbv_cfg_t HBV_CFG_DEFAULT = '{
+      num_contexts: 16,
+      num_pairs: 128,
+      has_pairing: 1'b1,
+      has_g1: 1'b1
+  };
+
+  localparam hbv_cfg_t HBV_CFG_NO_PAIRING = '{
+      num_contexts: 16,
+      num_pairs: 128,
+      has_pairing: 1'b0,
+      has_g1: 1'b1
+  };
+
+  localparam hbv_cfg_t HBV_CFG_NO_G1 = '{
+      num_contexts: 16,
+      num_pairs: 128,
+      has_pairing: 1'b1,
+      has_g1: 1'b0
+  };
+
+  localparam hbv_cfg_t HBV_CFG_LAYOUT = '{
+      num_contexts: 4,
+      num_pairs: 128,
+      has_pairing: 1'b1,
+      has_g1: 1'b1
+  };
+
+  // SIZES
+  localparam int unsigned MAX_CONTEXTS = 16;
+  localparam int unsigned CTX_W = 4;
+  localparam int unsigned GEN_W = 4;
+  localparam int unsigned NUM_REGS = 64;
+  localparam int unsigned REG_W = 6;
+  localparam int unsigned NUM_BANKS = 4;
+  localparam int unsigned BANK_W = 2;
+  localparam int unsigned NUM_CONSTS = 128;
+  localparam int unsigned CONST_W = 7;
+  localparam int unsigned CONST_LOADED_BASE = 64;  // entries 64..127 are host loaded
+  localparam int unsigned LB_SLOTS = 16;
+  localparam int unsigned LB_SLOT_W = 4;
+  localparam int unsigned NUM_FLAGS = 8;
+  localparam int unsigned FLAG_W = 3;
+  localparam int unsigned PAIR_WORDS = 12;  // T 6, Q 4, P 2
+  localparam int unsigned PAIR_WORD_W = 4;
+  localparam int unsigned PRIVATE_PAIRS = 2;
+  localparam int unsigned POOL_PAIRS = 128;
+  localparam int unsigned POOL_PAGES = 16;
+  localparam int unsigned PAGE_PAIRS = 8;
+  localparam int unsigned PAIR_SLOTS = MAX_CONTEXTS * PRIVATE_PAIRS + POOL_PAIRS;
+  localparam int unsigned PAIR_SLOT_W = 8;
+  localparam int unsigned OPND_INDEX_W = 12;
+  localparam int unsigned MOP_QUEUE_DEPTH = 8;
+
+  localparam int unsigned TAG_W = 8;
+  localparam int unsigned RING_ENTRIES = 256;
+  localparam int unsigned RING_IDX_W = 8;
+  localparam int unsigned DESC_BYTES = 64;
+  localparam int unsigned CPL_BYTES = 16;
+  localparam int unsigned MSG_MAX_BYTES = 4096;
+  localparam int unsigned MSG_LEN_W = 16;
+  localparam int unsigned COUNT_W = 8;  // n of a descriptor, 1..128
+  localparam int unsigned DST_SLOTS = 8;
+  localparam int unsigned DST_SLOT_W = 3;
+  localparam int unsigned DST_MAX_BYTES = 255;
+
+  // AXI
+  localparam int unsigned AXIL_ADDR_W = 12;
+  localparam int unsigned AXIL_DATA_W = 32;
+  localparam int unsigned AXI_ADDR_W = 64;
+  localparam int unsigned AXI_DATA_W = 128;
+  localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int unsigned AXI_ID_W = 4;
+  localparam int unsigned AXI_LEN_W = 8;
+  localparam int unsigned AXI_MAX_READS = 8;
+  localparam int unsigned AXI_MAX_WRITES = 4;
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
+  localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
+  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
+
+  // FIELD
+  localparam int unsigned FP_W = 384;
+  localparam int unsigned FP_BITS = 381;
+  localparam int unsigned FP_BYTES = 48;
+  typedef logic [FP_W-1:0] fp_t;
+
+  localparam fp_t P = 384'h1a0111ea397fe69a4b1ba7b6434bacd764774b84f38512bf6730d2a0f6b0f6241eabfffeb153ffffb9feffffffffaaab;
+  localparam fp_t MONT_ONE = 384'h15f65ec3fa80e4935c071a97a256ec6d77ce5853705257455f48985753c758baebf4000bc40c0002760900000002fffd;
+  localparam fp_t MONT_R2 = 384'h11988fe592cae3aa9a793e85b519952d67eb88a9939d83c08de5476c4c95b6d50a76e6a609d104f1f4df1f341c341746;
+  localparam fp_t P_NEG_INV = 384'hceb06106feaafc9468b316fee268cf5819ecca0e8eb2db4c16ef2ef0c8e30b48286adb92d9d113e889f3fffcfffcfffd;
+  localparam fp_t HALF_P = 384'h0d0088f51cbff34d258dd3db21a5d66bb23ba5c279c2895fb39869507b587b120f55ffff58a9ffffdcff7fffffffd555;
+
+  // LATENCIES
+  localparam int unsigned ORF_RD_LAT = 1;  // issue to operands at the lane input
+  localparam int unsigned MUL_LAT = 24;  // multiply lane input to write-back
+  localparam int unsigned LIN_LAT = 4;  // linear lane input to write-back
+
+  // FIXED CONSTANT TABLE (Montgomery form unless marked raw)
+  localparam logic [CONST_W-1:0] C_ZERO = 7'd0;
+  localparam logic [CONST_W-1:0] C_MONT_ONE = 7'd1;
+  localparam logic [CONST_W-1:0] C_R2 = 7'd2;  // raw R^2 mod p
+  localparam logic [CONST_W-1:0] C_R2_2P256 = 7'd3;  // raw 2^256 R^2 mod p
+  localparam logic [CONST_W-1:0] C_RAW_ONE = 7'd4;  // raw 1, leaves Montgomery form
+  localparam logic [CONST_W-1:0] C_B_G1 = 7'd5;  // 4
+  localparam logic [CONST_W-1:0] C_B3_G1 = 7'd6;  // 12
+  localparam logic [CONST_W-1:0] C_B_G2 = 7'd8;  // Fp2 pair 4(1+i)
+  localparam logic [CONST_W-1:0] C_B3_G2 = 7'd10;  // Fp2 pair 12(1+i)
+  localparam logic [CONST_W-1:0] C_PSI_X = 7'd12;  // Fp2 pair
+  localparam logic [CONST_W-1:0] C_PSI_Y = 7'd14;  // Fp2 pair
+  localparam logic [CONST_W-1:0] C_PSI2_X = 7'd16;  // Fp
+  localparam logic [CONST_W-1:0] C_PSI2_Y = 7'd17;  // Fp
+  localparam logic [CONST_W-1:0] C_BETA = 7'd18;  // cube root of unity in Fp
+  localparam logic [CONST_W-1:0] C_G1_X = 7'd20;
+  localparam logic [CONST_W-1:0] C_G1_Y = 7'd21;
+  localparam logic [CONST_W-1:0] C_FROB = 7'd32;  // Fp12 Frobenius coefficients, 32..63
+
+  // LOADED CONSTANT TABLE (host writes Montgomery form)
+  localparam logic [CONST_W-1:0] C_SWU_A = 7'd64;  // Fp2 pair A'
+  localparam logic [CONST_W-1:0] C_SWU_B = 7'd66;  // Fp2 pair B'
+  localparam logic [CONST_W-1:0] C_SWU_Z = 7'd68;  // Fp2 pair Z
+  localparam logic [CONST_W-1:0] C_ISO_XNUM = 7'd70;  // 4 Fp2, k_(1,0..3)
+  localparam logic [CONST_W-1:0] C_ISO_XDEN = 7'd78;  // 2 Fp2, k_(2,0..1), monic
+  localparam logic [CONST_W-1:0] C_ISO_YNUM = 7'd82;  // 4 Fp2, k_(3,0..3)
+  localparam logic [CONST_W-1:0] C_ISO_YDEN = 7'd90;  // 3 Fp2, k_(4,0..2), monic
+  localparam logic [CONST_W-1:0] C_SQRT_C = 7'd96;  // Z-derived sqrt_ratio constants, 96..111
+
+  // STATUS
+  typedef enum logic [3:0] {
+    ST_OK              = 4'd0,
+    ST_INVALID         = 4'd1,
+    ST_BAD_FLAGS       = 4'd2,
+    ST_X_OUT_OF_RANGE  = 4'd3,
+    ST_NOT_ON_CURVE    = 4'd4,
+    ST_NOT_IN_SUBGROUP = 4'd5,
+    ST_INFINITY        = 4'd6,
+    ST_BAD_LENGTH      = 4'd7,
+    ST_BAD_DST         = 4'd8,
+    ST_BUS_ERROR       = 4'd9,
+    ST_ABORTED         = 4'd10,
+    ST_NO_CONSTANTS    = 4'd11
+  } hbv_status_e;
+
+  // DESCRIPTOR OPCODES AND KEY FORMATS
+  typedef enum logic [7:0] {
+    OPC_HASH_G2     = 8'h01,
+    OPC_VERIFY_FAST = 8'h02,
+    OPC_VERIFY_AGG  = 8'h03,
+    OPC_CHECK_G1    = 8'h04,
+    OPC_CHECK_G2    = 8'h05
+  } hbv_opcode_e;
+
+  localparam logic [7:0] KFMT_COMPRESSED = 8'd0;
+  localparam logic [7:0] KFMT_AFFINE_TRUSTED = 8'd1;
+
+  // Little-endian in memory, byte 0 in bits [7:0].
+  typedef struct packed {
+    logic [191:0]            reserved;
+    logic [AXI_ADDR_W-1:0]   out_addr;
+    logic [AXI_ADDR_W-1:0]   sig_addr;
+    logic [AXI_ADDR_W-1:0]   key_addr;  // key, key table or pair records
+    logic [AXI_ADDR_W-1:0]   msg_addr;
+    logic [MSG_LEN_W-1:0]    msg_len;
+    logic [15:0]             count;
+    logic [7:0]              dst_slot;
+    logic [7:0]              kfmt;
+    logic [TAG_W-1:0]        tag;
+    logic [7:0]              opcode;
+  } hbv_desc_t;
+
+  typedef struct packed {
+    logic [87:0]           reserved_hi;
+    logic [RING_IDX_W-1:0] ring_index;  // submission ring entry of the job
+    logic [15:0]           reserved_lo;
+    logic [7:0]            status;
+    logic [TAG_W-1:0]      tag;
+  } hbv_cpl_t;
+
+  // VERIFY_AGG pair record, 32 bytes
+  typedef struct packed {
+    logic [111:0]          reserved;
+    logic [MSG_LEN_W-1:0]  msg_len;
+    logic [AXI_ADDR_W-1:0] msg_addr;
+    logic [AXI_ADDR_W-1:0] key_addr;
+  } hbv_pair_rec_t;
+
+  // OPERANDS
+  typedef enum logic [2:0] {
+    SPACE_REG   = 3'd0,  // index[5:0]
+    SPACE_CONST = 3'd1,  // index[6:0]
+    SPACE_LB    = 3'd2,  // index[3:0] load-buffer slot
+    SPACE_PAIR  = 3'd3,  // index {pair slot[7:0], word[3:0]}
+    SPACE_OUT   = 3'd4   // index[3:0] result word, destinations only
+  } hbv_space_e;
+
+  typedef struct packed {
+    hbv_space_e              space;
+    logic [OPND_INDEX_W-1:0] index;
+  } hbv_opnd_t;
+
+  // FLAG CONDITIONS
+  typedef enum logic [2:0] {
+    COND_NONE = 3'd0,
+    COND_ZERO = 3'd1,  // result is zero (Fp2: both halves)
+    COND_ODD  = 3'd2,  // result is odd, canonical only after a product by raw one
+    COND_HIGH = 3'd3,  // result above (p-1)/2, same caveat
+    COND_EQ   = 3'd4,  // linear lane, a equals b (Fp2: both halves)
+    COND_SIGN = 3'd5,  // LOAD, sign side bit
+    COND_INF  = 3'd6   // LOAD, infinity side bit
+  } hbv_cond_e;
+
+  // MACRO-OPERATIONS
+  typedef enum logic [5:0] {
+    // multiply lane
+    MOP_MUL        = 6'h00,  // d = a b
+    MOP_MUL_SD     = 6'h01,  // d = (a+b)(a-b)
+    MOP_MUL_DBL    = 6'h02,  // d = 2 a b
+    MOP_FP2_MUL    = 6'h03,  // three slots
+    MOP_FP2_SQR    = 6'h04,  // two slots
+    MOP_FP2_MUL_FP = 6'h05,  // d = (a0 b, a1 b)
+    // linear lane, Fp
+    MOP_ADD        = 6'h10,
+    MOP_SUB        = 6'h11,
+    MOP_NEG        = 6'h12,
+    MOP_X2         = 6'h13,
+    MOP_X3         = 6'h14,
+    MOP_X4         = 6'h15,
+    MOP_X8         = 6'h16,
+    MOP_SEL        = 6'h17,  // d = flag_a ? a : b
+    MOP_MOV        = 6'h18,
+    MOP_LOAD       = 6'h19,  // d reg from a in LB or PAIR space
+    MOP_STORE      = 6'h1a,  // d in PAIR or OUT space from reg a
+    MOP_FLAG       = 6'h1b,  // flag_dst = truth[{flag_a, flag_b}]
+    // linear lane, Fp2 (two slots)
+    MOP_FP2_ADD    = 6'h20,
+    MOP_FP2_SUB    = 6'h21,
+    MOP_FP2_NEG    = 6'h22,
+    MOP_FP2_X2     = 6'h23,
+    MOP_FP2_X3     = 6'h24,
+    MOP_FP2_X4     = 6'h25,
+    MOP_FP2_X8     = 6'h26,
+    MOP_FP2_SEL    = 6'h27,
+    MOP_FP2_MOV    = 6'h28,
+    MOP_FP2_CONJ   = 6'h29,  // (a0, -a1)
+    MOP_FP2_MUL_XI = 6'h2a,  // a (1+i) = (a0-a1, a0+a1)
+    MOP_FP2_LOAD   = 6'h2b,  // two consecutive source words
+    MOP_FP2_STORE  = 6'h2c,  // two consecutive destination words
+    // Legendre lane
+    MOP_LEGENDRE   = 6'h30,  // a non-residue a fails the job with NOT_ON_CURVE
+    // barriers
+    MOP_DONE       = 6'h38,
+    MOP_FAIL       = 6'h39
+  } hbv_mop_e;
+
+  typedef struct packed {
+    hbv_mop_e          op;
+    hbv_opnd_t         dst;
+    hbv_opnd_t         src_a;
+    hbv_opnd_t         src_b;
+    hbv_cond_e         cond;
+    logic [FLAG_W-1:0] flag_dst;
+    logic [FLAG_W-1:0] flag_a;
+    logic [FLAG_W-1:0] flag_b;
+    logic [3:0]        truth;
+    hbv_status_e       status;  // FAIL only
+  } hbv_mop_t;
+
+  typedef enum logic [1:0] {
+    LANE_MUL  = 2'd0,
+    LANE_LIN  = 2'd1,
+    LANE_LEG  = 2'd2,
+    LANE_NONE = 2'd3
+  } hbv_lane_e;
+
+  function automatic hbv_lane_e hbv_mop_lane(hbv_mop_e op);
+    case (op)
+      MOP_MUL, MOP_MUL_SD, MOP_MUL_DBL, MOP_FP2_MUL, MOP_FP2_SQR, MOP_FP2_MUL_FP: return LANE_MUL;
+      MOP_LEGENDRE: return LANE_LEG;
+      MOP_DONE, MOP_FAIL: return LANE_NONE;
+      default: return LANE_LIN;
+    endcase
+  endfunction
+
+  function automatic logic [1:0] hbv_mop_slots(hbv_mop_e op);
+    case (op)
+      MOP_FP2_MUL: return 2'd3;
+      MOP_FP2_SQR, MOP_FP2_MUL_FP, MOP_FP2_ADD, MOP_FP2_SUB, MOP_FP2_NEG, MOP_FP2_X2, MOP_FP2_X3,
+      MOP_FP2_X4, MOP_FP2_X8, MOP_FP2_SEL, MOP_FP2_MOV, MOP_FP2_CONJ, MOP_FP2_MUL_XI,
+      MOP_FP2_LOAD, MOP_FP2_STORE:
+      return 2'd2;
+      default: return 2'd1;
+    endcase
+  endfunction
+
+  // ONE LANE SLOT
+  typedef enum logic [2:0] {
+    MUL_AB        = 3'd0,  // a b
+    MUL_SD        = 3'd1,  // (a+b)(a-b)
+    MUL_DBL       = 3'd2,  // 2 a b
+    MUL_FP2_LO    = 3'd3,  // a0 b0, held, no write
+    MUL_FP2_HI    = 3'd4,  // a1 b1, writes a0 b0 - a1 b1
+    MUL_FP2_CROSS = 3'd5   // held operands, writes (a0+a1)(b0+b1) - a0 b0 - a1 b1
+  } hbv_mul_op_e;
+
+  typedef enum logic [3:0] {
+    LIN_ADD   = 4'd0,
+    LIN_SUB   = 4'd1,
+    LIN_NEG   = 4'd2,
+    LIN_X2    = 4'd3,
+    LIN_X3    = 4'd4,
+    LIN_X4    = 4'd5,
+    LIN_X8    = 4'd6,
+    LIN_SEL   = 4'd7,
+    LIN_MOV   = 4'd8,
+    LIN_LOAD  = 4'd9,
+    LIN_STORE = 4'd10,
+    LIN_FLAG  = 4'd11
+  } hbv_lin_op_e;
+
+  // scheduler to operand store, operands by address
+  typedef struct packed {
+    logic [CTX_W-1:0]  ctx;
+    hbv_mul_op_e       op;
+    logic              wr;
+    logic [REG_W-1:0]  dst;
+    hbv_cond_e         cond;
+    logic [FLAG_W-1:0] flag_dst;
+    hbv_opnd_t         src_a;  // REG or CONST
+    hbv_opnd_t         src_b;
+  } hbv_mul_issue_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0]  ctx;
+    logic [GEN_W-1:0]  gen;
+    hbv_lin_op_e       op;
+    hbv_opnd_t         dst;  // REG, or PAIR and OUT for STORE
+    hbv_cond_e         cond;
+    logic [FLAG_W-1:0] flag_dst;
+    logic              flag_and;  // second slot of an Fp2 op, AND with the first slot's condition
+    logic              sel;  // SEL selector value, or flag a of FLAG
+    logic              sel_b;  // flag b of FLAG
+    logic [3:0]        truth;
+    hbv_opnd_t         src_a;  // REG, CONST, LB or PAIR
+    hbv_opnd_t         src_b;
+  } hbv_lin_issue_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic [GEN_W-1:0] gen;
+    hbv_opnd_t        src_a;
+  } hbv_leg_issue_t;
+
+  // operand store to lanes, operands by value
+  typedef struct packed {
+    logic [CTX_W-1:0]  ctx;
+    hbv_mul_op_e       op;
+    logic              wr;
+    logic [REG_W-1:0]  dst;
+    hbv_cond_e         cond;
+    logic [FLAG_W-1:0] flag_dst;
+    fp_t               a;
+    fp_t               b;
+  } hbv_mul_req_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0]  ctx;
+    logic [GEN_W-1:0]  gen;
+    hbv_lin_op_e       op;
+    hbv_opnd_t         dst;
+    hbv_cond_e         cond;
+    logic [FLAG_W-1:0] flag_dst;
+    logic              flag_and;
+    logic              sel;
+    logic              sel_b;
+    logic [3:0]        truth;
+    logic              side_sign;  // LOAD from the load buffer
+    logic              side_inf;
+    fp_t               a;
+    fp_t               b;
+  } hbv_lin_req_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic [GEN_W-1:0] gen;
+    fp_t              a;
+  } hbv_leg_req_t;
+
+  // lanes to operand store and scheduler
+  typedef struct packed {
+    logic [CTX_W-1:0]  ctx;
+    logic              wr;  // register written
+    logic [REG_W-1:0]  dst;
+    fp_t               data;
+    logic              flag_wr;
+    logic [FLAG_W-1:0] flag_dst;
+    logic              flag_value;
+  } hbv_wb_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic [GEN_W-1:0] gen;
+    hbv_opnd_t        dst;  // PAIR or OUT
+    fp_t              data;
+  } hbv_store_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic [GEN_W-1:0] gen;
+    logic             residue;  // zero counts as a residue
+  } hbv_leg_rsp_t;
+
+  // LOAD BUFFER AND CONSTANT WRITES
+  typedef struct packed {
+    logic [CTX_W-1:0]     ctx;
+    logic [GEN_W-1:0]     gen;
+    logic [LB_SLOT_W-1:0] slot;
+    logic                 side_sign;
+    logic                 side_inf;
+    fp_t                  data;
+  } hbv_lb_wr_t;
+
+  typedef struct packed {
+    logic [CONST_W-1:0] index;  // CONST_LOADED_BASE and above
+    fp_t                data;
+  } hbv_const_wr_t;
+
+  // MICROCODE UNITS AND JOB TABLE
+  typedef enum logic [4:0] {
+    RT_HASH_MAP      = 5'd0,   // map: hash_to_field, two SWU maps, isogeny, sum
+    RT_G2_CLEAR_OUT  = 5'd1,   // g2: cofactor clearing, affine, STORE out
+    RT_G2_SCREEN     = 5'd2,   // g2: squareness screen of the signature
+    RT_G2_DECOMP     = 5'd3,   // g2: signature decompression
+    RT_G2_SUBGROUP   = 5'd4,   // g2: signature subgroup check
+    RT_G1_SCREEN     = 5'd5,
+    RT_G1_DECOMP     = 5'd6,
+    RT_G1_SUBGROUP   = 5'd7,
+    RT_G1_AGGREGATE  = 5'd8,
+    RT_G1_AFFINE     = 5'd9,
+    RT_PAIR_MILLER   = 5'd10,
+    RT_PAIR_FINAL    = 5'd11
+  } hbv_routine_e;
+
+  typedef struct packed {
+    logic [CTX_W-1:0]   ctx;
+    logic [GEN_W-1:0]   gen;
+    hbv_routine_e       routine;
+    logic [COUNT_W-1:0] count;  // keys or pairs, 1..128
+    logic               kfmt_affine;
+  } hbv_start_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    hbv_mop_t         mop;
+  } hbv_mop_push_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic             fail;
+    hbv_status_e      status;
+  } hbv_barrier_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic [GEN_W-1:0] gen;
+    hbv_status_e      status;
+  } hbv_fail_t;
+
+  // HOST MEMORY CLIENTS
+  typedef enum logic [1:0] {
+    CLIENT_RING  = 2'd0,  // descriptor fetch and completion write
+    CLIENT_PARSE = 2'd1,  // encodings, records, result write
+    CLIENT_XMD   = 2'd2   // messages
+  } hbv_client_e;
+
+  typedef struct packed {
+    logic [CTX_W-1:0]      ctx;
+    logic [GEN_W-1:0]      gen;
+    hbv_client_e           client;
+    logic [AXI_ADDR_W-1:0] addr;  // any byte address
+    logic [MSG_LEN_W-1:0]  len;   // bytes, 1..4096
+  } hbv_rd_req_t;
+
+  // Data is packed from the first requested byte; bytes is the count in this beat.
+  typedef struct packed {
+    logic [CTX_W-1:0]      ctx;
+    logic [GEN_W-1:0]      gen;
+    hbv_client_e           client;
+    logic [AXI_DATA_W-1:0] data;
+    logic [4:0]            bytes;
+    logic                  last;
+    logic                  err;
+  } hbv_rd_beat_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0]      ctx;
+    logic [GEN_W-1:0]      gen;
+    hbv_client_e           client;
+    logic [AXI_ADDR_W-1:0] addr;  // any byte address
+    logic [MSG_LEN_W-1:0]  len;   // bytes
+  } hbv_wr_req_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;  // packed from the first byte
+    logic                  last;
+  } hbv_wr_beat_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic [GEN_W-1:0] gen;
+    hbv_client_e      client;
+    logic             err;
+  } hbv_wr_rsp_t;
+
+  // PARSE COMMANDS
+  typedef enum logic [2:0] {
+    ENC_G1_COMPRESSED = 3'd0,  // 48 bytes
+    ENC_G1_AFFINE     = 3'd1,  // 96 bytes, trusted keys
+    ENC_G2_COMPRESSED = 3'd2,  // 96 bytes, signatures
+    ENC_PAIR_RECORD   = 3'd3   // 32 bytes
+  } hbv_enc_e;
+
+  typedef struct packed {
+    logic [CTX_W-1:0]      ctx;
+    logic [GEN_W-1:0]      gen;
+    hbv_enc_e              enc;
+    logic                  pass2;  // write the load buffer; pass 1 only checks
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [COUNT_W-1:0]    count;
+    logic [LB_SLOT_W-1:0]  slot;   // first load-buffer slot
+  } hbv_parse_cmd_t;
+
+endpackage
