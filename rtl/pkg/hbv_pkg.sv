@@ -303,6 +303,17 @@ package hbv_pkg;
     endcase
   endfunction
 
+  // Two sources of one slot that share a read port take two cycles to read.
+  function automatic logic hbv_src_conflict(hbv_opnd_t a, hbv_opnd_t b);
+    if (a.space != b.space) return 1'b0;
+    if (a.space == SPACE_REG) return a.index[BANK_W-1:0] == b.index[BANK_W-1:0];
+    return 1'b1;
+  endfunction
+
+  function automatic logic [BANK_W-1:0] hbv_bank(logic [REG_W-1:0] index);
+    return index[BANK_W-1:0];
+  endfunction
+
   // ONE LANE SLOT
   typedef enum logic [2:0] {
     MUL_AB        = 3'd0,  // a b
@@ -327,6 +338,14 @@ package hbv_pkg;
     LIN_STORE = 4'd10,
     LIN_FLAG  = 4'd11
   } hbv_lin_op_e;
+
+  function automatic logic hbv_lin_uses_b(hbv_lin_op_e op);
+    return op inside {LIN_ADD, LIN_SUB, LIN_SEL};
+  endfunction
+
+  function automatic logic hbv_mul_uses_ab(hbv_mul_op_e op);
+    return op != MUL_FP2_CROSS;
+  endfunction
 
   // scheduler to operand store, operands by address
   typedef struct packed {
