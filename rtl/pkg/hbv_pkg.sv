@@ -311,6 +311,8 @@ package hbv_pkg;
   endfunction
 
   function automatic logic [BANK_W-1:0] hbv_bank(logic [REG_W-1:0] index);
+    logic [REG_W-BANK_W-1:0] unused_row;
+    unused_row = index[REG_W-1:BANK_W];
     return index[BANK_W-1:0];
   endfunction
 
