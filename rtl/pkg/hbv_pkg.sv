@@ -310,12 +310,6 @@ package hbv_pkg;
     return 1'b1;
   endfunction
 
-  function automatic logic [BANK_W-1:0] hbv_bank(logic [REG_W-1:0] index);
-    logic [REG_W-BANK_W-1:0] unused_row;
-    unused_row = index[REG_W-1:BANK_W];
-    return index[BANK_W-1:0];
-  endfunction
-
   // ONE LANE SLOT
   typedef enum logic [2:0] {
     MUL_AB        = 3'd0,  // a b
