@@ -1,0 +1,34 @@
+# Commands of the team's synthesis tool: the elaboration check and unit synthesis.
+GATESYN ?= gatesyn
+FLOW_HOME ?= /opt/orfs/flow
+ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_SLOW_LIBS = \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+ASAP7_DONT_USE = '*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*'
+
+# ELABORATION
+# Every build is read whole; latches, loops, undriven and multiply driven nets are refused.
+elab:
+	@command -v $(GATESYN) >/dev/null || { echo "elab: synthesis tool not found" >&2; exit 1; }
+	@set -e; for build in $(BUILDS); do \
+	  echo "elab: $$build ($(ELAB_TOPS))"; \
+	  $(GATESYN) lint $(addprefix --top ,$(ELAB_TOPS)) --rules chip --no-latches -f rtl/hbv_$$build.f; \
+	done
+
+# UNIT SYNTHESIS AT THE SLOW CORNER
+# The report keeps the tool's own timing and area lines; no such line fails the target.
+synth-%:
+	@command -v $(GATESYN) >/dev/null || { echo "synth: synthesis tool not found" >&2; exit 1; }
+	@mkdir -p $(BUILD)/syn
+	$(GATESYN) --top hbv_$* $(addprefix --lib ,$(ASAP7_SLOW_LIBS)) $(addprefix --dont-use ,$(ASAP7_DONT_USE)) \
+	  --sdc syn/hbv_unit.sdc --reset rst_ni --same-polarity --threads $(JOBS) \
+	  --stat $(BUILD)/syn/hbv_$*.stat -o $(BUILD)/syn/hbv_$*.v -f rtl/hbv_default.f \
+	  > $(BUILD)/syn/hbv_$*.log 2>&1
+	@grep -E 'FLOW-04[06]' $(BUILD)/syn/hbv_$*.log > $(BUILD)/syn/hbv_$*.rpt || \
+	  { echo "synth: no timing summary in $(BUILD)/syn/hbv_$*.log" >&2; exit 1; }
+	@cat $(BUILD)/syn/hbv_$*.rpt
+	@grep -q 'is met' $(BUILD)/syn/hbv_$*.rpt || { echo "synth: hbv_$* misses the clock" >&2; exit 1; }
