@@ -19,6 +19,8 @@ VERILATE = $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-li
 	--x-assign unique --x-initial unique -Irtl/pkg
 SIM_ARGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
+ELAB_TOPS ?= hbv_fifo hbv_ram_1r1w hbv_rst_sync
+
 UNIT_TESTS :=
 TOP_TESTS :=
 KNOWN_FAIL_TESTS :=
