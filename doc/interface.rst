@@ -1,0 +1,518 @@
+Hodder-BLS interface specification
+==================================
+
+Hodder-BLS verifies BLS12-381 signatures for a host that posts descriptors to a
+submission ring in its own memory. The block fetches each descriptor, runs the
+job, writes any result to host memory and then writes a 16-byte completion to a
+completion ring. Up to 16 jobs are in flight at once, and completions are
+written in the order in which the jobs finish. Everything the host sees is
+described here. The internal design is in the architecture document.
+
+Ports
+-----
+
+The block has one clock domain and one reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Meaning
+   * - ``clk_i``
+     - in
+     - 1
+     - Clock, about 400 MHz
+   * - ``rst_ni``
+     - in
+     - 1
+     - Asynchronous reset, active low, released through a synchronizer
+   * - ``s_axil_*``
+     - slave
+     - 32-bit data, 12-bit address
+     - AXI4-Lite register port (``awaddr awvalid awready wdata wstrb wvalid wready bresp bvalid bready araddr arvalid arready rdata rresp rvalid rready``)
+   * - ``m_axi_*``
+     - master
+     - 128-bit data, 64-bit address, 4-bit ID
+     - AXI4 memory port (``awid awaddr awlen awsize awburst awvalid awready wdata wstrb wlast wvalid wready bid bresp bvalid bready arid araddr arlen arsize arburst arvalid arready rid rdata rresp rlast rvalid rready``)
+   * - ``irq_o``
+     - out
+     - 1
+     - Level interrupt
+
+The memory port issues INCR bursts of 16-byte beats (``awsize`` and ``arsize``
+are 4). No burst crosses a 4 KiB boundary. At most 8 read and 4 write bursts
+are outstanding. The block accepts read data and write responses in any order
+across IDs and relies on AXI ordering only within one ID. It never lowers
+``rready`` or ``bready`` while a burst it issued is outstanding.
+
+Reset
+-----
+
+While ``rst_ni`` is low, and until the synchronizer releases the logic two
+clock edges after ``rst_ni`` rises, the block accepts no transfer on any port:
+``awready``, ``wready``, ``arready`` of the slave and ``rready``, ``bready`` of
+the master are low, and ``awvalid``, ``wvalid``, ``arvalid``, ``bvalid`` and
+``rvalid`` are low. A reset clears every register to the value in the register
+map, every job, ring pointer, table and counter. Loaded constants and DST slots
+are lost, so the host must load them again.
+
+A register access in the first cycle after reset is released is legal and sees
+the reset values.
+
+The block forgets every burst it had outstanding at reset. The fabric on the
+memory port must therefore be reset together with ``rst_ni``. Where that is not
+possible, the host must first set ``CTRL.DRAIN`` and wait for
+``STATUS.BUS_IDLE`` before it asserts ``rst_ni``. Read data or a write response
+that arrives after a reset for a burst issued before it is outside this
+specification.
+
+Registers
+---------
+
+All registers are 32 bits wide. Reads of unmapped addresses return 0, and writes
+to them or to read-only fields are ignored. Every access gets an OKAY response.
+Byte strobes are ignored, so every write is a full-word write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x48424C53
+     - Identification
+   * - 0x004
+     - BUILD
+     - RO
+     - build
+     - [7:0] contexts, [8] HAS_PAIRING, [9] HAS_G1
+   * - 0x008
+     - CTRL
+     - RW
+     - 0
+     - [0] ENABLE (fetch descriptors), [1] DRAIN (issue no new memory request)
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0x11
+     - [0] IDLE (no job in flight), [1] SQ_STOPPED, [2] CQ_STOPPED, [3] CONST_LOCKED, [4] BUS_IDLE (no burst outstanding)
+   * - 0x010, 0x014
+     - SQ_BASE_LO, SQ_BASE_HI
+     - RW
+     - 0
+     - Submission ring base, 64-byte aligned
+   * - 0x018
+     - SQ_HEAD
+     - RO
+     - 0
+     - [7:0] next entry the block fetches
+   * - 0x01C
+     - SQ_TAIL
+     - RW
+     - 0
+     - [7:0] host producer index (doorbell)
+   * - 0x020, 0x024
+     - CQ_BASE_LO, CQ_BASE_HI
+     - RW
+     - 0
+     - Completion ring base, 16-byte aligned
+   * - 0x028
+     - CQ_TAIL
+     - RO
+     - 0
+     - [7:0] next entry the block writes
+   * - 0x02C
+     - CQ_HEAD
+     - RW
+     - 0
+     - [7:0] host consumer index
+   * - 0x030
+     - ABORT
+     - WO
+     - n/a
+     - [7:0] tag to abort
+   * - 0x034
+     - RESTART
+     - WO
+     - n/a
+     - [0] restart the submission queue, [1] restart the completion queue
+   * - 0x040
+     - IRQ_STATUS
+     - RW1C
+     - 0
+     - [0] COMPLETION, [1] ERROR
+   * - 0x044
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - Same bits as IRQ_STATUS
+   * - 0x048
+     - IRQ_COALESCE
+     - RW
+     - 0x1
+     - [7:0] completion count threshold (0 acts as 1), [31:16] timer in cycles (0 is off)
+   * - 0x050
+     - STICKY
+     - RW1C
+     - 0
+     - One bit per error event, see the error log
+   * - 0x060
+     - ERRLOG
+     - RO, read pops
+     - 0
+     - [31] valid, [30:24] code, [23:0] information
+   * - 0x064
+     - ERRLOG_COUNT
+     - RO
+     - 0
+     - [4:0] entries held
+   * - 0x080
+     - CONST_CTRL
+     - RW
+     - 0
+     - [0] LOCK
+   * - 0x084
+     - CONST_INDEX
+     - RW
+     - 0
+     - [6:0] table entry, 64 to 127
+   * - 0x088
+     - CONST_DATA
+     - WO
+     - n/a
+     - Next 32 bits of the entry
+   * - 0x090
+     - DST_STAGE_LEN
+     - RW
+     - 0
+     - [7:0] staged DST length, 1 to 255
+   * - 0x094
+     - DST_STAGE_DATA
+     - WO
+     - n/a
+     - Next 4 DST bytes, little-endian
+   * - 0x098
+     - DST_COMMIT
+     - WO
+     - n/a
+     - [2:0] slot to fill from the staging buffer
+   * - 0x09C
+     - DST_VALID
+     - RO
+     - 0
+     - [7:0] committed slots
+   * - 0x0C0 to 0x0DC
+     - PERF_CYCLES, PERF_MUL_ISSUES, PERF_LIN_ISSUES, PERF_COMPLETIONS
+     - RO
+     - 0
+     - 64-bit counters, low word first. Reading the low word latches the high word.
+
+Rings
+-----
+
+The submission ring has 256 entries of 64 bytes and the completion ring 256
+entries of 16 bytes. A ring is empty when its head equals its tail. The host
+writes descriptors at ``SQ_TAIL`` and then advances ``SQ_TAIL``. It may keep at
+most 255 descriptors outstanding. The block fetches a descriptor from
+``SQ_HEAD`` when ``CTRL.ENABLE`` is set, the submission queue is not stopped and
+a context is free, and advances ``SQ_HEAD`` once the descriptor has been read.
+
+The block writes each completion at ``CQ_TAIL`` and advances ``CQ_TAIL`` only
+after the write response of that entry. The completion ring is full when
+``CQ_TAIL + 1 == CQ_HEAD`` (modulo 256). While it is full, finished jobs keep
+their contexts and wait, so admission stops once every context holds a finished
+job.
+
+Every descriptor that the block has read gets exactly one completion.
+
+Descriptor
+----------
+
+All fields are little-endian. Reserved bytes are ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Meaning
+   * - 0
+     - opcode
+     - 0x01 HASH_G2, 0x02 VERIFY_FAST, 0x03 VERIFY_AGG, 0x04 CHECK_G1, 0x05 CHECK_G2
+   * - 1
+     - tag
+     - Returned in the completion, used by ABORT
+   * - 2
+     - kfmt
+     - Key format: 0 COMPRESSED (48 bytes), 1 AFFINE_TRUSTED (96 bytes)
+   * - 3
+     - dst_slot
+     - Domain-separation tag slot, 0 to 7
+   * - 4 to 5
+     - count
+     - Number of keys (VERIFY_FAST, 1 to 128) or pairs (VERIFY_AGG, 1 to 127)
+   * - 6 to 7
+     - msg_len
+     - Message length in bytes, 0 to 4096
+   * - 8 to 15
+     - msg_addr
+     - Message
+   * - 16 to 23
+     - key_addr
+     - Key (CHECK_G1), key table (VERIFY_FAST) or pair records (VERIFY_AGG)
+   * - 24 to 31
+     - sig_addr
+     - Signature (CHECK_G2, VERIFY_FAST, VERIFY_AGG)
+   * - 32 to 39
+     - out_addr
+     - Result (HASH_G2)
+   * - 40 to 63
+     - reserved
+     -
+
+A VERIFY_AGG pair record is 32 bytes: the key address (bytes 0 to 7), the
+message address (8 to 15), the message length (16 to 17), and reserved bytes.
+The keys of a key table follow each other with no gap.
+
+Completion
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0
+     - tag
+   * - 1
+     - status
+   * - 4
+     - submission ring index of the descriptor
+   * - 2 to 3, 5 to 15
+     - zero
+
+Operations
+----------
+
+Points use the BLS12-381 serialization with three flag bits in the top of the
+first byte: C (bit 7, compressed), I (bit 6, infinity) and S (bit 5, sign of y).
+A G2 x coordinate is written as x.c1 followed by x.c0, each 48 bytes
+big-endian.
+
+HASH_G2
+  Hashes the message to G2 with the suite's simplified SWU map, 3-isogeny and
+  cofactor clearing, using expand_message_xmd over SHA-256 and the DST of the
+  slot. It writes the affine result as 192 bytes at ``out_addr``: x.c1, x.c0,
+  y.c1, y.c0, 48 bytes each, big-endian, flag bits clear.
+CHECK_G1
+  Decompresses the 48-byte key at ``key_addr`` and checks that it lies in G1.
+CHECK_G2
+  Decompresses the 96-byte signature at ``sig_addr`` and checks that it lies in
+  G2.
+VERIFY_FAST
+  Aggregates the ``count`` keys of the key table and checks
+  e(aggregate key, H(msg)) = e(g1, signature).
+VERIFY_AGG
+  For ``count`` pair records, checks that the product of e(key_i, H(msg_i))
+  equals e(g1, signature).
+
+The map's curve constants, Z and the isogeny coefficients are loaded by the host
+(see Constant table). The block holds no published suite constants.
+
+Status
+------
+
+The first error found decides the status. Checks run in the order of the table
+for each input, and inputs are checked in the order signature, keys (or pair
+records), message.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Status
+     - Returned when
+   * - 0
+     - OK
+     - The job finished and, for VERIFY, the signature verifies
+   * - 1
+     - INVALID
+     - The signature does not verify, or the descriptor has an unknown opcode,
+       an opcode that the build lacks, a reserved kfmt, or a count out of range
+   * - 2
+     - BAD_FLAGS
+     - A flag combination that the format forbids: C clear in a compressed
+       encoding, C or S set in an affine key, or I set with any other bit of
+       the encoding set
+   * - 3
+     - X_OUT_OF_RANGE
+     - A coordinate is p or above
+   * - 4
+     - NOT_ON_CURVE
+     - x³ + b has no square root, or an affine key is not on the curve
+   * - 5
+     - NOT_IN_SUBGROUP
+     - The point is on the curve but outside the prime-order subgroup
+   * - 6
+     - INFINITY
+     - A key, the key aggregate or a signature is the point at infinity
+   * - 7
+     - BAD_LENGTH
+     - A message is longer than 4096 bytes, or a read would exceed the job's
+       byte budget
+   * - 8
+     - BAD_DST
+     - The DST slot is above 7 or not committed
+   * - 9
+     - BUS_ERROR
+     - A read or write of the job got SLVERR or DECERR
+   * - 10
+     - ABORTED
+     - The host aborted the job
+   * - 11
+     - NO_CONSTANTS
+     - The job hashes and the constant table is unlocked
+
+A failed or aborted job writes no result memory. An infinity signature completes
+with INFINITY in every opcode that takes a signature, decided from its flag bits
+before any field work. Descriptor checks (opcode, kfmt, count, msg_len, DST,
+constants) are made at admission in that order. BAD_FLAGS, X_OUT_OF_RANGE and
+BAD_LENGTH are reported within 1,000 cycles of the offending byte's arrival,
+plus the completion write.
+
+Abort
+-----
+
+Writing a tag to ABORT aborts every job in flight with that tag that has not
+reached its point of no return. Such a job completes with ABORTED, and no later
+error changes that. A job reaches its point of no return when its field work
+has finished and the block starts the write of its result (only HASH_G2 writes
+a result). After that the abort
+has no effect, and the job completes with OK or, if a write response is SLVERR
+or DECERR, with BUS_ERROR. An abort of a tag that matches no such job logs
+ABORT_UNKNOWN_TAG and has no other effect. An abort and a completion of the same
+job in one cycle resolve in favor of the completion.
+
+Constant table
+--------------
+
+The constant table has 128 entries of 384 bits. Entries 0 to 63 are fixed.
+Entries 64 to 127 are loaded by the host in Montgomery form (the value times
+2^384 modulo p), each as twelve 32-bit writes to CONST_DATA after its index is
+written to CONST_INDEX, least significant word first. An Fp2 value takes two
+entries, c0 at the even index and c1 at the odd one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entries
+     - Contents
+   * - 64, 65
+     - A' of the isogenous curve
+   * - 66, 67
+     - B' of the isogenous curve
+   * - 68, 69
+     - Z of the simplified SWU map
+   * - 70 to 77
+     - x numerator of the isogeny, k(1,0) to k(1,3)
+   * - 78 to 81
+     - x denominator, k(2,0) and k(2,1) (monic, degree 2)
+   * - 82 to 89
+     - y numerator, k(3,0) to k(3,3)
+   * - 90 to 95
+     - y denominator, k(4,0) to k(4,2) (monic, degree 3)
+   * - 96 to 111
+     - constants of sqrt_ratio derived from Z
+   * - 112 to 127
+     - reserved
+
+The table is unlocked after reset. Writes to CONST_DATA are accepted only while
+it is unlocked, and a refused write sets STICKY.CONST_WRITE_REFUSED. Writing 1
+to CONST_CTRL.LOCK locks it. Writing 0 unlocks it, which is refused
+(STICKY.UNLOCK_REFUSED) while a job is in flight or a descriptor is being
+validated. A job that needs the loaded constants (HASH_G2, VERIFY_FAST,
+VERIFY_AGG) and is admitted while the table is unlocked completes with
+NO_CONSTANTS. An unlock and an admission in the same cycle resolve in favor of
+the admission, so the unlock is refused.
+
+Domain-separation tags
+----------------------
+
+The host writes the length to DST_STAGE_LEN, the bytes to DST_STAGE_DATA and
+then a slot number to DST_COMMIT, which copies the whole staging buffer into
+the slot in one step. A commit is refused (STICKY.DST_COMMIT_REFUSED) while any
+job is in flight or being validated, or while the staged length is 0.
+
+Interrupt
+---------
+
+``irq_o`` is high while any bit of IRQ_STATUS & IRQ_ENABLE is set.
+IRQ_STATUS.COMPLETION is set when the completions written since it was last set
+reach the count threshold, or when the timer has run for its number of cycles
+since the first such completion. IRQ_STATUS.ERROR is set by every error-log
+event.
+
+Error log
+---------
+
+The error log holds 16 entries. Each event sets its STICKY bit and IRQ_STATUS.ERROR.
+An event that finds the log full sets STICKY.ERRLOG_OVERFLOW and is not logged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - STICKY bit
+     - Event
+     - Information
+   * - 1
+     - 0
+     - UNLOCK_REFUSED
+     - 0
+   * - 2
+     - 1
+     - CONST_WRITE_REFUSED
+     - entry index
+   * - 3
+     - 2
+     - DST_COMMIT_REFUSED
+     - slot
+   * - 4
+     - 3
+     - SQ_FETCH_ERROR: the descriptor read got an error response. SQ_HEAD stays,
+       and the submission queue stops until RESTART[0].
+     - ring index
+   * - 5
+     - 4
+     - CQ_WRITE_ERROR: the completion write got an error response. CQ_TAIL
+       stays, and the completion queue stops until RESTART[1], which writes
+       the same entry again.
+     - ring index
+   * - 6
+     - 5
+     - ERRLOG_OVERFLOW (sticky only, not logged)
+     -
+   * - 7
+     - 6
+     - ABORT_UNKNOWN_TAG
+     - tag
+
+Ordering rules
+--------------
+
+* Completions are written in commit order, not in submission order.
+* A job's result bytes are in memory before its completion is written.
+* The completion tail and the completion interrupt move only after the
+  completion's own write response.
+* Host memory read by a job may be read twice (once to check the encodings and
+  once for the field work). A host that changes it while the job runs gets a
+  status for one of the two readings.
+* Unlock against admission, DST commit against jobs, and abort against commit
+  resolve as stated in their sections.
