@@ -1,0 +1,201 @@
+Design review
+=============
+
+The plan was reviewed before any RTL by readers who had no part in it and had
+only the requirements and the plan. A second reading of the plan followed later.
+Each row below gives a failing case that a reader worked through, its severity,
+the fix now in the design or the specification, and the test or run that
+covers it. A test marked "not yet written" is in the test plan and does not run
+yet.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 7 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - HASH_G2: the DONE barrier reached the job table before the result
+       stores had issued, so the job committed OK and the flush dropped the
+       stores. An error response on the result write came after the commit and
+       was lost.
+     - high
+     - DONE and FAIL are barriers in the context queue. HASH_G2 commits only
+       after the last write response of its result, and an error response
+       commits BUS_ERROR. The completion tail moves only after the completion's
+       own write response.
+     - Top-level HASH_G2 with the result split at a 4 KiB boundary and DECERR
+       on the upper half (not yet written). Unit: ``test-jobs``.
+   * - R2
+     - A flag branch read a flag before the operation writing it had issued,
+       so a stale value could accept a forged signature.
+     - high
+     - Flag writers are counted from the push into the context queue to the
+       write-back, and a flag branch waits for zero.
+     - ``test-sched`` (flag busy), ``test-map`` (branches on fresh flags).
+       Directed VERIFY in both directions not yet written.
+   * - R3
+     - An in-place Fp2 square read its own first result as a source.
+     - medium
+     - A macro-operation reads every source before any of its results can be
+       written, so a destination may alias a source. Fp2 multiply and square
+       are native in the multiply lane.
+     - ``test-fmul`` and ``test-sched`` with aliased destinations.
+   * - R4
+     - Sign and infinity bits of compressed points were unreadable, and parity
+       tests ran on Montgomery values, so about half of decompressions and
+       sgn0 choices were wrong.
+     - high
+     - LOAD sets the sign and infinity flags from the load-buffer side bits.
+       Parity and half-range flags come from a product by raw one.
+     - ``test-map`` sgn0 cases where Montgomery and canonical parity differ.
+       Top-level CHECK_G1 and CHECK_G2 with both signs not yet written.
+   * - R5
+     - Two SWU maps in lockstep with a 4- or 5-bit window needed 64 to 96
+       registers, against 60 free.
+     - medium
+     - A 3-bit sliding window from an exponent digit ROM, 48 registers for both
+       maps.
+     - ``test-map``.
+   * - R6
+     - A bus error in mid-key left half a key in parse and the load buffer,
+       which the next job of the context completed. A late report failed the
+       new job.
+     - high
+     - Generation numbers on every load-buffer write, report, burst and page
+       grant, and stale ones dropped. The drain waits for every unit's idle
+       bit and clears the load buffer.
+     - ``test-jobs`` (stale reports), ``test-orf`` (stale load-buffer writes).
+       Top-level bus error on the last beat of a key table with 15 jobs
+       running, then an abort and a new job, not yet written.
+   * - R7
+     - The pair pool leaked pages to aborted waiters, and a double release gave
+       one page to two jobs.
+     - high
+     - Pending requests are withdrawn at drain, pages are owned by context and
+       generation and released once.
+     - Not yet written (the pairing is not built).
+   * - R8
+     - A bus error on a descriptor fetch or on a completion write lost a
+       completion or replayed an old one.
+     - medium
+     - The ring pointer holds, that queue stops, the error is logged and
+       interrupts, and the host's restart retries the same access.
+     - ``test-csr``. Top-level test not yet written.
+   * - R9
+     - A constant-table or DST load was torn by an admission between writes.
+     - medium
+     - Unlock is refused while any job is in flight or being validated, writes
+       are accepted only while unlocked, and jobs needing the constants get
+       NO_CONSTANTS while unlocked. DST loads are staged and committed in one
+       step, refused while jobs run.
+     - ``test-csr``, ``test-jobs``.
+   * - R10
+     - VERIFY_FAST exceeded 300,000 cycles because each Karatsuba Fp2 multiply
+       expanded into Fp operations held its context for about 38 cycles.
+     - high
+     - Native Fp2 multiply (three slots, lazy reduction) and square (two slots).
+     - ``test-fmul``. The VERIFY_FAST figure is not measured yet.
+   * - R11
+     - With half the traffic malformed, a bad flag byte in the last key was
+       found only after the field work on all earlier keys.
+     - high
+     - A first pass fetches and parses every encoding and record before any
+       field work. Compressed points are screened there, and a second pass
+       fetches again.
+     - ``test-parse`` (pass 1). The robustness figure is not measured yet.
+   * - R12
+     - Linear operations were undercounted, and the linear lane would have
+       capped the multiplier below 80%.
+     - medium
+     - Native Fp2 products remove most linear operations, and the budget was
+       recounted.
+     - ``test-map`` prints operation counts. Lane use at the top level is not
+       measured yet.
+   * - R13
+     - The scheduler's one-cycle loop was two dependent arbiters with a bank
+       check between them, about 3.3 ns against 2.5 ns.
+     - medium
+     - One copy of each bank per lane and one lane per context head, so the
+       arbiters run in parallel. Readiness and write reservations are computed
+       a cycle ahead.
+     - Synthesis of the scheduler at 2.5 ns (not yet run).
+   * - R14
+     - NOT_ON_CURVE for a compressed key came only after the earlier keys'
+       square roots and subgroup checks.
+     - medium
+     - The Legendre lane screens every compressed point in the first pass.
+     - ``test-fmul`` (128 symbols within 30,000 cycles).
+   * - R15
+     - The VERIFY_FAST per-phase estimates were low.
+     - medium
+     - The budget was recounted to about 200,000 cycles.
+     - Not measured yet.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 7 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - An abort after the result write had started completed ABORTED, yet the
+       result still reached host memory, possibly after the host had reused
+       the buffer.
+     - high
+     - The start of the result write is a point of no return. A later abort
+       has no effect, and the job completes with OK or BUS_ERROR.
+     - ``test-jobs`` (abort after the point of no return).
+   * - S2
+     - A point of small order (order 13 in G2, or the G1 point with x = 0 of
+       order 3) reaches infinity inside the subgroup-check ladder. Infinity
+       then stays (0, 0, 0) and the final comparison holds, so the point
+       passes.
+     - high
+     - Both subgroup checks fail with NOT_IN_SUBGROUP when the ladder's final
+       Z is zero, which no valid point other than infinity gives.
+     - Not yet written (the subgroup checks are not built).
+   * - S3
+     - A VERIFY_AGG whose last key is outside the subgroup held the whole pair
+       pool through 126 hashes before failing, which cut good-job throughput
+       far beyond the 10% allowed.
+     - medium
+     - Every key is decompressed and subgroup-checked, and infinity rejected,
+       before pages are requested or any message is hashed. The per-pair pass
+       checks again.
+     - Not yet written (VERIFY_AGG is not built).
+   * - S4
+     - The status of an infinity signature was undefined, and in VERIFY_AGG
+       the readings disagreed between OK and INFINITY.
+     - medium
+     - An infinity signature completes with INFINITY in every opcode that takes
+       a signature, decided from its flag bits before any field work.
+     - Not yet written (the signature path is not built).
+   * - S5
+     - After a reset with reads outstanding, a fabric that was not reset
+       returned old data that was taken as a new descriptor.
+     - medium
+     - The specification requires the fabric to be reset with the block, or
+       the host to set DRAIN and wait for BUS_IDLE before reset.
+     - Not yet written.
+   * - S6
+     - A linear operation into a bank that other contexts' products kept busy
+       was held without bound, because aging ranks contexts only within a
+       lane.
+     - medium
+     - A linear operation held past an age limit blocks multiply issues whose
+       write-back would take its bank's slot, so it issues within a stated
+       bound.
+     - ``test-sched`` directed case and bound assertion.
