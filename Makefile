@@ -57,3 +57,10 @@ test: $(UNIT_TESTS) $(TOP_TESTS)
 
 clean:
 	rm -rf $(BUILD)
+
+# MUTANTS
+# Units whose own tests pass; their rows of the mutant table run in CI.
+MUTANT_UNITS ?=
+mutants:
+	@if [ -z "$(strip $(MUTANT_UNITS))" ]; then echo "mutants: no unit has drawn mutants" >&2; exit 1; fi
+	bash dv/mutants/run.sh $(MUTANT_UNITS)

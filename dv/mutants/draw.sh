@@ -1,0 +1,69 @@
+#!/usr/bin/env bash
+# Draw mutant lines of one unit with shuf and append them to the mutant table.
+# usage: draw.sh UNIT COUNT TEST [SEED]
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+unit=$1
+count=$2
+test_target=$3
+seed=${4:-$unit}
+table=dv/mutants/mutants.tsv
+
+# Operators, tried in this order on a drawn line; the first that applies is the fault.
+operators=(
+  '==@@!='
+  '!=@@=='
+  '&&@@||'
+  '||@@&&'
+  '>=@@>'
+  "1'b1@@1'b0"
+  "1'b0@@1'b1"
+  ' + 1@@ - 1'
+  ' - 1@@ + 1'
+  '(!@@('
+  ' & @@ | '
+  ' | @@ & '
+  ' ^ @@ & '
+  ' + @@ - '
+  ' < @@ <= '
+)
+
+if [[ ! -f "$table" ]]; then
+  printf '# Deliberate test bugs: each row is one planted fault, applied only to a copy of the tree by run.sh.\n' > "$table"
+  printf 'id\tunit\tfile\tline\tkind\told text\tnew text\ttest\n' >> "$table"
+fi
+
+candidates=$(grep -n -H -v -E '^\s*(//|$)|assert|\$error|\$display|^\s*(input|output|parameter|localparam|typedef|module|import)\b' \
+  rtl/"$unit"/*.sv | grep -F -e '==' -e '!=' -e '&&' -e '||' -e '>=' -e "1'b" -e ' + ' -e ' - ' \
+  -e '(!' -e ' & ' -e ' | ' -e ' ^ ' -e ' < ' || true)
+
+# Half of the draws come from control lines, half from the rest.
+control_pattern='if \(|case|state|valid|ready|busy|count|pending|grant'
+control=$(grep -E "$control_pattern" <<< "$candidates" || true)
+datapath=$(grep -v -E "$control_pattern" <<< "$candidates" || true)
+control_count=$(((count + 1) / 2))
+datapath_count=$((count - control_count))
+
+draw() {
+  local lines=$1 n=$2 kind=$3
+  [[ -n "$lines" && $n -gt 0 ]] || return 0
+  printf '%s\n' "$lines" | shuf --random-source=<(yes "$seed") -n "$n" | while IFS= read -r hit; do
+    file=${hit%%:*}
+    rest=${hit#*:}
+    line=${rest%%:*}
+    text=${rest#*:}
+    for operator in "${operators[@]}"; do
+      old=${operator%%@@*}
+      new=${operator#*@@}
+      if [[ "$text" == *"$old"* ]]; then
+        id=$(printf 'M%02d' "$(($(wc -l < "$table") - 1))")
+        printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$file" "$line" "$kind" \
+          "$text" "${text/"$old"/"$new"}" "$test_target" >> "$table"
+        break
+      fi
+    done
+  done
+}
+
+draw "$control" "$control_count" control
+draw "$datapath" "$datapath_count" datapath

@@ -1,0 +1,60 @@
+#!/usr/bin/env bash
+# Apply each mutant of the table to a copy of the tree and run its test; a mutant must fail it.
+# usage: run.sh [UNIT..]   (default: every unit in the table)
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+table=dv/mutants/mutants.tsv
+work=${BUILD:-build}/mutants
+parallel=${MUTANT_PARALLEL:-4}
+mkdir -p "$work"
+units=" $* "
+
+run_one() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 target=$6
+  local copy=$work/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  git ls-files -z | xargs -0 cp --parents -t "$copy"
+  if [[ "$(sed -n "${line}p" "$copy/$file")" != "$old" ]]; then
+    echo "$id gone: $file:$line no longer holds the drawn text"
+    return 2
+  fi
+  OLD="$old" NEW="$new" LINE="$line" perl -i -pe 'if ($. == $ENV{LINE}) { $_ = $ENV{NEW} . "\n" }' "$copy/$file"
+  timeout "${MUTANT_TIMEOUT:-900}" make -C "$copy" --no-print-directory BUILD=build JOBS=2 "$target" > "$copy/run.log" 2>&1
+  local status=$?
+  if [[ $status -eq 0 ]]; then
+    echo "$id SURVIVED: $file:$line ($target)"
+    return 1
+  fi
+  if [[ $status -eq 124 ]]; then
+    echo "$id wall-clock time-out: $file:$line (not a kill)"
+    return 2
+  fi
+  if grep -q -E '%Error|error:' "$copy/run.log" && ! grep -q -E 'passed, [0-9]+ failed|watchdog|Assertion' "$copy/run.log"; then
+    echo "$id build error: $file:$line (not a kill)"
+    return 2
+  fi
+  echo "$id killed by $target"
+  rm -rf "$copy"
+  return 0
+}
+export -f run_one
+export work
+
+rows=$(grep -v -e '^#' -e '^id' "$table" | while IFS=$'\t' read -r id unit file line kind old new target; do
+  [[ "$units" == "  " || "$units" == *" $unit "* ]] || continue
+  printf '%s\n' "$id"
+done)
+[[ -n "$rows" ]] || { echo "mutants: no rows selected"; exit 1; }
+
+results=$work/results.txt
+: > "$results"
+for id in $rows; do
+  IFS=$'\t' read -r _ unit file line kind old new target < <(grep -P "^$id\t" "$table")
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$target"
+done | xargs -0 -n 6 -P "$parallel" bash -c 'run_one "$@"' _ | tee "$results"
+
+killed=$(grep -c ' killed by ' "$results")
+failed=$(grep -c -v ' killed by ' "$results")
+echo "mutants: $killed passed, $failed failed"
+[[ $failed -eq 0 ]]
