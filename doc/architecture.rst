@@ -1,0 +1,223 @@
+Hodder-BLS microarchitecture
+============================
+
+Hodder-BLS runs every job as a program of field operations on one shared field
+unit. A job in flight owns one context: 64 Fp registers in the operand store, 16
+load-buffer slots, 8 flags and a queue of macro-operations in the scheduler. The
+context's program runs in one of four microcode units, and the job table moves
+it from unit to unit as the job's phases end. The host side fetches
+descriptors, streams encodings and messages from host memory, and writes
+results and completions back.
+
+::
+
+   AXI4-Lite --> hbv_csr <----------------- hbv_jobs (job table, phases, commit)
+                   | rings, tables            | start        ^ DONE / FAIL
+   AXI4 <--> hbv_dma <--> hbv_parse           v              |
+                |            |       hbv_map hbv_g2 hbv_g1 hbv_pair
+                +--> hbv_xmd |            | macro-operations  |
+                        |    v            v                   |
+                        +--> load buffer  hbv_sched ----------+
+                             (hbv_orf) <--+  | issue
+                                 ^           v
+                                 |        hbv_orf operand read
+                                 |           |
+                                 |           v
+                                 +------- hbv_fmul: multiply, linear and Legendre lanes
+
+One clock (``clk_i``, 2.5 ns on ASAP7) and one active-low reset drive the whole
+block. The reset is released through ``hbv_rst_sync``. Every parameter comes from
+one ``hbv_cfg_t`` in ``hbv_pkg``: 16 contexts, 128 pairs, ``has_pairing`` and
+``has_g1``. The layout build uses 4 contexts.
+
+Field unit
+----------
+
+``hbv_fmul`` has three lanes that never stall. Inputs and outputs of the
+multiply and linear lanes are always below p, and registers hold Montgomery
+form with R = 2^384. A value enters Montgomery form by a product with R² mod p
+and leaves it by a product with raw one.
+
+Multiply lane
+   A Karatsuba Montgomery multiplier that accepts one product every cycle and
+   writes back 24 cycles later. Pipeline registers sit on feed-forward cut-sets,
+   so every path from input to output carries the same number of registers. A
+   modular pre-adder gives a·b, (a+b)(a−b) and 2ab. An Fp2 multiply takes three
+   consecutive slots (a0b0, a1b1, (a0+a1)(b0+b1)) whose unreduced products are
+   combined before the reduction, and writes two results. An Fp2 square takes
+   two slots, (a0+a1)(a0−a1) and 2a0a1. A product can set the zero, parity and
+   above-half flags of its result.
+Linear lane
+   Add, subtract, negate, scale by 2, 3, 4 or 8, select on a flag, move, LOAD
+   from the load buffer or pair store, STORE to the pair store or the result
+   encoder, and flag logic. Its latency is 4 cycles. LOAD sets the sign and
+   infinity flags from the load-buffer side bits.
+Legendre lane
+   Binary Jacobi-symbol engines, about 1,500 cycles per symbol, enough of them
+   that 128 symbols finish within 30,000 cycles. A non-residue fails the job at
+   once with NOT_ON_CURVE. The operand may be in Montgomery form, because R is
+   a square.
+
+Parity and sign tests are only meaningful on canonical values, so microcode
+takes them from a product by raw one.
+
+Operand store
+-------------
+
+``hbv_orf`` holds the per-context state that the lanes read and write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Size at 16 contexts
+     - Ports
+   * - Register banks
+     - 4 banks by register index bits [1:0], 256 words of 384 bits each
+     - Two 1R1W copies per bank, written together, one read by each lane
+   * - Constant table
+     - 128 words of 384 bits, 0 to 63 fixed, 64 to 127 loaded
+     - One read per lane per cycle
+   * - Load buffer
+     - 16 slots of 384 bits per context, with valid, side bits and generation
+     - Written by hbv_parse and hbv_xmd, read by LOAD
+   * - Pair store
+     - 2 private pair slots per context and a pool of 128 in 16 pages of 8,
+       12 words each
+     - Read by LOAD, written by STORE
+
+An Fp2 value is a register pair (2k, 2k+1), so its halves always lie in
+different banks. A slot whose two sources share a read port (two registers of
+one bank, or two constants) is read over two cycles, and its lane takes a
+bubble. Every array above 4,096 bits sits behind ``hbv_ram_1r1w``, which maps it
+onto the platform's register-file macros. The fixed constant table is a
+generated ROM, committed with its generator.
+
+Scheduler
+---------
+
+``hbv_sched`` holds a queue of macro-operations for each context. Only the
+microcode unit that owns the context writes its queue, and a context issues in
+order. A macro-operation issues as one unit in consecutive cycles of one lane.
+Its sources and destinations are checked once, every source is read before any
+of its results can be written back, and then its destinations are marked busy,
+so a destination may alias a source.
+
+An operation is ready when nothing in flight writes its sources, its
+destinations or the flag it reads, and when each load-buffer slot it reads is
+valid. Readiness is computed a cycle ahead and corrected against the
+destinations issued in the current cycle. The busy state is an in-flight result
+table with one row of 64 bits per context. A query decodes the register index
+into one-hot, masks the row and reduces it, and selection uses priority
+encoders, so no path contains cascaded compares.
+
+Each lane has its own round-robin arbiter with aging. A context's head belongs
+to one lane, so the two arbiters run in parallel. A linear operation is held
+when its write-back would meet a multiply write-back in the same bank, which a
+per-bank reservation record tells a cycle ahead. A linear operation held past
+an age limit blocks the multiply issues that would take its bank's write slot,
+so it too issues within a bound.
+
+A DONE or FAIL barrier leaves the queue only when nothing ahead of it is queued
+or in flight for its context, including flag writers and Legendre symbols. It
+then goes to the job table.
+
+Microcode units
+---------------
+
+``hbv_map``, ``hbv_g2``, ``hbv_g1`` and ``hbv_pair`` each hold a hand-written
+microcode ROM and one instance of the microsequencer core ``hbv_seq_core``. The
+core keeps, for each context it owns, a program counter, a return stack, loop
+counters, the pair index and the exponent digit position. Each cycle it advances
+one ready context and emits at most one macro-operation. A branch on a flag
+waits until no writer of a flag of that context is queued or in flight, so it
+never reads a stale flag. Algorithm choices use SEL rather than branches, so a
+branch waits on a flag only for rejections and loop exits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Routines
+   * - hbv_map
+     - hash_to_field from the eight xmd words, two simplified SWU maps in
+       lockstep with the exceptional case resolved by SEL, sqrt_ratio by one
+       exponentiation with a 3-bit sliding window, the 3-isogeny without
+       inversion, and the complete addition of the two points
+   * - hbv_g2
+     - Cofactor clearing by the ψ method, affine conversion by one inversion,
+       output; signature screen, decompression and subgroup check
+   * - hbv_g1
+     - Key screen, decompression, subgroup check, tree aggregation of up to 128
+       keys, affine conversion
+   * - hbv_pair
+     - Miller loop shared by up to 128 pairs with sparse line multiplication,
+       final exponentiation and the test for one
+
+Inversion is exponentiation by p−2. Every addition that hostile input can
+drive into an exceptional case uses complete formulas. Both subgroup checks
+fail when the ladder's final Z is zero.
+
+Host side
+---------
+
+``hbv_csr`` holds the registers, the rings' pointers, the DST slots, the
+constant-table staging, the error log and the interrupt. It fetches descriptors
+and writes completions through ``hbv_dma``, and moves the completion tail only
+after the write response of the entry.
+
+``hbv_dma`` is the AXI4 master. It realigns reads so that every client receives
+its bytes packed from the first byte, and issues a read burst only when the
+client has credits for all of its beats, so the R channel never waits on a slow
+consumer. An error response fails the job that issued the burst, and the rest
+of the burst is drained. Each job has a read budget, and a request beyond it
+fails the job with BAD_LENGTH.
+
+``hbv_jobs`` admits descriptors, runs each opcode's phases, commits each job
+once, and drains the context before reuse. Every admission gets a generation
+number, and every load-buffer write, report and burst carries the context and
+generation, so stale ones are dropped.
+
+``hbv_parse`` checks every encoding byte by byte as beats arrive, before any
+field work, and writes accepted coordinates to the load buffer. It also
+encodes the HASH_G2 result and writes it once the job's field work is done.
+
+``hbv_xmd`` runs expand_message_xmd over SHA-256 with four streams through a
+round pipeline four deep, one round per cycle in total. The zero-pad block
+starts from a constant midstate.
+
+Phases
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Phases
+   * - HASH_G2
+     - validate, xmd and map, g2 cofactor clearing and affine conversion,
+       result write (192 bytes), commit after the last write response
+   * - CHECK_G1, CHECK_G2
+     - first pass with screen, decompression, subgroup check
+   * - VERIFY_FAST
+     - first pass of the signature and every key, signature decompression and
+       subgroup check, keys into the aggregate, affine conversion, hash,
+       pairing of 2 pairs, final exponentiation, test
+   * - VERIFY_AGG
+     - first pass of the signature, records, keys and lengths, signature,
+       every key decompressed and subgroup-checked, pages taken, per pair key,
+       hash and pair store, multi-pairing, final exponentiation, test
+
+A malformed job therefore costs almost no multiplier slots. A VERIFY_AGG checks
+every key before it takes pair-pool pages or hashes any message.
+
+Flow control and ordering
+-------------------------
+
+* Every path between units is valid/ready or credit-based, and nothing is
+  dropped under back-pressure.
+* A context has one owning microcode unit at a time.
+* Completions are written in commit order.
+* A full or stopped completion ring holds finished jobs in their contexts.
+* The result write of a HASH_G2 starts only after its field work, and from that
+  point an abort has no effect.
