@@ -1,0 +1,55 @@
+# Hodder-BLS
+
+Hodder-BLS is a BLS12-381 aggregate-signature verifier written in
+SystemVerilog for an ASAP7 accelerator at about 400 MHz. It hashes messages to
+G2, checks keys and signatures, aggregates keys and runs a multi-pairing, with
+16 jobs in flight on one pipelined field unit, behind an AXI4-Lite register port
+and an AXI4 memory port.
+
+```
+ AXI4-Lite --> hbv_csr <------------ hbv_jobs (job table, phases, commit)
+                 |                      | start          ^ DONE / FAIL
+ AXI4 <--> hbv_dma <--> hbv_parse       v                |
+              |            |      hbv_map hbv_g2 hbv_g1 hbv_pair
+              +--> hbv_xmd |            | macro-operations
+                     |     v            v
+                     +--> hbv_orf <-- hbv_sched --> hbv_fmul (multiply, linear, Legendre lanes)
+```
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | RTL, one folder per unit, file lists `hbv_default.f`, `hbv_no_pairing.f`, `hbv_no_g1.f` |
+| `dv/` | unit testbenches (`dv/units/`), top-level testbench (`dv/tb/`), reference model (`dv/model/`), mutants (`dv/mutants/`), test inputs (`dv/tests/`) |
+| `doc/` | interface specification, architecture, design review |
+| `syn/` | timing constraints |
+| `sw/` | C register header |
+| `tools/` | everything specific to the team's synthesis, layout, simulation and equivalence tools (see `tools/README.rst`) |
+
+## Building and testing
+
+The test command, which CI runs through `.ci/run`, is:
+
+```
+make lint test elab mutants
+```
+
+| Target | What it runs |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on each shipped build, waivers in `rtl/lint.vlt` and the Makefile with reasons |
+| `make test` | every unit test and top-level test on fixed seeds with assertions on |
+| `make elab` | the synthesis tool reads every build and refuses latches, loops, undriven and multiply driven nets |
+| `make mutants` | the drawn mutants of each unit whose tests pass (deliberate test bugs, applied to copies) |
+| `make synth-<unit>` | synthesis of one unit at the ASAP7 slow corner, 2.5 ns |
+
+Python 3.11 with the `cryptography` and `galois` packages runs the reference
+model. `.ci/run` installs what is missing.
+
+## Conformance
+
+The SWU map's constants (the isogenous curve, Z and the 3-isogeny) are derived
+by the reference model and loaded by the host. Conformance to the published
+hash-to-curve suite's constants and test vectors cannot be run here, so the
+hash output is checked only against the reference model with the derived
+table.
