@@ -33,8 +33,13 @@ if [[ ! -f "$table" ]]; then
   printf 'id\tunit\tfile\tline\tkind\told text\tnew text\ttest\n' >> "$table"
 fi
 
-candidates=$(grep -n -H -v -E '^\s*(//|$)|assert|\$error|\$display|^\s*(input|output|parameter|localparam|typedef|module|import)\b' \
-  rtl/"$unit"/*.sv | grep -F -e '==' -e '!=' -e '&&' -e '||' -e '>=' -e "1'b" -e ' + ' -e ' - ' \
+# Lines outside the simulation-only assertion sections.
+logic_lines() {
+  awk '/`ifndef SYNTHESIS/ { skip = 1 } !skip { print FILENAME ":" FNR ":" $0 } /`endif/ { skip = 0 }' "$@"
+}
+
+candidates=$(logic_lines rtl/"$unit"/*.sv |
+  grep -v -E '^[^:]*:[0-9]+:\s*(//|$)|assert|\$error|\$display|:\s*(input|output|parameter|localparam|typedef|module|import)\b' | grep -F -e '==' -e '!=' -e '&&' -e '||' -e '>=' -e "1'b" -e ' + ' -e ' - ' \
   -e '(!' -e ' & ' -e ' | ' -e ' ^ ' -e ' < ' || true)
 
 # Half of the draws come from control lines, half from the rest.
