@@ -1,0 +1,955 @@
+// Unit testbench of hbv_csr with hbv_dma, the AXI4 memory model and a job-table model.
+module tb_hbv_csr;
+  import hbv_pkg::*;
+
+  localparam int unsigned NC = NUM_CLIENTS;
+
+  // REGISTER OFFSETS
+  localparam logic [11:0] ID = 12'h000, BUILD = 12'h004, CTRL = 12'h008, STATUS = 12'h00c;
+  localparam logic [11:0] SQ_BASE_LO = 12'h010, SQ_BASE_HI = 12'h014, SQ_HEAD = 12'h018;
+  localparam logic [11:0] SQ_TAIL = 12'h01c, CQ_BASE_LO = 12'h020, CQ_BASE_HI = 12'h024;
+  localparam logic [11:0] CQ_TAIL = 12'h028, CQ_HEAD = 12'h02c, ABORT = 12'h030;
+  localparam logic [11:0] RESTART = 12'h034, IRQ_STATUS = 12'h040, IRQ_ENABLE = 12'h044;
+  localparam logic [11:0] IRQ_COALESCE = 12'h048, STICKY = 12'h050, ERRLOG = 12'h060;
+  localparam logic [11:0] ERRLOG_COUNT = 12'h064, CONST_CTRL = 12'h080, CONST_INDEX = 12'h084;
+  localparam logic [11:0] CONST_DATA = 12'h088, DST_STAGE_LEN = 12'h090;
+  localparam logic [11:0] DST_STAGE_DATA = 12'h094, DST_COMMIT = 12'h098, DST_VALID = 12'h09c;
+  localparam logic [11:0] PERF_CYCLES = 12'h0c0, PERF_MUL = 12'h0c8, PERF_LIN = 12'h0d0;
+  localparam logic [11:0] PERF_COMPLETIONS = 12'h0d8;
+
+  localparam logic [63:0] SqBase = 64'h0000_0012_3456_7000;
+  localparam logic [63:0] CqBase = 64'h0000_0012_3460_0000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // HOST REGISTER PORT
+  logic [11:0] awaddr, araddr;
+  logic awvalid, awready, wvalid, wready, bvalid, bready, arvalid, arready, rvalid, rready;
+  logic [31:0] wdata, rdata;
+  logic [3:0] wstrb;
+  logic [1:0] bresp, rresp;
+
+  // BLOCK SIGNALS
+  logic                            rd_req_valid;
+  logic                            rd_req_ready;
+  hbv_rd_req_t                     rd_req;
+  logic                            wr_req_valid;
+  logic                            wr_req_ready;
+  hbv_wr_req_t                     wr_req;
+  logic                            wr_beat_valid;
+  logic                            wr_beat_ready;
+  hbv_wr_beat_t                    wr_beat;
+  logic                            drain;
+  logic                            bus_idle;
+  logic                            desc_valid;
+  logic                            desc_ready;
+  hbv_desc_t                       desc;
+  logic          [ RING_IDX_W-1:0] desc_index;
+  logic                            cpl_valid;
+  logic                            cpl_ready;
+  hbv_cpl_t                        cpl;
+  logic                            abort_valid;
+  logic          [      TAG_W-1:0] abort_tag;
+  logic                            jobs_busy;
+  logic                            const_locked;
+  logic          [  DST_SLOTS-1:0] dst_valid;
+  logic                            log_valid;
+  logic          [            7:0] log_code;
+  logic          [           23:0] log_info;
+  logic                            const_wr_valid;
+  hbv_const_wr_t                   const_wr;
+  logic          [DST_SLOTS*8-1:0] dst_len;
+  logic          [ DST_SLOT_W-1:0] dst_rd_slot;
+  logic          [            5:0] dst_rd_word;
+  logic          [           31:0] dst_rd_data;
+  logic                            perf_mul;
+  logic                            perf_lin;
+  logic                            irq;
+
+  // DMA PORTS
+  logic [NC-1:0] dma_rd_req_valid, dma_rd_req_ready, dma_rd_beat_valid, dma_rd_credit;
+  hbv_rd_req_t  dma_rd_req [NC];
+  hbv_rd_beat_t dma_rd_beat[NC];
+  logic [NC-1:0] dma_wr_req_valid, dma_wr_req_ready, dma_wr_beat_valid, dma_wr_beat_ready;
+  hbv_wr_req_t           dma_wr_req       [NC];
+  hbv_wr_beat_t          dma_wr_beat      [NC];
+  logic         [NC-1:0] dma_wr_rsp_valid;
+  hbv_wr_rsp_t           dma_wr_rsp;
+  logic                  rd_credit;
+
+  logic [AXI_ID_W-1:0] m_awid, m_bid, m_arid, m_rid;
+  logic [AXI_ADDR_W-1:0] m_awaddr, m_araddr;
+  logic [7:0] m_awlen, m_arlen;
+  logic [2:0] m_awsize, m_arsize;
+  logic [1:0] m_awburst, m_arburst, m_bresp, m_rresp;
+  logic m_awvalid, m_awready, m_wlast, m_wvalid, m_wready, m_bvalid, m_bready;
+  logic m_arvalid, m_arready, m_rlast, m_rvalid, m_rready;
+  logic [AXI_DATA_W-1:0] m_wdata, m_rdata;
+  logic [AXI_STRB_W-1:0] m_wstrb;
+
+  hbv_csr u_csr (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .s_axil_awaddr   (awaddr),
+      .s_axil_awvalid  (awvalid),
+      .s_axil_awready  (awready),
+      .s_axil_wdata    (wdata),
+      .s_axil_wstrb    (wstrb),
+      .s_axil_wvalid   (wvalid),
+      .s_axil_wready   (wready),
+      .s_axil_bresp    (bresp),
+      .s_axil_bvalid   (bvalid),
+      .s_axil_bready   (bready),
+      .s_axil_araddr   (araddr),
+      .s_axil_arvalid  (arvalid),
+      .s_axil_arready  (arready),
+      .s_axil_rdata    (rdata),
+      .s_axil_rresp    (rresp),
+      .s_axil_rvalid   (rvalid),
+      .s_axil_rready   (rready),
+      .rd_req_valid_o  (rd_req_valid),
+      .rd_req_ready_i  (rd_req_ready),
+      .rd_req_o        (rd_req),
+      .rd_beat_valid_i (dma_rd_beat_valid[CLIENT_RING]),
+      .rd_beat_i       (dma_rd_beat[CLIENT_RING]),
+      .rd_credit_o     (rd_credit),
+      .wr_req_valid_o  (wr_req_valid),
+      .wr_req_ready_i  (wr_req_ready),
+      .wr_req_o        (wr_req),
+      .wr_beat_valid_o (wr_beat_valid),
+      .wr_beat_ready_i (wr_beat_ready),
+      .wr_beat_o       (wr_beat),
+      .wr_rsp_valid_i  (dma_wr_rsp_valid[CLIENT_RING]),
+      .wr_rsp_i        (dma_wr_rsp),
+      .drain_o         (drain),
+      .bus_idle_i      (bus_idle),
+      .desc_valid_o    (desc_valid),
+      .desc_ready_i    (desc_ready),
+      .desc_o          (desc),
+      .desc_index_o    (desc_index),
+      .cpl_valid_i     (cpl_valid),
+      .cpl_ready_o     (cpl_ready),
+      .cpl_i           (cpl),
+      .abort_valid_o   (abort_valid),
+      .abort_tag_o     (abort_tag),
+      .jobs_busy_i     (jobs_busy),
+      .const_locked_o  (const_locked),
+      .dst_valid_o     (dst_valid),
+      .log_valid_i     (log_valid),
+      .log_code_i      (log_code),
+      .log_info_i      (log_info),
+      .const_wr_valid_o(const_wr_valid),
+      .const_wr_o      (const_wr),
+      .dst_len_o       (dst_len),
+      .dst_rd_slot_i   (dst_rd_slot),
+      .dst_rd_word_i   (dst_rd_word),
+      .dst_rd_data_o   (dst_rd_data),
+      .perf_mul_issue_i(perf_mul),
+      .perf_lin_issue_i(perf_lin),
+      .irq_o           (irq)
+  );
+
+  always_comb begin
+    dma_rd_req_valid               = '0;
+    dma_rd_req_valid[CLIENT_RING]  = rd_req_valid;
+    rd_req_ready                   = dma_rd_req_ready[CLIENT_RING];
+    dma_rd_credit                  = '0;
+    dma_rd_credit[CLIENT_RING]     = rd_credit;
+    dma_wr_req_valid               = '0;
+    dma_wr_req_valid[CLIENT_RING]  = wr_req_valid;
+    wr_req_ready                   = dma_wr_req_ready[CLIENT_RING];
+    dma_wr_beat_valid              = '0;
+    dma_wr_beat_valid[CLIENT_RING] = wr_beat_valid;
+    wr_beat_ready                  = dma_wr_beat_ready[CLIENT_RING];
+    for (int unsigned c = 0; c < NC; c++) begin
+      dma_rd_req[c]  = (c == 0) ? rd_req : '0;
+      dma_wr_req[c]  = (c == 0) ? wr_req : '0;
+      dma_wr_beat[c] = (c == 0) ? wr_beat : '0;
+    end
+  end
+
+  hbv_dma u_dma (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .drain_i        (drain),
+      .rd_req_valid_i (dma_rd_req_valid),
+      .rd_req_ready_o (dma_rd_req_ready),
+      .rd_req_i       (dma_rd_req),
+      .rd_beat_valid_o(dma_rd_beat_valid),
+      .rd_beat_o      (dma_rd_beat),
+      .rd_credit_i    (dma_rd_credit),
+      .wr_req_valid_i (dma_wr_req_valid),
+      .wr_req_ready_o (dma_wr_req_ready),
+      .wr_req_i       (dma_wr_req),
+      .wr_beat_valid_i(dma_wr_beat_valid),
+      .wr_beat_ready_o(dma_wr_beat_ready),
+      .wr_beat_i      (dma_wr_beat),
+      .wr_rsp_valid_o (dma_wr_rsp_valid),
+      .wr_rsp_o       (dma_wr_rsp),
+      .fail_valid_o   (),
+      .fail_o         (),
+      .budget_valid_i (1'b0),
+      .budget_ctx_i   ('0),
+      .budget_bytes_i ('0),
+      .flush_valid_i  (1'b0),
+      .flush_ctx_i    ('0),
+      .idle_o         (),
+      .bus_idle_o     (bus_idle),
+      .m_axi_awid     (m_awid),
+      .m_axi_awaddr   (m_awaddr),
+      .m_axi_awlen    (m_awlen),
+      .m_axi_awsize   (m_awsize),
+      .m_axi_awburst  (m_awburst),
+      .m_axi_awvalid  (m_awvalid),
+      .m_axi_awready  (m_awready),
+      .m_axi_wdata    (m_wdata),
+      .m_axi_wstrb    (m_wstrb),
+      .m_axi_wlast    (m_wlast),
+      .m_axi_wvalid   (m_wvalid),
+      .m_axi_wready   (m_wready),
+      .m_axi_bid      (m_bid),
+      .m_axi_bresp    (m_bresp),
+      .m_axi_bvalid   (m_bvalid),
+      .m_axi_bready   (m_bready),
+      .m_axi_arid     (m_arid),
+      .m_axi_araddr   (m_araddr),
+      .m_axi_arlen    (m_arlen),
+      .m_axi_arsize   (m_arsize),
+      .m_axi_arburst  (m_arburst),
+      .m_axi_arvalid  (m_arvalid),
+      .m_axi_arready  (m_arready),
+      .m_axi_rid      (m_rid),
+      .m_axi_rdata    (m_rdata),
+      .m_axi_rresp    (m_rresp),
+      .m_axi_rlast    (m_rlast),
+      .m_axi_rvalid   (m_rvalid),
+      .m_axi_rready   (m_rready)
+  );
+
+  axi_mem_model u_mem (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .awid   (m_awid),
+      .awaddr (m_awaddr),
+      .awlen  (m_awlen),
+      .awsize (m_awsize),
+      .awburst(m_awburst),
+      .awvalid(m_awvalid),
+      .awready(m_awready),
+      .wdata  (m_wdata),
+      .wstrb  (m_wstrb),
+      .wlast  (m_wlast),
+      .wvalid (m_wvalid),
+      .wready (m_wready),
+      .bid    (m_bid),
+      .bresp  (m_bresp),
+      .bvalid (m_bvalid),
+      .bready (m_bready),
+      .arid   (m_arid),
+      .araddr (m_araddr),
+      .arlen  (m_arlen),
+      .arsize (m_arsize),
+      .arburst(m_arburst),
+      .arvalid(m_arvalid),
+      .arready(m_arready),
+      .rid    (m_rid),
+      .rdata  (m_rdata),
+      .rresp  (m_rresp),
+      .rlast  (m_rlast),
+      .rvalid (m_rvalid),
+      .rready (m_rready)
+  );
+
+  int unsigned errors = 0;
+
+  function automatic void error(string what);
+    errors++;
+    $display("%0t ERROR %s", $time, what);
+  endfunction
+
+  // HOST TASKS
+  // One process performs every register access, and the test steps queue their accesses to it.
+  // This keeps a single copy of the bus sequences in the simulator build.
+  typedef struct {
+    logic        write;
+    logic [11:0] addr;
+    logic [31:0] data;
+  } reg_op_t;
+
+  reg_op_t            reg_ops        [$];
+  logic        [31:0] reg_results    [$];
+  int unsigned        reg_issued = 0;
+  int unsigned        reg_done = 0;
+
+  task automatic reg_access(logic write, logic [11:0] addr, logic [31:0] data,
+                            output logic [31:0] result);
+    int unsigned ticket;
+    ticket = reg_issued++;
+    reg_ops.push_back('{write: write, addr: addr, data: data});
+    while (reg_done <= ticket) @(posedge clk);
+    result = reg_results.pop_front();
+  endtask
+
+  task automatic reg_write(logic [11:0] addr, logic [31:0] data);
+    logic [31:0] unused;
+    reg_access(1'b1, addr, data, unused);
+  endtask
+
+  task automatic reg_read(logic [11:0] addr, output logic [31:0] data);
+    reg_access(1'b0, addr, '0, data);
+  endtask
+
+  initial begin
+    forever begin
+      reg_op_t op;
+      logic [31:0] result;
+      while (reg_ops.size() == 0) @(posedge clk);
+      op = reg_ops.pop_front();
+      result = '0;
+      if (op.write) axil_write(op.addr, op.data);
+      else axil_read(op.addr, result);
+      reg_results.push_back(result);
+      reg_done++;
+    end
+  end
+
+  // Address and data go out in a random order with random gaps.
+  task automatic axil_write(logic [11:0] addr, logic [31:0] data);
+    int unsigned aw_delay = $urandom_range(2);
+    int unsigned w_delay = $urandom_range(2);
+    int unsigned n = 0;
+    logic aw_done = 1'b0;
+    logic w_done = 1'b0;
+    while (!aw_done || !w_done) begin
+      awvalid <= !aw_done && (aw_delay == 0);
+      wvalid  <= !w_done && (w_delay == 0);
+      awaddr  <= addr;
+      wdata   <= data;
+      wstrb   <= 4'hf;
+      @(posedge clk);
+      if (awvalid && awready) aw_done = 1'b1;
+      if (wvalid && wready) w_done = 1'b1;
+      if (aw_delay != 0) aw_delay--;
+      if (w_delay != 0) w_delay--;
+      if (++n == 5000) begin
+        error($sformatf("write of %h not accepted", addr));
+        break;
+      end
+    end
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    bready  <= 1'b1;
+    do @(posedge clk); while (!bvalid);
+    if (bresp != AXI_RESP_OKAY) error("write response");
+    bready <= 1'b0;
+  endtask
+
+  task automatic axil_read(logic [11:0] addr, output logic [31:0] data);
+    arvalid <= 1'b1;
+    araddr  <= addr;
+    do @(posedge clk); while (!arready);
+    arvalid <= 1'b0;
+    rready  <= 1'b1;
+    do @(posedge clk); while (!rvalid);
+    data = rdata;
+    if (rresp != AXI_RESP_OKAY) error("read response");
+    rready <= 1'b0;
+  endtask
+
+  task automatic expect_reg(logic [11:0] addr, logic [31:0] value, string what);
+    logic [31:0] data;
+    reg_read(addr, data);
+    if (data !== value)
+      error($sformatf("%s: register %h reads %h, expected %h", what, addr, data, value));
+  endtask
+
+  task automatic cycles(int unsigned n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // JOB TABLE MODEL
+  typedef struct {
+    logic [RING_IDX_W-1:0] index;
+    hbv_desc_t             desc;
+  } taken_t;
+
+  taken_t                    taken                [$];
+  hbv_cpl_t                  cpl_queue            [$];
+  int unsigned               desc_accept_pct = 50;
+  int unsigned               const_writes = 0;
+  hbv_const_wr_t             const_seen           [$];
+  int unsigned               aborts = 0;
+  logic          [TAG_W-1:0] last_abort_tag;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (desc_valid && desc_ready) taken.push_back('{index: desc_index, desc: desc});
+      desc_ready <= $urandom_range(99) < desc_accept_pct;
+      if (cpl_valid && cpl_ready) void'(cpl_queue.pop_front());
+      if (!cpl_valid || cpl_ready) begin
+        cpl_valid <= cpl_queue.size() != 0;
+        if (cpl_queue.size() != 0) cpl <= cpl_queue[0];
+      end
+      if (const_wr_valid) const_seen.push_back(const_wr);
+      if (abort_valid) begin
+        aborts++;
+        last_abort_tag = abort_tag;
+      end
+    end
+  end
+
+  // DESCRIPTORS AND COMPLETIONS IN HOST MEMORY
+  hbv_desc_t ring_desc[RING_ENTRIES];
+  int unsigned cpl_count[RING_ENTRIES];
+  logic [7:0] sq_tail = 0;
+  logic [7:0] cq_head = 0;
+
+  function automatic hbv_desc_t random_desc();
+    logic [511:0] bits;
+    for (int unsigned i = 0; i < 16; i++) bits[32*i+:32] = $urandom;
+    return hbv_desc_t'(bits);
+  endfunction
+
+  task automatic post(int unsigned n);
+    for (int unsigned i = 0; i < n; i++) begin
+      logic [511:0] bits;
+      ring_desc[sq_tail] = random_desc();
+      bits = ring_desc[sq_tail];
+      for (int unsigned b = 0; b < DESC_BYTES; b++) begin
+        u_mem.poke(SqBase + 64'(64 * sq_tail + b), bits[8*b+:8]);
+      end
+      sq_tail++;
+    end
+    reg_write(SQ_TAIL, 32'(sq_tail));
+  endtask
+
+  // Completes the taken descriptors in a shuffled order and checks each as it is taken.
+  task automatic complete_taken(logic [7:0] status);
+    taken.shuffle();
+    while (taken.size() != 0) begin
+      taken_t   t;
+      hbv_cpl_t c;
+      t = taken.pop_front();
+      if (t.desc != ring_desc[t.index]) error($sformatf("descriptor %0d differs", t.index));
+      c            = '0;
+      c.tag        = t.desc.tag;
+      c.status     = status;
+      c.ring_index = t.index;
+      cpl_queue.push_back(c);
+    end
+  endtask
+
+  // Reads new completions from the ring, checks them and frees their entries.
+  task automatic drain_completions(int unsigned expected);
+    logic [31:0] tail;
+    int unsigned got = 0;
+    int unsigned n = 0;
+    while (got < expected) begin
+      reg_read(CQ_TAIL, tail);
+      while (cq_head != tail[7:0]) begin
+        logic [127:0] bits;
+        hbv_cpl_t c;
+        for (int unsigned b = 0; b < CPL_BYTES; b++)
+        bits[8*b+:8] = u_mem.peek(CqBase + 64'(16 * cq_head + b));
+        c = hbv_cpl_t'(bits);
+        cpl_count[c.ring_index]++;
+        if (c.tag != ring_desc[c.ring_index].tag) error($sformatf("completion %0d tag", cq_head));
+        cq_head++;
+        got++;
+      end
+      reg_write(CQ_HEAD, 32'(cq_head));
+      if (++n == 2000) begin
+        error($sformatf("%0d of %0d completions", got, expected));
+        return;
+      end
+      cycles(10);
+    end
+  endtask
+
+  task automatic run_jobs(int unsigned n);
+    int unsigned k = 0;
+    while (taken.size() < n) begin
+      @(posedge clk);
+      if (++k == 20000) begin
+        error($sformatf("%0d of %0d descriptors taken", taken.size(), n));
+        return;
+      end
+    end
+    complete_taken(8'(ST_OK));
+    drain_completions(n);
+  endtask
+
+  function automatic logic exactly_once(int unsigned first, int unsigned count);
+    for (int unsigned i = first; i < first + count; i++) begin
+      if (cpl_count[i%RING_ENTRIES] != 1) begin
+        $display("ring entry %0d has %0d completions", i % RING_ENTRIES, cpl_count[i%RING_ENTRIES]);
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // TESTS
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+
+  task automatic report(string name, int unsigned errors_before);
+    if (errors == errors_before) begin
+      passed++;
+      $display("PASS %s", name);
+    end else begin
+      failed++;
+      $display("FAIL %s", name);
+    end
+  endtask
+
+  task automatic clear_events();
+    logic [31:0] count;
+    logic [31:0] entry;
+    reg_read(ERRLOG_COUNT, count);
+    repeat (count) reg_read(ERRLOG, entry);
+    reg_write(STICKY, '1);
+    reg_write(IRQ_STATUS, '1);
+  endtask
+
+  task automatic expect_log(logic [6:0] code, logic [23:0] info, string what);
+    logic [31:0] entry;
+    reg_read(ERRLOG, entry);
+    if (entry !== {1'b1, code, info})
+      error($sformatf("%s: log entry %h, expected code %0d info %0h", what, entry, code, info));
+  endtask
+
+  task automatic test_registers();
+    int unsigned e = errors;
+    logic [11:0] read_only[8] = '{
+        ID,
+        BUILD,
+        STATUS,
+        SQ_HEAD,
+        CQ_TAIL,
+        DST_VALID,
+        ERRLOG_COUNT,
+        PERF_CYCLES
+    };
+    expect_reg(ID, 32'h4842_4c53, "ID");
+    expect_reg(BUILD, 32'h0000_0310, "BUILD");
+    expect_reg(STATUS, 32'h11, "STATUS after reset");
+    expect_reg(IRQ_COALESCE, 32'h1, "IRQ_COALESCE after reset");
+    expect_reg(CTRL, 32'h0, "CTRL after reset");
+    reg_write(SQ_BASE_LO, 32'hdead_beef);
+    reg_write(SQ_BASE_HI, 32'h1234_5678);
+    reg_write(CQ_BASE_LO, 32'hdead_beef);
+    reg_write(CQ_BASE_HI, 32'h8765_4321);
+    reg_write(IRQ_COALESCE, 32'hffff_ffff);
+    reg_write(IRQ_ENABLE, 32'hffff_ffff);
+    reg_write(DST_STAGE_LEN, 32'hffff_ff25);
+    reg_write(CONST_INDEX, 32'hffff_ffc1);
+    expect_reg(SQ_BASE_LO, 32'hdead_bec0, "SQ_BASE_LO alignment");
+    expect_reg(SQ_BASE_HI, 32'h1234_5678, "SQ_BASE_HI");
+    expect_reg(CQ_BASE_LO, 32'hdead_bee0, "CQ_BASE_LO alignment");
+    expect_reg(CQ_BASE_HI, 32'h8765_4321, "CQ_BASE_HI");
+    expect_reg(IRQ_COALESCE, 32'hffff_00ff, "IRQ_COALESCE fields");
+    expect_reg(IRQ_ENABLE, 32'h3, "IRQ_ENABLE fields");
+    expect_reg(DST_STAGE_LEN, 32'h25, "DST_STAGE_LEN");
+    expect_reg(CONST_INDEX, 32'h41, "CONST_INDEX");
+    for (int unsigned i = 0; i < 8; i++) begin
+      logic [11:0] a;
+      logic [31:0] old_value;
+      logic [31:0] new_value;
+      a = read_only[i];
+      reg_read(a, old_value);
+      reg_write(a, 32'h5a5a_5a5a);
+      reg_read(a, new_value);
+      if (a != PERF_CYCLES && new_value != old_value)
+        error($sformatf("read-only %h was written", a));
+    end
+    for (int unsigned a = 'h100; a < 'h1000; a += 'h1f4) expect_reg(12'(a), 32'h0, "unmapped");
+    expect_reg(12'h0a0, 32'h0, "unmapped");
+    expect_reg(ABORT, 32'h0, "write-only ABORT");
+    reg_write(ABORT, 32'h0000_01a7);
+    cycles(2);
+    if (aborts != 1 || last_abort_tag != 8'ha7) error("abort not passed on");
+    reg_write(IRQ_COALESCE, 32'h1);
+    reg_write(IRQ_ENABLE, 32'h0);
+    reg_write(SQ_BASE_LO, SqBase[31:0]);
+    reg_write(SQ_BASE_HI, SqBase[63:32]);
+    reg_write(CQ_BASE_LO, CqBase[31:0]);
+    reg_write(CQ_BASE_HI, CqBase[63:32]);
+    report("register access", e);
+  endtask
+
+  task automatic test_constants();
+    int unsigned e = errors;
+    logic [383:0] value;
+    clear_events();
+    const_seen.delete();
+    for (int unsigned i = 0; i < 12; i++) value[32*i+:32] = $urandom;
+    reg_write(CONST_INDEX, 32'd70);
+    for (int unsigned i = 0; i < 5; i++) reg_write(CONST_DATA, $urandom);
+    reg_write(CONST_INDEX, 32'd71);  // restarts the word count
+    for (int unsigned i = 0; i < 12; i++) reg_write(CONST_DATA, value[32*i+:32]);
+    cycles(2);
+    if (const_seen.size() != 1)
+      error($sformatf("%0d constant writes, expected 1", const_seen.size()));
+    else if (const_seen[0].index != 7'd71 || const_seen[0].data != value) error("constant entry");
+    reg_write(CONST_INDEX, 32'd12);
+    for (int unsigned i = 0; i < 12; i++) reg_write(CONST_DATA, value[32*i+:32]);
+    cycles(2);
+    if (const_seen.size() != 1) error("fixed constant entry overwritten");
+    expect_reg(STICKY, 32'h2, "fixed entry refused");
+    expect_log(LOG_CONST_WRITE_REFUSED[6:0], 24'd12, "fixed entry refused");
+    clear_events();
+
+    reg_write(CONST_CTRL, 32'h1);
+    expect_reg(STATUS, 32'h19, "locked");
+    if (!const_locked) error("lock not exported");
+    reg_write(CONST_INDEX, 32'd80);
+    for (int unsigned i = 0; i < 12; i++) reg_write(CONST_DATA, value[32*i+:32]);
+    cycles(2);
+    if (const_seen.size() != 1) error("constant written while locked");
+    expect_reg(STICKY, 32'h2, "write while locked");
+    expect_reg(ERRLOG_COUNT, 32'd12, "one entry per refused write");
+    expect_log(LOG_CONST_WRITE_REFUSED[6:0], 24'd80, "write while locked");
+    expect_reg(IRQ_STATUS, 32'h2, "error interrupt");
+    clear_events();
+
+    jobs_busy = 1'b1;
+    reg_write(CONST_CTRL, 32'h0);
+    if (!const_locked) error("unlocked while busy");
+    expect_reg(STICKY, 32'h1, "unlock while busy");
+    expect_log(LOG_UNLOCK_REFUSED[6:0], 24'd0, "unlock while busy");
+    jobs_busy = 1'b0;
+    reg_write(CONST_CTRL, 32'h0);
+    if (const_locked) error("unlock refused while idle");
+    clear_events();
+    report("constant table lock and refusals", e);
+  endtask
+
+  task automatic test_dst();
+    int unsigned e = errors;
+    logic [7:0] bytes[64 * 4];
+    clear_events();
+    for (int unsigned i = 0; i < 256; i++) bytes[i] = 8'($urandom);
+    reg_write(DST_STAGE_LEN, 32'd0);
+    reg_write(DST_COMMIT, 32'd2);
+    expect_reg(STICKY, 32'h4, "commit of length 0");
+    expect_log(LOG_DST_COMMIT_REFUSED[6:0], 24'd2, "commit of length 0");
+    clear_events();
+    reg_write(DST_STAGE_LEN, 32'd43);
+    for (int unsigned w = 0; w < 11; w++) begin
+      reg_write(DST_STAGE_DATA, {bytes[4*w+3], bytes[4*w+2], bytes[4*w+1], bytes[4*w]});
+    end
+    jobs_busy = 1'b1;
+    reg_write(DST_COMMIT, 32'd3);
+    jobs_busy = 1'b0;
+    expect_reg(DST_VALID, 32'h0, "commit while busy");
+    expect_reg(STICKY, 32'h4, "commit while busy");
+    expect_log(LOG_DST_COMMIT_REFUSED[6:0], 24'd3, "commit while busy");
+    reg_write(DST_COMMIT, 32'd3);
+    expect_reg(DST_VALID, 32'h8, "commit");
+    if (dst_len[3*8+:8] != 8'd43) error("DST length");
+    for (int unsigned w = 0; w < 11; w++) begin
+      @(negedge clk);
+      dst_rd_slot = 3'd3;
+      dst_rd_word = 6'(w);
+      @(negedge clk);
+      if (dst_rd_data != {bytes[4*w+3], bytes[4*w+2], bytes[4*w+1], bytes[4*w]}) begin
+        error($sformatf("DST word %0d reads %h", w, dst_rd_data));
+      end
+    end
+    reg_write(DST_STAGE_LEN, 32'd4);  // restarts the word count
+    reg_write(DST_STAGE_DATA, 32'h0403_0201);
+    reg_write(DST_COMMIT, 32'd7);
+    expect_reg(DST_VALID, 32'h88, "second commit");
+    @(negedge clk);
+    dst_rd_slot = 3'd7;
+    dst_rd_word = 6'd0;
+    @(negedge clk);
+    if (dst_rd_data != 32'h0403_0201) error("DST slot 7");
+    if (dst_len[7*8+:8] != 8'd4 || dst_len[3*8+:8] != 8'd43) error("DST lengths");
+    clear_events();
+    report("DST staging, commit and refusals", e);
+  endtask
+
+  task automatic test_rings();
+    int unsigned e = errors;
+    int unsigned first = sq_tail;
+    clear_events();
+    reg_write(IRQ_ENABLE, 32'h1);
+    reg_write(CTRL, 32'h1);
+    post(40);
+    run_jobs(40);
+    expect_reg(SQ_HEAD, 32'(sq_tail), "SQ_HEAD");
+    expect_reg(CQ_TAIL, 32'(cq_head), "CQ_TAIL");
+    expect_reg(PERF_COMPLETIONS, 32'd40, "PERF_COMPLETIONS");
+    expect_reg(PERF_COMPLETIONS + 12'h4, 32'd0, "PERF_COMPLETIONS high");
+    if (!exactly_once(first, 40)) error("completion count");
+    if (!irq) error("no completion interrupt");
+    expect_reg(STICKY, 32'h0, "no errors");
+    report("ring fetch and completion", e);
+  endtask
+
+  task automatic test_fetch_error();
+    int unsigned e = errors;
+    int unsigned first = sq_tail;
+    logic [63:0] bad;
+    clear_events();
+    bad = SqBase + 64'(64 * ((sq_tail + 5) % 256) + 32);
+    u_mem.store.windows.push_back('{lo: bad, hi: bad + 16, resp: AXI_RESP_SLVERR});
+    post(12);
+    run_jobs(5);
+    cycles(200);
+    expect_reg(STATUS, 32'h13, "submission queue stopped");
+    expect_reg(SQ_HEAD, 32'((first + 5) % 256), "SQ_HEAD held");
+    expect_reg(STICKY, 32'h8, "fetch error sticky");
+    expect_log(LOG_SQ_FETCH_ERROR[6:0], 24'((first + 5) % 256), "fetch error");
+    expect_reg(IRQ_STATUS, 32'h3, "error interrupt");
+    if (taken.size() != 0) error("descriptor passed on after a fetch error");
+    reg_write(RESTART, 32'h1);
+    cycles(200);
+    expect_reg(STATUS, 32'h13, "stopped again on retry");
+    u_mem.store.windows.delete();
+    reg_write(RESTART, 32'h1);
+    run_jobs(7);
+    expect_reg(STATUS, 32'h11, "running after restart");
+    if (!exactly_once(first, 12)) error("completion count");
+    clear_events();
+    report("descriptor fetch error and restart", e);
+  endtask
+
+  task automatic test_write_error();
+    int unsigned e = errors;
+    int unsigned first = sq_tail;
+    logic [63:0] bad;
+    logic [31:0] value;
+    clear_events();
+    bad = CqBase + 64'(16 * ((cq_head + 3) % 256));
+    u_mem.store.windows.push_back('{lo: bad, hi: bad + 16, resp: AXI_RESP_DECERR});
+    post(10);
+    while (taken.size() < 10) @(posedge clk);
+    complete_taken(8'(ST_OK));
+    drain_completions(3);
+    cycles(300);
+    expect_reg(STATUS, 32'h14, "completion queue stopped");
+    expect_reg(CQ_TAIL, 32'(cq_head), "CQ_TAIL held");
+    expect_reg(STICKY, 32'h10, "write error sticky");
+    expect_log(LOG_CQ_WRITE_ERROR[6:0], 24'(cq_head), "write error");
+    reg_write(RESTART, 32'h2);
+    cycles(300);
+    expect_reg(STATUS, 32'h14, "stopped again on retry");
+    reg_read(ERRLOG_COUNT, value);
+    if (value != 1) error("retry error not logged");
+    u_mem.store.windows.delete();
+    reg_write(RESTART, 32'h2);
+    drain_completions(7);
+    expect_reg(STATUS, 32'h11, "running after restart");
+    if (!exactly_once(first, 10)) error("completion count");
+    clear_events();
+    report("completion write error and restart", e);
+  endtask
+
+  task automatic test_full_ring();
+    int unsigned e = errors;
+    int unsigned first = sq_tail;
+    logic [7:0] tail;
+    tail = cq_head;
+    // Announce four free entries, so that the ring is full after three completions.
+    reg_write(CQ_HEAD, 32'(8'(tail + 4)));
+    post(8);
+    while (taken.size() < 8) @(posedge clk);
+    complete_taken(8'(ST_OK));
+    cycles(400);
+    expect_reg(CQ_TAIL, 32'(8'(tail + 3)), "full ring");
+    if (cpl_queue.size() != 5)
+      error($sformatf("%0d completions wait, expected 5", cpl_queue.size()));
+    if (cpl_ready) error("completion accepted with a full ring");
+    drain_completions(8);
+    if (!exactly_once(first, 8)) error("completion count");
+    report("full completion ring", e);
+  endtask
+
+  task automatic test_coalescing();
+    int unsigned e = errors;
+    int unsigned waited;
+    reg_write(IRQ_STATUS, '1);
+    reg_write(IRQ_ENABLE, 32'h1);
+    reg_write(IRQ_COALESCE, 32'h4);
+    post(3);
+    run_jobs(3);
+    cycles(20);
+    if (irq) error("interrupt before the count threshold");
+    post(1);
+    run_jobs(1);
+    cycles(5);
+    if (!irq) error("no interrupt at the count threshold");
+    reg_write(IRQ_STATUS, 32'h1);
+    cycles(2);
+    if (irq) error("interrupt not cleared");
+
+    reg_write(IRQ_COALESCE, 32'h0190_0040);  // 400 cycles or 64 completions
+    post(1);
+    while (taken.size() < 1) @(posedge clk);
+    complete_taken(8'(ST_OK));
+    while (cpl_queue.size() != 0) @(posedge clk);
+    while (!u_csr.cpl_written) @(posedge clk);
+    waited = 0;
+    while (!irq && waited < 1000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited < 395 || waited > 410) error($sformatf("timer interrupt after %0d cycles", waited));
+    drain_completions(1);
+    reg_write(IRQ_STATUS, 32'h1);
+    reg_write(IRQ_COALESCE, 32'h0);  // threshold 0 acts as 1
+    post(1);
+    run_jobs(1);
+    cycles(5);
+    if (!irq) error("threshold 0 does not act as 1");
+    reg_write(IRQ_STATUS, '1);
+    reg_write(IRQ_COALESCE, 32'h1);
+    report("interrupt coalescing by count and timer", e);
+  endtask
+
+  task automatic test_errlog();
+    int unsigned e = errors;
+    clear_events();
+    for (int unsigned i = 0; i < 18; i++) begin
+      @(negedge clk);
+      log_valid = 1'b1;
+      log_code  = (i == 3) ? LOG_ABORT_UNKNOWN_TAG : 8'h30 + 8'(i);
+      log_info  = 24'h100 + 24'(i);
+    end
+    @(negedge clk);
+    log_valid = 1'b0;
+    expect_reg(ERRLOG_COUNT, 32'd16, "log full");
+    expect_reg(STICKY, 32'h60, "overflow and unknown tag");
+    expect_reg(IRQ_STATUS, 32'h2, "error interrupt");
+    for (int unsigned i = 0; i < 16; i++) begin
+      expect_log((i == 3) ? LOG_ABORT_UNKNOWN_TAG[6:0] : 7'h30 + 7'(i), 24'h100 + 24'(i),
+                 "log order");
+    end
+    expect_reg(ERRLOG, 32'h0, "empty log");
+    reg_write(STICKY, 32'h20);
+    expect_reg(STICKY, 32'h40, "write one to clear");
+    clear_events();
+    report("error log", e);
+  endtask
+
+  task automatic test_counters();
+    int unsigned e = errors;
+    logic [31:0] lo1;
+    logic [31:0] lo2;
+    logic [31:0] hi;
+    for (int unsigned i = 0; i < 30; i++) begin
+      @(negedge clk);
+      perf_mul = (i % 3) == 0;
+      perf_lin = (i % 5) == 0;
+    end
+    @(negedge clk);
+    perf_mul = 1'b0;
+    perf_lin = 1'b0;
+    expect_reg(PERF_MUL, 32'd10, "multiply issues");
+    expect_reg(PERF_LIN, 32'd6, "linear issues");
+    reg_read(PERF_CYCLES, lo1);
+    reg_read(PERF_CYCLES + 12'h4, hi);
+    reg_read(PERF_CYCLES, lo2);
+    if (hi != 0 || lo2 <= lo1) error("cycle counter");
+    u_csr.counter_q[0] = 64'h0000_0005_ffff_fff0;
+    reg_read(PERF_CYCLES, lo1);
+    cycles(40);
+    reg_read(PERF_CYCLES + 12'h4, hi);
+    if (hi != 32'h5) error($sformatf("high word %h not latched at the low read", hi));
+    report("performance counters", e);
+  endtask
+
+  task automatic test_unlock_race();
+    int unsigned e = errors;
+    clear_events();
+    reg_write(CONST_CTRL, 32'h1);
+    desc_accept_pct = 0;
+    post(1);
+    while (!desc_valid) @(posedge clk);
+    reg_write(CONST_CTRL, 32'h0);
+    if (!const_locked) error("unlocked while a descriptor is on offer");
+    reg_write(DST_COMMIT, 32'd1);
+    expect_reg(DST_VALID, 32'h88, "commit while a descriptor is on offer");
+    expect_reg(STICKY, 32'h5, "refusals");
+    desc_accept_pct = 50;
+    run_jobs(1);
+    reg_write(CONST_CTRL, 32'h0);
+    if (const_locked) error("unlock refused after the job");
+    clear_events();
+    report("unlock and commit against admission", e);
+  endtask
+
+  task automatic test_drain();
+    int unsigned e = errors;
+    int unsigned ar_before;
+    reg_write(CTRL, 32'h3);
+    ar_before = u_mem.ar_count;
+    post(2);
+    cycles(200);
+    if (u_mem.ar_count != ar_before) error("descriptor fetched while draining");
+    expect_reg(STATUS, 32'h10, "bus idle while draining");
+    reg_write(CTRL, 32'h1);
+    run_jobs(2);
+    report("drain", e);
+  endtask
+
+  initial begin
+    awvalid     = 1'b0;
+    wvalid      = 1'b0;
+    bready      = 1'b0;
+    arvalid     = 1'b0;
+    rready      = 1'b0;
+    awaddr      = '0;
+    araddr      = '0;
+    wdata       = '0;
+    wstrb       = '0;
+    cpl_valid   = 1'b0;
+    cpl         = '0;
+    desc_ready  = 1'b0;
+    jobs_busy   = 1'b0;
+    log_valid   = 1'b0;
+    log_code    = '0;
+    log_info    = '0;
+    perf_mul    = 1'b0;
+    perf_lin    = 1'b0;
+    dst_rd_slot = '0;
+    dst_rd_word = '0;
+    for (int unsigned i = 0; i < RING_ENTRIES; i++) cpl_count[i] = 0;
+    cycles(3);
+    if (awready || wready || arready || irq) error("register port active in reset");
+    rst_n = 1'b1;
+
+    test_registers();
+    test_constants();
+    test_dst();
+    test_rings();
+    test_fetch_error();
+    test_write_error();
+    test_full_ring();
+    test_coalescing();
+    test_errlog();
+    test_counters();
+    test_unlock_race();
+    test_drain();
+
+    if (u_mem.errors != 0) begin
+      $display("memory model reported %0d errors", u_mem.errors);
+      if (failed == 0) failed = 1;
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "csr unit tests failed");
+    $finish;
+  end
+
+  initial begin
+    #4_000_000;
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "watchdog");
+  end
+
+endmodule

@@ -1,0 +1,645 @@
+// Host register block: AXI4-Lite slave, rings, tables, error log, interrupt and counters.
+module hbv_csr #(
+    parameter hbv_pkg::hbv_cfg_t Cfg        = hbv_pkg::HBV_CFG_DEFAULT,
+    parameter type               rd_req_t   = hbv_pkg::hbv_rd_req_t,
+    parameter type               rd_beat_t  = hbv_pkg::hbv_rd_beat_t,
+    parameter type               wr_req_t   = hbv_pkg::hbv_wr_req_t,
+    parameter type               wr_beat_t  = hbv_pkg::hbv_wr_beat_t,
+    parameter type               wr_rsp_t   = hbv_pkg::hbv_wr_rsp_t,
+    parameter type               desc_t     = hbv_pkg::hbv_desc_t,
+    parameter type               cpl_t      = hbv_pkg::hbv_cpl_t,
+    parameter type               const_wr_t = hbv_pkg::hbv_const_wr_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [hbv_pkg::AXIL_ADDR_W-1:0] s_axil_awaddr,   // bits 1:0 select no register
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                            s_axil_awvalid,
+    output logic                            s_axil_awready,
+    input  logic [hbv_pkg::AXIL_DATA_W-1:0] s_axil_wdata,
+    input  logic [                     3:0] s_axil_wstrb,    // every write is a full-word write
+    input  logic                            s_axil_wvalid,
+    output logic                            s_axil_wready,
+    output logic [                     1:0] s_axil_bresp,
+    output logic                            s_axil_bvalid,
+    input  logic                            s_axil_bready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [hbv_pkg::AXIL_ADDR_W-1:0] s_axil_araddr,   // bits 1:0 select no register
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                            s_axil_arvalid,
+    output logic                            s_axil_arready,
+    output logic [hbv_pkg::AXIL_DATA_W-1:0] s_axil_rdata,
+    output logic [                     1:0] s_axil_rresp,
+    output logic                            s_axil_rvalid,
+    input  logic                            s_axil_rready,
+
+    output logic    rd_req_valid_o,
+    input  logic    rd_req_ready_i,
+    output rd_req_t rd_req_o,
+
+    input  logic     rd_beat_valid_i,
+    input  rd_beat_t rd_beat_i,
+    output logic     rd_credit_o,
+
+    output logic    wr_req_valid_o,
+    input  logic    wr_req_ready_i,
+    output wr_req_t wr_req_o,
+
+    output logic     wr_beat_valid_o,
+    input  logic     wr_beat_ready_i,
+    output wr_beat_t wr_beat_o,
+
+    input logic    wr_rsp_valid_i,
+    input wr_rsp_t wr_rsp_i,
+
+    output logic drain_o,
+    input  logic bus_idle_i,
+
+    output logic                            desc_valid_o,
+    input  logic                            desc_ready_i,
+    output desc_t                           desc_o,
+    output logic  [hbv_pkg::RING_IDX_W-1:0] desc_index_o,
+
+    input  logic cpl_valid_i,
+    output logic cpl_ready_o,
+    input  cpl_t cpl_i,
+
+    output logic                      abort_valid_o,
+    output logic [hbv_pkg::TAG_W-1:0] abort_tag_o,
+
+    input  logic                          jobs_busy_i,
+    output logic                          const_locked_o,
+    output logic [hbv_pkg::DST_SLOTS-1:0] dst_valid_o,
+
+    input logic        log_valid_i,
+    input logic [ 7:0] log_code_i,
+    input logic [23:0] log_info_i,
+
+    output logic      const_wr_valid_o,
+    output const_wr_t const_wr_o,
+
+    output logic [hbv_pkg::DST_SLOTS*8-1:0] dst_len_o,
+    input  logic [ hbv_pkg::DST_SLOT_W-1:0] dst_rd_slot_i,
+    input  logic [                     5:0] dst_rd_word_i,
+    output logic [                    31:0] dst_rd_data_o,
+
+    input logic perf_mul_issue_i,
+    input logic perf_lin_issue_i,
+
+    output logic irq_o
+);
+
+  import hbv_pkg::*;
+
+  // REGISTER OFFSETS
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegBuild = 12'h004;
+  localparam logic [11:0] RegCtrl = 12'h008;
+  localparam logic [11:0] RegStatus = 12'h00c;
+  localparam logic [11:0] RegSqBaseLo = 12'h010;
+  localparam logic [11:0] RegSqBaseHi = 12'h014;
+  localparam logic [11:0] RegSqHead = 12'h018;
+  localparam logic [11:0] RegSqTail = 12'h01c;
+  localparam logic [11:0] RegCqBaseLo = 12'h020;
+  localparam logic [11:0] RegCqBaseHi = 12'h024;
+  localparam logic [11:0] RegCqTail = 12'h028;
+  localparam logic [11:0] RegCqHead = 12'h02c;
+  localparam logic [11:0] RegAbort = 12'h030;
+  localparam logic [11:0] RegRestart = 12'h034;
+  localparam logic [11:0] RegIrqStatus = 12'h040;
+  localparam logic [11:0] RegIrqEnable = 12'h044;
+  localparam logic [11:0] RegIrqCoalesce = 12'h048;
+  localparam logic [11:0] RegSticky = 12'h050;
+  localparam logic [11:0] RegErrlog = 12'h060;
+  localparam logic [11:0] RegErrlogCount = 12'h064;
+  localparam logic [11:0] RegConstCtrl = 12'h080;
+  localparam logic [11:0] RegConstIndex = 12'h084;
+  localparam logic [11:0] RegConstData = 12'h088;
+  localparam logic [11:0] RegDstStageLen = 12'h090;
+  localparam logic [11:0] RegDstStageData = 12'h094;
+  localparam logic [11:0] RegDstCommit = 12'h098;
+  localparam logic [11:0] RegDstValid = 12'h09c;
+  localparam logic [11:0] RegPerfBase = 12'h0c0;  // four counters, 8 bytes each
+
+  localparam logic [31:0] IdValue = 32'h4842_4c53;
+  localparam int unsigned NumCounters = 4;
+  localparam int unsigned LogDepth = 16;
+  localparam int unsigned ConstWords = FP_W / AXIL_DATA_W;
+
+  // STICKY BITS
+  localparam int unsigned StUnlock = 0;
+  localparam int unsigned StConstWrite = 1;
+  localparam int unsigned StDstCommit = 2;
+  localparam int unsigned StFetch = 3;
+  localparam int unsigned StCplWrite = 4;
+  localparam int unsigned StOverflow = 5;
+  localparam int unsigned StAbortTag = 6;
+  localparam int unsigned StickyW = 7;
+
+  // SHARED SIGNALS
+  logic                   ring_desc_valid;
+  logic                   dst_busy;
+  logic                   read_en;
+  logic [AXIL_ADDR_W-1:0] read_addr;
+  logic                   dst_commit;
+  logic                   commit_wait_q;
+
+  // AXI4-LITE WRITE
+  // Address and data are taken in either order. A write is held while the DST copy runs or an
+  // event of the previous write still waits for the error log. The response of a DST commit
+  // waits for the end of the copy, so the host sees the slot valid once the write completes.
+  logic                   running_q;
+  logic                   aw_held_q;
+  logic [AXIL_ADDR_W-1:2] aw_addr_q;
+  logic                   w_held_q;
+  logic [AXIL_DATA_W-1:0] w_data_q;
+  logic                   write_hold;
+  logic                   write_en;
+  logic [AXIL_ADDR_W-1:0] write_addr;
+  logic [AXIL_DATA_W-1:0] write_data;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) running_q <= 1'b0;
+    else running_q <= 1'b1;
+  end
+
+  assign s_axil_awready = running_q && !aw_held_q;
+  assign s_axil_wready  = running_q && !w_held_q;
+  assign s_axil_bresp   = AXI_RESP_OKAY;
+  assign write_en       = aw_held_q && w_held_q && !s_axil_bvalid && !commit_wait_q && !write_hold;
+  assign write_addr     = {aw_addr_q, 2'b00};
+  assign write_data     = w_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_held_q     <= 1'b0;
+      w_held_q      <= 1'b0;
+      s_axil_bvalid <= 1'b0;
+      commit_wait_q <= 1'b0;
+    end else begin
+      if (s_axil_awvalid && s_axil_awready) aw_held_q <= 1'b1;
+      else if (write_en) aw_held_q <= 1'b0;
+      if (s_axil_wvalid && s_axil_wready) w_held_q <= 1'b1;
+      else if (write_en) w_held_q <= 1'b0;
+      if (write_en && !dst_commit) s_axil_bvalid <= 1'b1;
+      else if (commit_wait_q && !dst_busy) s_axil_bvalid <= 1'b1;
+      else if (s_axil_bready) s_axil_bvalid <= 1'b0;
+      if (dst_commit) commit_wait_q <= 1'b1;
+      else if (!dst_busy) commit_wait_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s_axil_awvalid && s_axil_awready) aw_addr_q <= s_axil_awaddr[AXIL_ADDR_W-1:2];
+    if (s_axil_wvalid && s_axil_wready) w_data_q <= s_axil_wdata;
+  end
+
+  function automatic logic wr_hit(logic [11:0] offset);
+    return write_en && (write_addr == offset);
+  endfunction
+
+  // CONTROL AND RING REGISTERS
+  logic                  enable_q;
+  logic [AXI_ADDR_W-1:6] sq_base_q;
+  logic [RING_IDX_W-1:0] sq_tail_q;
+  logic [AXI_ADDR_W-1:4] cq_base_q;
+  logic [RING_IDX_W-1:0] cq_head_q;
+  logic                  sq_restart;
+  logic                  cq_restart;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q      <= 1'b0;
+      drain_o       <= 1'b0;
+      sq_base_q     <= '0;
+      sq_tail_q     <= '0;
+      cq_base_q     <= '0;
+      cq_head_q     <= '0;
+      abort_valid_o <= 1'b0;
+      abort_tag_o   <= '0;
+      sq_restart    <= 1'b0;
+      cq_restart    <= 1'b0;
+    end else begin
+      abort_valid_o <= wr_hit(RegAbort);
+      sq_restart    <= wr_hit(RegRestart) && write_data[0];
+      cq_restart    <= wr_hit(RegRestart) && write_data[1];
+      if (wr_hit(RegCtrl)) begin
+        enable_q <= write_data[0];
+        drain_o  <= write_data[1];
+      end
+      if (wr_hit(RegSqBaseLo)) sq_base_q[31:6] <= write_data[31:6];
+      if (wr_hit(RegSqBaseHi)) sq_base_q[63:32] <= write_data;
+      if (wr_hit(RegSqTail)) sq_tail_q <= write_data[RING_IDX_W-1:0];
+      if (wr_hit(RegCqBaseLo)) cq_base_q[31:4] <= write_data[31:4];
+      if (wr_hit(RegCqBaseHi)) cq_base_q[63:32] <= write_data;
+      if (wr_hit(RegCqHead)) cq_head_q <= write_data[RING_IDX_W-1:0];
+      if (wr_hit(RegAbort)) abort_tag_o <= write_data[TAG_W-1:0];
+    end
+  end
+
+  // RINGS
+  logic [RING_IDX_W-1:0] sq_head;
+  logic [RING_IDX_W-1:0] cq_tail;
+  logic                  sq_stopped;
+  logic                  cq_stopped;
+  logic                  ring_idle;
+  logic                  fetch_error;
+  logic                  write_error;
+  logic                  cpl_written;
+
+  hbv_csr_ring #(
+      .rd_req_t (rd_req_t),
+      .rd_beat_t(rd_beat_t),
+      .wr_req_t (wr_req_t),
+      .wr_beat_t(wr_beat_t),
+      .wr_rsp_t (wr_rsp_t),
+      .desc_t   (desc_t),
+      .cpl_t    (cpl_t)
+  ) u_ring (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .enable_i       (enable_q && !dst_busy),
+      .sq_base_i      (sq_base_q),
+      .sq_tail_i      (sq_tail_q),
+      .sq_head_o      (sq_head),
+      .sq_stopped_o   (sq_stopped),
+      .sq_restart_i   (sq_restart),
+      .cq_base_i      (cq_base_q),
+      .cq_head_i      (cq_head_q),
+      .cq_tail_o      (cq_tail),
+      .cq_stopped_o   (cq_stopped),
+      .cq_restart_i   (cq_restart),
+      .idle_o         (ring_idle),
+      .fetch_error_o  (fetch_error),
+      .write_error_o  (write_error),
+      .cpl_written_o  (cpl_written),
+      .rd_req_valid_o (rd_req_valid_o),
+      .rd_req_ready_i (rd_req_ready_i),
+      .rd_req_o       (rd_req_o),
+      .rd_beat_valid_i(rd_beat_valid_i),
+      .rd_beat_i      (rd_beat_i),
+      .rd_credit_o    (rd_credit_o),
+      .wr_req_valid_o (wr_req_valid_o),
+      .wr_req_ready_i (wr_req_ready_i),
+      .wr_req_o       (wr_req_o),
+      .wr_beat_valid_o(wr_beat_valid_o),
+      .wr_beat_ready_i(wr_beat_ready_i),
+      .wr_beat_o      (wr_beat_o),
+      .wr_rsp_valid_i (wr_rsp_valid_i),
+      .wr_rsp_i       (wr_rsp_i),
+      .desc_valid_o   (ring_desc_valid),
+      .desc_ready_i   (desc_ready_i && !dst_busy),
+      .desc_o         (desc_o),
+      .desc_index_o   (desc_index_o),
+      .cpl_valid_i    (cpl_valid_i),
+      .cpl_ready_o    (cpl_ready_o),
+      .cpl_i          (cpl_i)
+  );
+
+  // TABLE REFUSALS
+  // A descriptor on offer, or taken in the previous cycle, counts as a job being validated, so
+  // an unlock or commit in the same cycle as an admission is refused.
+  logic desc_taken_q;
+  logic tables_busy;
+
+  assign desc_valid_o = ring_desc_valid && !dst_busy;
+  assign tables_busy  = jobs_busy_i || ring_desc_valid || desc_taken_q || dst_busy;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) desc_taken_q <= 1'b0;
+    else desc_taken_q <= desc_valid_o && desc_ready_i;
+  end
+
+  // CONSTANT TABLE WINDOW
+  logic                        lock_q;
+  logic [         CONST_W-1:0] const_index_q;
+  logic [                 3:0] const_word_q;
+  logic [FP_W-AXIL_DATA_W-1:0] const_stage_q;
+  logic                        unlock_refused;
+  logic                        const_refused;
+  logic                        const_last;
+
+  assign unlock_refused = wr_hit(RegConstCtrl) && !write_data[0] && lock_q && tables_busy;
+  assign const_last = const_word_q == 4'(ConstWords - 1);
+  assign const_refused = wr_hit(
+      RegConstData
+  ) && (lock_q || (const_last && (const_index_q < CONST_W'(CONST_LOADED_BASE))));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_q           <= 1'b0;
+      const_index_q    <= '0;
+      const_word_q     <= '0;
+      const_wr_valid_o <= 1'b0;
+    end else begin
+      const_wr_valid_o <= 1'b0;
+      if (wr_hit(RegConstCtrl)) begin
+        if (write_data[0]) lock_q <= 1'b1;
+        else if (!tables_busy) lock_q <= 1'b0;
+      end
+      if (wr_hit(RegConstIndex)) begin
+        const_index_q <= write_data[CONST_W-1:0];
+        const_word_q  <= '0;
+      end
+      if (wr_hit(RegConstData) && !lock_q) begin
+        const_word_q <= const_last ? '0 : const_word_q + 1'b1;
+        if (const_last && !const_refused) const_wr_valid_o <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wr_hit(RegConstData) && !lock_q) begin
+      for (int unsigned i = 0; i < ConstWords - 1; i++) begin
+        if (const_word_q == 4'(i)) const_stage_q[i*AXIL_DATA_W+:AXIL_DATA_W] <= write_data;
+      end
+      if (const_last) begin
+        const_wr_o.index <= const_index_q;
+        const_wr_o.data  <= {write_data, const_stage_q};
+      end
+    end
+  end
+
+  assign const_locked_o = lock_q;
+
+  // DST TABLE
+  logic [7:0] dst_stage_len;
+  logic       dst_refused;
+
+  assign dst_refused = wr_hit(RegDstCommit) && (tables_busy || (dst_stage_len == '0));
+  assign dst_commit  = wr_hit(RegDstCommit) && !dst_refused;
+
+  hbv_csr_dst u_dst (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .stage_write_i    (wr_hit(RegDstStageData)),
+      .stage_data_i     (write_data),
+      .stage_len_write_i(wr_hit(RegDstStageLen)),
+      .stage_len_i      (write_data[7:0]),
+      .stage_len_o      (dst_stage_len),
+      .commit_i         (dst_commit),
+      .commit_slot_i    (write_data[DST_SLOT_W-1:0]),
+      .busy_o           (dst_busy),
+      .dst_valid_o      (dst_valid_o),
+      .dst_len_o        (dst_len_o),
+      .dst_rd_slot_i    (dst_rd_slot_i),
+      .dst_rd_word_i    (dst_rd_word_i),
+      .dst_rd_data_o    (dst_rd_data_o)
+  );
+
+  // ERROR EVENTS
+  // Job-table entries go to the log at once. Events of this block wait in their own registers,
+  // and a register write is held while its event waits.
+  typedef struct packed {
+    logic [6:0]  code;
+    logic [23:0] info;
+  } log_entry_t;
+
+  logic                                reg_event_q;
+  log_entry_t                          reg_entry_q;
+  logic                                fetch_event_q;
+  log_entry_t                          fetch_entry_q;
+  logic                                cpl_event_q;
+  log_entry_t                          cpl_entry_q;
+  logic                                log_push;
+  log_entry_t                          log_entry;
+  logic                                log_ready;
+  logic                                log_pop;
+  logic                                log_valid;
+  log_entry_t                          log_head;
+  logic       [$clog2(LogDepth+1)-1:0] log_count;
+  logic                                take_fetch;
+  logic                                take_cpl;
+  logic                                take_reg;
+  logic       [           StickyW-1:0] sticky_q;
+  logic       [           StickyW-1:0] sticky_set;
+
+  assign write_hold = reg_event_q || dst_busy;
+  assign take_fetch = fetch_event_q && !log_valid_i;
+  assign take_cpl   = cpl_event_q && !log_valid_i && !fetch_event_q;
+  assign take_reg   = reg_event_q && !log_valid_i && !fetch_event_q && !cpl_event_q;
+  assign log_push   = log_valid_i || fetch_event_q || cpl_event_q || reg_event_q;
+
+  always_comb begin
+    if (log_valid_i) log_entry = '{code: log_code_i[6:0], info: log_info_i};
+    else if (fetch_event_q) log_entry = fetch_entry_q;
+    else if (cpl_event_q) log_entry = cpl_entry_q;
+    else log_entry = reg_entry_q;
+  end
+
+  always_comb begin
+    sticky_set               = '0;
+    sticky_set[StUnlock]     = unlock_refused;
+    sticky_set[StConstWrite] = const_refused;
+    sticky_set[StDstCommit]  = dst_refused;
+    sticky_set[StFetch]      = fetch_error;
+    sticky_set[StCplWrite]   = write_error;
+    sticky_set[StOverflow]   = log_push && !log_ready;
+    sticky_set[StAbortTag]   = log_valid_i && (log_code_i == LOG_ABORT_UNKNOWN_TAG);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reg_event_q   <= 1'b0;
+      fetch_event_q <= 1'b0;
+      cpl_event_q   <= 1'b0;
+      sticky_q      <= '0;
+    end else begin
+      if (take_reg) reg_event_q <= 1'b0;
+      else if (unlock_refused || const_refused || dst_refused) reg_event_q <= 1'b1;
+      if (take_fetch) fetch_event_q <= 1'b0;
+      else if (fetch_error) fetch_event_q <= 1'b1;
+      if (take_cpl) cpl_event_q <= 1'b0;
+      else if (write_error) cpl_event_q <= 1'b1;
+      sticky_q <= (sticky_q & ~(wr_hit(RegSticky) ? write_data[StickyW-1:0] : '0)) | sticky_set;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (unlock_refused) reg_entry_q <= '{code: LOG_UNLOCK_REFUSED[6:0], info: '0};
+    if (const_refused)
+      reg_entry_q <= '{code: LOG_CONST_WRITE_REFUSED[6:0], info: 24'(const_index_q)};
+    if (dst_refused)
+      reg_entry_q <= '{code: LOG_DST_COMMIT_REFUSED[6:0], info: 24'(write_data[DST_SLOT_W-1:0])};
+    if (fetch_error) fetch_entry_q <= '{code: LOG_SQ_FETCH_ERROR[6:0], info: 24'(sq_head)};
+    if (write_error) cpl_entry_q <= '{code: LOG_CQ_WRITE_ERROR[6:0], info: 24'(cq_tail)};
+  end
+
+  hbv_fifo #(
+      .data_t(log_entry_t),
+      .Depth (LogDepth)
+  ) u_log (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (log_push),
+      .in_ready_o (log_ready),
+      .in_data_i  (log_entry),
+      .out_valid_o(log_valid),
+      .out_ready_i(log_pop),
+      .out_data_o (log_head),
+      .count_o    (log_count)
+  );
+
+  // INTERRUPT
+  logic [ 1:0] irq_status_q;
+  logic [ 1:0] irq_enable_q;
+  logic [ 7:0] coalesce_count_q;
+  logic [15:0] coalesce_timer_q;
+  logic [ 7:0] pending_q;
+  logic [15:0] waited_q;
+  logic [ 7:0] threshold;
+  logic [ 7:0] pending_next;
+  logic        timer_expired;
+  logic        raise;
+
+  assign threshold = (coalesce_count_q == '0) ? 8'd1 : coalesce_count_q;
+  assign pending_next = pending_q + 8'(cpl_written && (pending_q != 8'hff));
+  assign timer_expired = (coalesce_timer_q != '0) && (pending_q != '0) &&
+      (waited_q + 1'b1 >= coalesce_timer_q);
+  assign raise = (pending_next >= threshold) || timer_expired;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q     <= '0;
+      irq_enable_q     <= '0;
+      coalesce_count_q <= 8'd1;
+      coalesce_timer_q <= '0;
+      pending_q        <= '0;
+      waited_q         <= '0;
+      irq_o            <= 1'b0;
+    end else begin
+      if (wr_hit(RegIrqEnable)) irq_enable_q <= write_data[1:0];
+      if (wr_hit(RegIrqCoalesce)) begin
+        coalesce_count_q <= write_data[7:0];
+        coalesce_timer_q <= write_data[31:16];
+      end
+      irq_status_q <= (irq_status_q & ~(wr_hit(
+          RegIrqStatus
+      ) ? write_data[1:0] : 2'b00)) | {|sticky_set || log_push, raise};
+      if (raise) begin
+        pending_q <= '0;
+        waited_q  <= '0;
+      end else begin
+        pending_q <= pending_next;
+        waited_q  <= (pending_q != '0) ? waited_q + 1'b1 : '0;
+      end
+      irq_o <= |(irq_status_q & irq_enable_q);
+    end
+  end
+
+  // PERFORMANCE COUNTERS
+  logic [63:0] counter_q[NumCounters];
+  logic [31:0] shadow_q[NumCounters];
+  logic [NumCounters-1:0] count_event;
+
+  assign count_event = {cpl_written, perf_lin_issue_i, perf_mul_issue_i, 1'b1};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned i = 0; i < NumCounters; i++) begin
+        counter_q[i] <= '0;
+        shadow_q[i]  <= '0;
+      end
+    end else begin
+      for (int unsigned i = 0; i < NumCounters; i++) begin
+        counter_q[i] <= counter_q[i] + 64'(count_event[i]);
+        if (read_en && (read_addr == RegPerfBase + 12'(8 * i))) shadow_q[i] <= counter_q[i][63:32];
+      end
+    end
+  end
+
+  // AXI4-LITE READ
+  logic [AXIL_DATA_W-1:0] read_data;
+  logic                   status_idle;
+
+  assign s_axil_arready = running_q && !s_axil_rvalid;
+  assign s_axil_rresp   = AXI_RESP_OKAY;
+  assign read_en        = s_axil_arvalid && s_axil_arready;
+  assign read_addr      = {s_axil_araddr[AXIL_ADDR_W-1:2], 2'b00};
+  assign log_pop        = read_en && (read_addr == RegErrlog) && log_valid;
+  assign status_idle    = !jobs_busy_i && ring_idle;
+
+  always_comb begin
+    read_data = '0;
+    case (read_addr)
+      RegId: read_data = IdValue;
+      RegBuild: read_data = {22'd0, Cfg.has_g1, Cfg.has_pairing, 8'(Cfg.num_contexts)};
+      RegCtrl: read_data = {30'd0, drain_o, enable_q};
+      RegStatus: read_data = {27'd0, bus_idle_i, lock_q, cq_stopped, sq_stopped, status_idle};
+      RegSqBaseLo: read_data = {sq_base_q[31:6], 6'd0};
+      RegSqBaseHi: read_data = sq_base_q[63:32];
+      RegSqHead: read_data = 32'(sq_head);
+      RegSqTail: read_data = 32'(sq_tail_q);
+      RegCqBaseLo: read_data = {cq_base_q[31:4], 4'd0};
+      RegCqBaseHi: read_data = cq_base_q[63:32];
+      RegCqTail: read_data = 32'(cq_tail);
+      RegCqHead: read_data = 32'(cq_head_q);
+      RegIrqStatus: read_data = 32'(irq_status_q);
+      RegIrqEnable: read_data = 32'(irq_enable_q);
+      RegIrqCoalesce: read_data = {coalesce_timer_q, 8'd0, coalesce_count_q};
+      RegSticky: read_data = 32'(sticky_q);
+      RegErrlog: read_data = log_valid ? {1'b1, log_head.code, log_head.info} : '0;
+      RegErrlogCount: read_data = 32'(log_count);
+      RegConstCtrl: read_data = 32'(lock_q);
+      RegConstIndex: read_data = 32'(const_index_q);
+      RegDstStageLen: read_data = 32'(dst_stage_len);
+      RegDstValid: read_data = 32'(dst_valid_o);
+      default: begin
+        for (int unsigned i = 0; i < NumCounters; i++) begin
+          if (read_addr == RegPerfBase + 12'(8 * i)) read_data = counter_q[i][31:0];
+          if (read_addr == RegPerfBase + 12'(8 * i + 4)) read_data = shadow_q[i];
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s_axil_rvalid <= 1'b0;
+    end else if (read_en) begin
+      s_axil_rvalid <= 1'b1;
+    end else if (s_axil_rready) begin
+      s_axil_rvalid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_en) s_axil_rdata <= read_data;
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_wstrb_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s_axil_wvalid |-> !$isunknown(
+      s_axil_wstrb
+  ));
+  a_b_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid);
+  a_r_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ));
+  a_desc_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      desc_valid_o && !desc_ready_i |=> desc_valid_o && $stable(
+      desc_o
+  ));
+  a_one_event :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {unlock_refused, const_refused, dst_refused}
+  ));
+  a_event_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (unlock_refused || const_refused || dst_refused) |-> !reg_event_q);
+  a_fetch_event_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_error |-> !fetch_event_q);
+  a_cpl_event_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_error |-> !cpl_event_q);
+`endif
+
+endmodule
