@@ -107,6 +107,13 @@ package hbv_pkg;
   localparam int unsigned MUL_LAT = 24;  // multiply lane input to write-back
   localparam int unsigned LIN_LAT = 4;  // linear lane input to write-back
 
+  // OPERAND STORE READ PORTS OF ONE LANE
+  localparam int unsigned ORF_PORT_CONST = NUM_BANKS;  // banks take ports 0..NUM_BANKS-1
+  localparam int unsigned ORF_PORT_LB = NUM_BANKS + 1;
+  localparam int unsigned ORF_PORT_PAIR = NUM_BANKS + 2;
+  localparam int unsigned ORF_PORTS = NUM_BANKS + 3;
+  localparam int unsigned ORF_PORT_W = 3;
+
   // FIXED CONSTANT TABLE (Montgomery form unless marked raw)
   localparam logic [CONST_W-1:0] C_ZERO = 7'd0;
   localparam logic [CONST_W-1:0] C_MONT_ONE = 7'd1;
@@ -436,6 +443,10 @@ package hbv_pkg;
   } hbv_leg_rsp_t;
 
   // LOAD BUFFER AND CONSTANT WRITES
+  localparam int unsigned LB_PRODUCERS = 2;
+  localparam int unsigned LB_PRODUCER_PARSE = 0;  // index of each producer port
+  localparam int unsigned LB_PRODUCER_XMD = 1;
+
   typedef struct packed {
     logic [CTX_W-1:0]     ctx;
     logic [GEN_W-1:0]     gen;
@@ -498,6 +509,9 @@ package hbv_pkg;
     CLIENT_XMD   = 2'd2   // messages
   } hbv_client_e;
 
+  localparam int unsigned NUM_CLIENTS = 3;
+  localparam int unsigned RD_CREDITS = 8;  // beat slots of each read client
+
   typedef struct packed {
     logic [CTX_W-1:0]      ctx;
     logic [GEN_W-1:0]      gen;
@@ -554,5 +568,39 @@ package hbv_pkg;
     logic [COUNT_W-1:0]    count;
     logic [LB_SLOT_W-1:0]  slot;   // first load-buffer slot
   } hbv_parse_cmd_t;
+
+  // JOB TABLE COMMANDS AND REPORTS
+  typedef struct packed {
+    logic [CTX_W-1:0]      ctx;
+    logic [GEN_W-1:0]      gen;
+    logic [AXI_ADDR_W-1:0] msg_addr;
+    logic [MSG_LEN_W-1:0]  msg_len;
+    logic [DST_SLOT_W-1:0] dst_slot;
+  } hbv_xmd_start_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0]      ctx;
+    logic [GEN_W-1:0]      gen;
+    logic [AXI_ADDR_W-1:0] out_addr;
+  } hbv_out_req_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic [GEN_W-1:0] gen;
+    logic             err;  // a write response of the result was SLVERR or DECERR
+  } hbv_out_done_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic [GEN_W-1:0] gen;
+  } hbv_done_t;  // xmd and parse completion
+
+  // ERROR LOG CODES
+  localparam logic [7:0] LOG_UNLOCK_REFUSED = 8'h01;
+  localparam logic [7:0] LOG_CONST_WRITE_REFUSED = 8'h02;  // info[6:0] entry
+  localparam logic [7:0] LOG_DST_COMMIT_REFUSED = 8'h03;  // info[2:0] slot
+  localparam logic [7:0] LOG_SQ_FETCH_ERROR = 8'h04;  // info[7:0] ring index
+  localparam logic [7:0] LOG_CQ_WRITE_ERROR = 8'h05;  // info[7:0] ring index
+  localparam logic [7:0] LOG_ABORT_UNKNOWN_TAG = 8'h07;  // info[7:0] tag
 
 endpackage
