@@ -221,8 +221,10 @@ The submission ring has 256 entries of 64 bytes and the completion ring 256
 entries of 16 bytes. A ring is empty when its head equals its tail. The host
 writes descriptors at ``SQ_TAIL`` and then advances ``SQ_TAIL``. It may keep at
 most 255 descriptors outstanding. The block fetches a descriptor from
-``SQ_HEAD`` when ``CTRL.ENABLE`` is set, the submission queue is not stopped and
-a context is free, and advances ``SQ_HEAD`` once the descriptor has been read.
+``SQ_HEAD`` when ``CTRL.ENABLE`` is set and the submission queue is not stopped,
+and advances ``SQ_HEAD`` once the descriptor has been read. It holds at most one
+fetched descriptor ahead of admission, which waits there until a context is
+free.
 
 The block writes each completion at ``CQ_TAIL`` and advances ``CQ_TAIL`` only
 after the write response of that entry. The completion ring is full when
@@ -397,7 +399,9 @@ has finished and the block starts the write of its result (only HASH_G2 writes
 a result). After that the abort
 has no effect, and the job completes with OK or, if a write response is SLVERR
 or DECERR, with BUS_ERROR. An abort of a tag that matches no such job logs
-ABORT_UNKNOWN_TAG and has no other effect. An abort and a completion of the same
+ABORT_UNKNOWN_TAG and has no other effect. A job is in flight from its
+admission, so an abort does not reach a descriptor that is fetched but still
+waiting for a context. An abort and a completion of the same
 job in one cycle resolve in favor of the completion.
 
 Constant table
@@ -437,7 +441,7 @@ The table is unlocked after reset. Writes to CONST_DATA are accepted only while
 it is unlocked, and a refused write sets STICKY.CONST_WRITE_REFUSED. Writing 1
 to CONST_CTRL.LOCK locks it. Writing 0 unlocks it, which is refused
 (STICKY.UNLOCK_REFUSED) while a job is in flight or a descriptor is being
-validated. A job that needs the loaded constants (HASH_G2, VERIFY_FAST,
+validated, or while a fetched descriptor waits for admission. A job that needs the loaded constants (HASH_G2, VERIFY_FAST,
 VERIFY_AGG) and is admitted while the table is unlocked completes with
 NO_CONSTANTS. An unlock and an admission in the same cycle resolve in favor of
 the admission, so the unlock is refused.
@@ -448,7 +452,10 @@ Domain-separation tags
 The host writes the length to DST_STAGE_LEN, the bytes to DST_STAGE_DATA and
 then a slot number to DST_COMMIT, which copies the whole staging buffer into
 the slot in one step. A commit is refused (STICKY.DST_COMMIT_REFUSED) while any
-job is in flight or being validated, or while the staged length is 0.
+job is in flight or being validated, while a fetched descriptor waits for
+admission, or while the staged length is 0. The write response of DST_COMMIT
+returns once the copy is done, and no descriptor is admitted during the copy.
+Bytes of a slot beyond its committed length are undefined.
 
 Interrupt
 ---------
