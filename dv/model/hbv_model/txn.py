@@ -1,0 +1,284 @@
+from dataclasses import dataclass, field as dc_field
+
+from . import consts as cs
+from . import encoding as enc
+from .curve import G1
+from .encoding import DecodeError, Status
+from .hash_to_curve import hash_to_g2
+from .pairing import verify_pairs
+
+# ENCODINGS FROM THE PACKAGE
+
+OPC_HASH_G2 = 0x01
+OPC_VERIFY_FAST = 0x02
+OPC_VERIFY_AGG = 0x03
+OPC_CHECK_G1 = 0x04
+OPC_CHECK_G2 = 0x05
+
+OPCODE_NAMES = {
+    OPC_HASH_G2: "HASH_G2", OPC_VERIFY_FAST: "VERIFY_FAST", OPC_VERIFY_AGG: "VERIFY_AGG",
+    OPC_CHECK_G1: "CHECK_G1", OPC_CHECK_G2: "CHECK_G2",
+}
+
+KFMT_COMPRESSED = 0
+KFMT_AFFINE_TRUSTED = 1
+
+DESC_BYTES = 64
+CPL_BYTES = 16
+PAIR_RECORD_BYTES = 32
+MSG_MAX_BYTES = 4096
+DST_SLOTS = 8
+MAX_KEYS = 128
+MAX_PAIRS = 127
+G1_COMPRESSED_BYTES = 48
+G1_AFFINE_BYTES = 96
+G2_COMPRESSED_BYTES = 96
+RESULT_BYTES = 192
+BEAT_BYTES = 16
+
+BUILDS = {
+    "default": {OPC_HASH_G2, OPC_VERIFY_FAST, OPC_VERIFY_AGG, OPC_CHECK_G1, OPC_CHECK_G2},
+    "no_pairing": {OPC_HASH_G2, OPC_CHECK_G1, OPC_CHECK_G2},
+    "no_g1": {OPC_HASH_G2, OPC_CHECK_G2},
+}
+
+NEEDS_CONSTANTS = {OPC_HASH_G2, OPC_VERIFY_FAST, OPC_VERIFY_AGG}
+
+# DESCRIPTORS AND RECORDS
+
+
+@dataclass
+class Descriptor:
+    opcode: int
+    tag: int = 0
+    kfmt: int = 0
+    dst_slot: int = 0
+    count: int = 0
+    msg_len: int = 0
+    msg_addr: int = 0
+    key_addr: int = 0
+    sig_addr: int = 0
+    out_addr: int = 0
+
+    def pack(self):
+        return (
+            bytes([self.opcode, self.tag, self.kfmt, self.dst_slot])
+            + self.count.to_bytes(2, "little")
+            + self.msg_len.to_bytes(2, "little")
+            + self.msg_addr.to_bytes(8, "little")
+            + self.key_addr.to_bytes(8, "little")
+            + self.sig_addr.to_bytes(8, "little")
+            + self.out_addr.to_bytes(8, "little")
+            + bytes(24)
+        )
+
+    @classmethod
+    def unpack(cls, data):
+        assert len(data) == DESC_BYTES
+        word = lambda lo, hi: int.from_bytes(data[lo:hi], "little")
+        return cls(
+            opcode=data[0], tag=data[1], kfmt=data[2], dst_slot=data[3], count=word(4, 6),
+            msg_len=word(6, 8), msg_addr=word(8, 16), key_addr=word(16, 24),
+            sig_addr=word(24, 32), out_addr=word(32, 40),
+        )
+
+
+def pack_pair_record(key_addr, msg_addr, msg_len):
+    return key_addr.to_bytes(8, "little") + msg_addr.to_bytes(8, "little") + msg_len.to_bytes(2, "little") + bytes(14)
+
+
+def unpack_pair_record(data):
+    return (
+        int.from_bytes(data[0:8], "little"),
+        int.from_bytes(data[8:16], "little"),
+        int.from_bytes(data[16:18], "little"),
+    )
+
+
+def pack_completion(tag, status, ring_index):
+    return bytes([tag, status, 0, 0, ring_index]) + bytes(11)
+
+# HOST MEMORY
+
+
+class BusError(Exception):
+    pass
+
+
+class HostMemory:
+    """Sparse byte memory. Unwritten bytes read as zero. Error ranges answer every beat that
+    overlaps them with SLVERR (reads) or fail the write response (writes)."""
+
+    def __init__(self):
+        self.data = {}
+        self.read_errors = []
+        self.write_errors = []
+
+    def write(self, addr, data):
+        for offset, byte in enumerate(data):
+            self.data[addr + offset] = byte
+
+    def read(self, addr, length):
+        if length and self._hits(self.read_errors, addr, length):
+            raise BusError(f"read error at {addr:#x}")
+        return bytes(self.data.get(addr + offset, 0) for offset in range(length))
+
+    def check_write(self, addr, length):
+        if self._hits(self.write_errors, addr, length):
+            raise BusError(f"write error at {addr:#x}")
+
+    @staticmethod
+    def _hits(ranges, addr, length):
+        first = addr // BEAT_BYTES
+        last = (addr + length - 1) // BEAT_BYTES
+        for start, size in ranges:
+            if start // BEAT_BYTES <= last and (start + size - 1) // BEAT_BYTES >= first:
+                return True
+        return False
+
+    @classmethod
+    def from_regions(cls, regions):
+        """A memory preloaded from a dict of start address to bytes."""
+        memory = cls()
+        for addr, data in regions.items():
+            memory.write(addr, data)
+        return memory
+
+    def regions(self):
+        """Contiguous written regions as (address, bytes)."""
+        out = []
+        for addr in sorted(self.data):
+            if out and out[-1][0] + len(out[-1][1]) == addr:
+                out[-1][1].append(self.data[addr])
+            else:
+                out.append((addr, bytearray([self.data[addr]])))
+        return [(addr, bytes(data)) for addr, data in out]
+
+# JOB MODEL
+
+
+@dataclass
+class Outcome:
+    status: int
+    writes: list = dc_field(default_factory=list)  # (address, bytes)
+    reason: str = ""
+
+    @property
+    def status_name(self):
+        return Status.NAMES[self.status]
+
+
+class JobFailed(Exception):
+    def __init__(self, status, reason=""):
+        super().__init__(reason)
+        self.status = status
+        self.reason = reason
+
+
+def _read(memory, addr, length):
+    try:
+        return memory.read(addr, length)
+    except BusError as error:
+        raise JobFailed(Status.BUS_ERROR, str(error)) from error
+
+
+def _decode(function, *args):
+    try:
+        return function(*args)
+    except DecodeError as error:
+        raise JobFailed(error.status, str(error)) from error
+
+
+def _validate(desc, dst_table, consts_locked, build):
+    if desc.opcode not in BUILDS[build]:
+        raise JobFailed(Status.INVALID, "opcode unknown or not in this build")
+    verify = desc.opcode in (OPC_VERIFY_FAST, OPC_VERIFY_AGG)
+    if verify and desc.kfmt not in (KFMT_COMPRESSED, KFMT_AFFINE_TRUSTED):
+        raise JobFailed(Status.INVALID, "reserved key format")
+    if desc.opcode == OPC_VERIFY_FAST and not 1 <= desc.count <= MAX_KEYS:
+        raise JobFailed(Status.INVALID, "key count out of range")
+    if desc.opcode == OPC_VERIFY_AGG and not 1 <= desc.count <= MAX_PAIRS:
+        raise JobFailed(Status.INVALID, "pair count out of range")
+    if desc.opcode in (OPC_HASH_G2, OPC_VERIFY_FAST) and desc.msg_len > MSG_MAX_BYTES:
+        raise JobFailed(Status.BAD_LENGTH, "message longer than 4096 bytes")
+    if desc.opcode in NEEDS_CONSTANTS:
+        if desc.dst_slot >= DST_SLOTS or desc.dst_slot not in dst_table:
+            raise JobFailed(Status.BAD_DST, "DST slot above 7 or not committed")
+        if not consts_locked:
+            raise JobFailed(Status.NO_CONSTANTS, "constant table unlocked")
+
+
+def _key_bytes(kfmt):
+    return G1_AFFINE_BYTES if kfmt == KFMT_AFFINE_TRUSTED else G1_COMPRESSED_BYTES
+
+
+def _signature(desc, memory):
+    data = _read(memory, desc.sig_addr, G2_COMPRESSED_BYTES)
+    return _decode(enc.decode_g2_signature, data)
+
+
+def _key(memory, addr, kfmt):
+    data = _read(memory, addr, _key_bytes(kfmt))
+    return _decode(enc.decode_g1_key, data, kfmt == KFMT_AFFINE_TRUSTED)
+
+
+def _run(desc, memory, dst_table, table):
+    if desc.opcode == OPC_HASH_G2:
+        msg = _read(memory, desc.msg_addr, desc.msg_len)
+        point = hash_to_g2(msg, dst_table[desc.dst_slot], table)
+        result = enc.g2_uncompressed(point)
+        try:
+            memory.check_write(desc.out_addr, RESULT_BYTES)
+        except BusError as error:
+            raise JobFailed(Status.BUS_ERROR, str(error)) from error
+        return [(desc.out_addr, result)]
+
+    if desc.opcode == OPC_CHECK_G1:
+        _key(memory, desc.key_addr, KFMT_COMPRESSED)
+        return []
+
+    if desc.opcode == OPC_CHECK_G2:
+        _signature(desc, memory)
+        return []
+
+    signature = _signature(desc, memory)
+    dst = dst_table[desc.dst_slot]
+
+    if desc.opcode == OPC_VERIFY_FAST:
+        size = _key_bytes(desc.kfmt)
+        keys = [_key(memory, desc.key_addr + size * k, desc.kfmt) for k in range(desc.count)]
+        aggregate = G1.sum(keys)
+        if aggregate is None:
+            raise JobFailed(Status.INFINITY, "key aggregate is the point at infinity")
+        msg = _read(memory, desc.msg_addr, desc.msg_len)
+        pairs = [(aggregate, hash_to_g2(msg, dst, table))]
+    else:
+        records = []
+        for k in range(desc.count):
+            key_addr, msg_addr, msg_len = unpack_pair_record(
+                _read(memory, desc.key_addr + PAIR_RECORD_BYTES * k, PAIR_RECORD_BYTES))
+            if msg_len > MSG_MAX_BYTES:
+                raise JobFailed(Status.BAD_LENGTH, f"pair {k} message longer than 4096 bytes")
+            records.append((_key(memory, key_addr, desc.kfmt), msg_addr, msg_len))
+        pairs = []
+        for key, msg_addr, msg_len in records:
+            pairs.append((key, hash_to_g2(_read(memory, msg_addr, msg_len), dst, table)))
+
+    if not verify_pairs(pairs, signature):
+        raise JobFailed(Status.INVALID, "signature does not verify")
+    return []
+
+
+def run_job(desc, memory, dst_table, consts_locked=True, table=None, build="default"):
+    """Completion status and result writes of one descriptor (bytes or Descriptor)."""
+    if isinstance(desc, (bytes, bytearray)):
+        desc = Descriptor.unpack(bytes(desc))
+    if isinstance(memory, dict):
+        memory = HostMemory.from_regions(memory)
+    table = table or cs.derive()
+    try:
+        _validate(desc, dst_table, consts_locked, build)
+        writes = _run(desc, memory, dst_table, table)
+    except JobFailed as failure:
+        return Outcome(failure.status, [], failure.reason)
+    return Outcome(Status.OK, writes)

@@ -1,0 +1,5 @@
+# Reference model self-checks
+UNIT_TESTS += test-model
+
+test-model:
+	cd dv/model && $(PYTHON) tests/run.py --seed $(SEED)
