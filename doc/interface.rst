@@ -382,10 +382,49 @@ records), message.
      - NO_CONSTANTS
      - The job hashes and the constant table is unlocked
 
+Descriptor fields are checked at admission, in the order of the table below,
+and only where the opcode uses them. A count or kfmt out of range gives
+INVALID. An opcode that the build lacks also gives INVALID: the build without
+the pairing lacks VERIFY_FAST and VERIFY_AGG, and the build without G1 lacks
+CHECK_G1, VERIFY_FAST and VERIFY_AGG.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - kfmt
+     - count
+     - msg_len (BAD_LENGTH)
+     - dst_slot (BAD_DST)
+     - constants locked (NO_CONSTANTS)
+   * - HASH_G2
+     - no
+     - no
+     - at most 4096
+     - yes
+     - yes
+   * - VERIFY_FAST
+     - 0 or 1
+     - 1 to 128
+     - at most 4096
+     - yes
+     - yes
+   * - VERIFY_AGG
+     - 0 or 1
+     - 1 to 127
+     - no (each record's length is checked when it is read)
+     - yes
+     - yes
+   * - CHECK_G1, CHECK_G2
+     - no
+     - no
+     - no
+     - no
+     - no
+
 A failed or aborted job writes no result memory. An infinity signature completes
 with INFINITY in every opcode that takes a signature, decided from its flag bits
-before any field work. Descriptor checks (opcode, kfmt, count, msg_len, DST,
-constants) are made at admission in that order. BAD_FLAGS, X_OUT_OF_RANGE and
+before any field work. BAD_FLAGS, X_OUT_OF_RANGE and
 BAD_LENGTH are reported within 1,000 cycles of the offending byte's arrival,
 plus the completion write.
 
