@@ -1,1 +1,5 @@
 // xmd
+rtl/xmd/hbv_xmd_round.sv
+rtl/xmd/hbv_xmd_stream.sv
+rtl/xmd/hbv_xmd_dst.sv
+rtl/xmd/hbv_xmd.sv

@@ -1,0 +1,417 @@
+// One parse command: reads, byte-level checks and load-buffer coordinates of its encodings.
+module hbv_parse_engine #(
+    parameter type parse_cmd_t = hbv_pkg::hbv_parse_cmd_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Command
+    input  logic                            start_i,
+    input  parse_cmd_t                      start_cmd_i,
+    input  logic                            flush_valid_i,
+    input  logic       [hbv_pkg::CTX_W-1:0] flush_ctx_i,
+    output logic                            busy_o,
+    output logic                            kill_o,
+    output logic       [hbv_pkg::CTX_W-1:0] ctx_o,
+    output logic       [hbv_pkg::GEN_W-1:0] gen_o,
+
+    // Reads
+    output logic                           req_want_o,
+    output logic [hbv_pkg::AXI_ADDR_W-1:0] req_addr_o,
+    output logic [ hbv_pkg::MSG_LEN_W-1:0] req_len_o,
+    input  logic                           req_take_i,
+    output logic                           beat_expect_o,
+    input  logic                           beat_valid_i,
+    input  logic [                  127:0] beat_data_i,
+    input  logic [                    4:0] beat_bytes_i,
+    input  logic                           beat_last_i,
+    input  logic                           beat_err_i,
+
+    // Done or failure report
+    output logic                 report_valid_o,
+    output logic                 report_fail_o,
+    output hbv_pkg::hbv_status_e report_status_o,
+    input  logic                 report_take_i,
+
+    // Load-buffer coordinates
+    output logic                                  wr_valid_o,
+    output logic         [hbv_pkg::LB_SLOT_W-1:0] wr_slot_o,
+    output logic                                  wr_sign_o,
+    output logic                                  wr_inf_o,
+    output hbv_pkg::fp_t                          wr_data_o,
+    input  logic                                  wr_take_i
+);
+
+  import hbv_pkg::*;
+
+  localparam int unsigned MaxRequest = 4096;
+  localparam int unsigned TotalW = 15;  // bytes of one command, up to 255 x 96
+  localparam int unsigned WriteDepth = 4;
+  localparam logic [15:0] MaxMsgLen = 16'(MSG_MAX_BYTES);
+  localparam logic [LB_SLOT_W-1:0] PointSlotFirst = 4'd8;
+
+  typedef logic [15:0][7:0] bytes16_t;
+
+  typedef struct packed {
+    logic [LB_SLOT_W-1:0] slot;
+    logic                 sign;
+    logic                 infinity;
+    fp_t                  data;
+  } coord_t;
+
+  // COMMAND STATE
+  logic                                   active_q;
+  logic        [               CTX_W-1:0] ctx_q;
+  logic        [               GEN_W-1:0] gen_q;
+  hbv_enc_e                               enc_q;
+  logic                                   pass2_q;
+  logic                                   draining_q;  // failed or bus error, beats are discarded
+  logic        [          AXI_ADDR_W-1:0] req_addr_q;
+  logic        [              TotalW-1:0] req_left_q;
+  logic                                   req_out_q;
+  logic        [                    12:0] req_pending_q;
+  logic        [             COUNT_W-1:0] check_left_q;
+  logic        [                     2:0] word_index_q;
+  logic        [           LB_SLOT_W-1:0] slot_q;
+
+  logic                                   report_valid_q;
+  logic                                   report_fail_q;
+  hbv_status_e                            report_status_q;
+
+  logic        [                     2:0] enc_words;
+  logic        [                     6:0] enc_bytes;
+  logic                                   release_cmd;
+  logic                                   write_flush;
+  logic                                   write_push;
+  logic                                   write_ready;
+  coord_t                                 write_in;
+  logic        [$clog2(WriteDepth+1)-1:0] write_count;
+
+  always_comb begin
+    case (enc_q)
+      ENC_G1_COMPRESSED: enc_words = 3'd3;
+      ENC_PAIR_RECORD:   enc_words = 3'd2;
+      default:           enc_words = 3'd6;
+    endcase
+  end
+
+  assign enc_bytes = {enc_words, 4'b0000};
+  assign kill_o = active_q && flush_valid_i && (flush_ctx_i == ctx_q);
+  assign busy_o = active_q;
+  assign ctx_o = ctx_q;
+  assign gen_o = gen_q;
+
+  function automatic logic [LB_SLOT_W-1:0] next_slot(logic [LB_SLOT_W-1:0] slot);
+    return (slot == '1) ? PointSlotFirst : slot + 1'b1;
+  endfunction
+
+  function automatic logic [TotalW-1:0] command_bytes(hbv_enc_e enc, logic [COUNT_W-1:0] count);
+    logic [TotalW-1:0] count16;
+    count16 = TotalW'(count) << 4;
+    case (enc)
+      ENC_G1_COMPRESSED: return (count16 << 1) + count16;
+      ENC_PAIR_RECORD:   return count16 << 1;
+      default:           return (count16 << 2) + (count16 << 1);
+    endcase
+  endfunction
+
+  // READ REQUESTS
+  // Pass 2 reads one encoding at a time and only when its coordinates fit in the write queue,
+  // so beats are never held and other contexts' beats are not blocked.
+  logic       word_valid_q;
+  logic [3:0] have_q;
+  logic       pass2_room;
+
+  assign pass2_room = !word_valid_q && (32'(write_count) <= WriteDepth - 2);
+  assign req_want_o = active_q && !draining_q && !req_out_q && (req_left_q != '0)
+      && (!pass2_q || pass2_room);
+  assign req_addr_o = req_addr_q;
+
+  always_comb begin
+    if (pass2_q) req_len_o = MSG_LEN_W'(enc_bytes);
+    else if (req_left_q > TotalW'(MaxRequest)) req_len_o = MSG_LEN_W'(MaxRequest);
+    else req_len_o = MSG_LEN_W'(req_left_q);
+  end
+
+  assign beat_expect_o = active_q && req_out_q;
+
+  // REALIGNMENT
+  logic [ 31:0][7:0] combined;
+  logic [ 15:0][7:0] beat_bytes;
+  logic [  5:0]      total;
+  logic [ 15:0][7:0] left_q;
+  logic [127:0]      word_q;
+  logic              beat_use;
+
+  assign beat_bytes = bytes16_t'(beat_data_i);
+  assign total = 6'(have_q) + 6'(beat_bytes_i);
+  assign beat_use = beat_valid_i && !beat_err_i && !draining_q;
+
+  always_comb begin
+    for (int unsigned i = 0; i < 32; i++) begin
+      if (i < 32'(have_q)) combined[i] = (i < 16) ? left_q[i%16] : 8'h00;
+      else if (i < 32'(total)) combined[i] = beat_bytes[4'(i-32'(have_q))];
+      else combined[i] = 8'h00;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      have_q       <= '0;
+      word_valid_q <= 1'b0;
+    end else if (start_i) begin
+      have_q       <= '0;
+      word_valid_q <= 1'b0;
+    end else begin
+      word_valid_q <= beat_use && (total >= 6'd16);
+      if (beat_use) have_q <= (total >= 6'd16) ? 4'(total - 6'd16) : total[3:0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_use) begin
+      if (total >= 6'd16) begin
+        word_q <= 128'(combined[15:0]);
+        left_q <= combined[31:16];
+      end else begin
+        left_q <= combined[15:0];
+      end
+    end
+  end
+
+  // BYTE CHECKS
+  logic [127:0] word_be;
+  logic [127:0] coord_word;
+  logic [127:0] p_part;
+  logic [  1:0] part;
+  logic         second;  // second coordinate of the encoding
+  logic         first;
+  logic flag_c, flag_i, flag_s;
+  logic        compressed;
+  logic        inf_now;
+  logic        eq_before;
+  logic        word_lt;
+  logic        word_eq;
+  logic        bad_flags;
+  logic        bad_range;
+  logic        bad_length;
+  logic        check_fail;
+  logic        enc_end;
+  logic        range_eq_q;
+  logic        inf_q;
+  logic        sign_q;
+  fp_t         coord_q;
+  hbv_status_e check_status;
+
+  for (genvar b = 0; b < 16; b++) begin : g_word_be
+    assign word_be[127-8*b-:8] = word_q[8*b+:8];
+  end
+
+  assign first = (word_index_q == '0);
+  assign second = (word_index_q >= 3'd3);
+  assign part = second ? 2'(word_index_q - 3'd3) : word_index_q[1:0];
+  assign {flag_c, flag_i, flag_s} = word_q[7:5];
+  assign compressed = (enc_q != ENC_G1_AFFINE);
+  assign inf_now = first ? flag_i : inf_q;
+  assign eq_before = (part == 2'd0) ? 1'b1 : range_eq_q;
+
+  always_comb begin
+    coord_word = word_be;
+    if (first) coord_word[127:125] = 3'b000;
+    case (part)
+      2'd0:    p_part = P[383:256];
+      2'd1:    p_part = P[255:128];
+      default: p_part = P[127:0];
+    endcase
+  end
+
+  assign word_lt = (coord_word < p_part);
+  assign word_eq = (coord_word == p_part);
+
+  always_comb begin
+    bad_flags = 1'b0;
+    if (enc_q != ENC_PAIR_RECORD) begin
+      if (first) begin
+        bad_flags = (flag_c != compressed) || (!compressed && flag_s)
+            || (flag_i && (flag_s || (word_q[4:0] != '0) || (word_q[127:8] != '0)));
+      end else begin
+        bad_flags = inf_q && (word_q != '0);
+      end
+    end
+  end
+
+  assign bad_range = (enc_q != ENC_PAIR_RECORD) && !inf_now && eq_before
+      && ((!word_lt && !word_eq) || ((part == 2'd2) && word_eq));
+  assign bad_length = (enc_q == ENC_PAIR_RECORD) && (word_index_q == 3'd1)
+      && (word_q[15:0] > MaxMsgLen);
+  assign check_fail = word_valid_q && !draining_q && (bad_flags || bad_range || bad_length);
+  assign enc_end = (word_index_q == enc_words - 3'd1);
+
+  always_comb begin
+    if (bad_flags) check_status = ST_BAD_FLAGS;
+    else if (bad_range) check_status = ST_X_OUT_OF_RANGE;
+    else check_status = ST_BAD_LENGTH;
+  end
+
+  // COORDINATES
+  logic word_ok;
+
+  assign word_ok = word_valid_q && !draining_q && !check_fail;
+
+  always_comb begin
+    write_push = 1'b0;
+    write_in.slot = slot_q;
+    write_in.sign = first ? flag_s : sign_q;
+    write_in.infinity = inf_now;
+    write_in.data = {coord_q[383:128], coord_word};
+    if (word_ok && pass2_q) begin
+      if (enc_q == ENC_PAIR_RECORD) begin
+        write_push = (word_index_q == 3'd1);
+        write_in.sign = 1'b0;
+        write_in.infinity = 1'b0;
+        write_in.data = {128'd0, word_q, coord_q[127:0]};
+      end else begin
+        write_push = (part == 2'd2);
+        if ((enc_q == ENC_G2_COMPRESSED) && !second) write_in.slot = next_slot(slot_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (word_ok) begin
+      if (enc_q == ENC_PAIR_RECORD) coord_q[127:0] <= word_q;
+      else if (part == 2'd0) coord_q[383:256] <= coord_word;
+      else if (part == 2'd1) coord_q[255:128] <= coord_word;
+      if (first) begin
+        inf_q  <= flag_i;
+        sign_q <= flag_s;
+      end
+      range_eq_q <= eq_before && word_eq;
+    end
+  end
+
+  hbv_fifo #(
+      .data_t(coord_t),
+      .Depth (WriteDepth)
+  ) u_write_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (write_flush),
+      .in_valid_i (write_push),
+      .in_ready_o (write_ready),
+      .in_data_i  (write_in),
+      .out_valid_o(wr_valid_o),
+      .out_ready_i(wr_take_i),
+      .out_data_o ({wr_slot_o, wr_sign_o, wr_inf_o, wr_data_o}),
+      .count_o    (write_count)
+  );
+
+  assign write_flush = start_i || kill_o || check_fail || (beat_valid_i && beat_err_i);
+
+  // COMMAND PROGRESS
+  logic finished;
+
+  assign finished = active_q && !draining_q && (check_left_q == '0) && !wr_valid_o
+      && !report_valid_q;
+  assign release_cmd = kill_o || (report_take_i && !report_fail_q)
+      || (draining_q && !req_out_q && !report_valid_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q        <= 1'b0;
+      draining_q      <= 1'b0;
+      req_out_q       <= 1'b0;
+      req_left_q      <= '0;
+      req_pending_q   <= '0;
+      check_left_q    <= '0;
+      word_index_q    <= '0;
+      slot_q          <= '0;
+      report_valid_q  <= 1'b0;
+      report_fail_q   <= 1'b0;
+      report_status_q <= ST_OK;
+    end else if (start_i) begin
+      active_q       <= 1'b1;
+      draining_q     <= 1'b0;
+      req_out_q      <= 1'b0;
+      req_left_q     <= command_bytes(start_cmd_i.enc, start_cmd_i.count);
+      req_pending_q  <= '0;
+      check_left_q   <= start_cmd_i.count;
+      word_index_q   <= '0;
+      slot_q         <= start_cmd_i.slot;
+      report_valid_q <= 1'b0;
+      report_fail_q  <= 1'b0;
+    end else begin
+      if (release_cmd) active_q <= 1'b0;
+
+      if (req_take_i) begin
+        req_out_q     <= 1'b1;
+        req_left_q    <= req_left_q - TotalW'(req_len_o);
+        req_pending_q <= 13'(req_len_o);
+      end
+
+      if (beat_valid_i) begin
+        req_pending_q <= req_pending_q - 13'(beat_bytes_i);
+        if (beat_last_i) req_out_q <= 1'b0;
+        if (beat_err_i) draining_q <= 1'b1;
+      end
+
+      if (check_fail) begin
+        draining_q      <= 1'b1;
+        report_valid_q  <= 1'b1;
+        report_fail_q   <= 1'b1;
+        report_status_q <= check_status;
+      end else if (word_ok) begin
+        word_index_q <= enc_end ? '0 : word_index_q + 3'd1;
+        if (enc_end) check_left_q <= check_left_q - 1'b1;
+        if (write_push && ((enc_q != ENC_G2_COMPRESSED) || second)) begin
+          slot_q <= (enc_q == ENC_G2_COMPRESSED) ? next_slot(next_slot(slot_q)) : next_slot(slot_q);
+        end
+      end
+
+      if (finished) begin
+        report_valid_q  <= 1'b1;
+        report_fail_q   <= 1'b0;
+        report_status_q <= ST_OK;
+      end
+      if (report_take_i) report_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      ctx_q   <= start_cmd_i.ctx;
+      gen_q   <= start_cmd_i.gen;
+      enc_q   <= start_cmd_i.enc;
+      pass2_q <= start_cmd_i.pass2;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) req_addr_q <= start_cmd_i.addr;
+    else if (req_take_i) req_addr_q <= req_addr_q + AXI_ADDR_W'(req_len_o);
+  end
+
+  assign report_valid_o  = report_valid_q;
+  assign report_fail_o   = report_fail_q;
+  assign report_status_o = report_status_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_start_when_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !active_q);
+  a_beat_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beat_valid_i |-> req_out_q && (13'(beat_bytes_i) <= req_pending_q)
+      && (beat_last_i == (13'(beat_bytes_i) == req_pending_q)));
+  a_write_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_push |-> write_ready);
+  a_take_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (req_take_i |-> req_want_o) and (report_take_i |-> report_valid_q)
+      and (wr_take_i |-> wr_valid_o));
+  a_words_whole :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      active_q && !req_out_q && !draining_q |-> have_q == '0);
+`endif
+
+endmodule
