@@ -1,0 +1,2 @@
+// macro simulation models
+rtl/common/sim/fakeregfile_128x64.sv
