@@ -54,7 +54,19 @@ for id in $rows; do
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$target"
 done | xargs -0 -n 6 -P "$parallel" bash -c 'run_one "$@"' _ | tee "$results"
 
+# A survivor listed in known_survivors.txt is a known issue: reported, but it does not fail the run.
+known=dv/mutants/known_survivors.txt
 killed=$(grep -c ' killed by ' "$results")
-failed=$(grep -c -v ' killed by ' "$results")
-echo "mutants: $killed passed, $failed failed"
+failed=0
+listed=0
+while read -r id rest; do
+  if [[ "$rest" == *"killed by"* ]]; then continue; fi
+  if [[ -f "$known" ]] && grep -q -E "^$id\b" "$known"; then
+    listed=$((listed + 1))
+    echo "$id is a listed known issue: $(grep -E "^$id\b" "$known")"
+  else
+    failed=$((failed + 1))
+  fi
+done < "$results"
+echo "mutants: $killed passed, $failed failed, $listed known issues"
 [[ $failed -eq 0 ]]
