@@ -1,0 +1,1457 @@
+// Unit testbench of the job table, with behavioral models of the units around it.
+module tb_hbv_jobs;
+  import hbv_pkg::*;
+  import tb_jobs_ref_pkg::*;
+
+  parameter int unsigned RandomJobs = 3000;
+
+  localparam hbv_cfg_t Cfg = HBV_CFG_DEFAULT;
+  localparam int NumUnits = 4;  // map, g2, g1, pair
+  localparam int NoUnit = -1;
+  localparam int MaxJobs = 8192;
+  localparam int IdleVectors = 10;
+
+  // idle vector order
+  localparam int IdleSched = 0;
+  localparam int IdleOrf = 1;
+  localparam int IdleFmul = 2;
+  localparam int IdleDma = 3;
+  localparam int IdleParse = 4;
+  localparam int IdleXmd = 5;
+  localparam int IdleMap = 6;  // the microcode units follow in unit order
+
+  // CLOCK AND RESET
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cycle = 0;
+
+  always #5 clk = ~clk;
+
+  // DUT PORTS
+  logic desc_valid, desc_ready;
+  hbv_desc_t desc;
+  logic [RING_IDX_W-1:0] desc_index;
+  logic cpl_valid, cpl_ready;
+  hbv_cpl_t cpl;
+  logic abort_valid;
+  logic [TAG_W-1:0] abort_tag;
+  logic jobs_busy;
+  logic const_locked;
+  logic [DST_SLOTS-1:0] dst_valid;
+  logic log_valid;
+  logic [7:0] log_code;
+  logic [23:0] log_info;
+  logic [NumUnits-1:0] start_valid, start_ready;
+  hbv_start_t start[NumUnits];
+  logic barrier_valid, barrier_ready;
+  hbv_barrier_t barrier;
+  logic dma_fail_valid, parse_fail_valid, leg_fail_valid;
+  hbv_fail_t dma_fail, parse_fail, leg_fail;
+  logic xmd_start_valid, xmd_start_ready;
+  hbv_xmd_start_t xmd_start;
+  logic xmd_done_valid;
+  hbv_done_t xmd_done;
+  logic parse_cmd_valid, parse_cmd_ready;
+  hbv_parse_cmd_t parse_cmd;
+  logic parse_done_valid;
+  hbv_done_t parse_done;
+  logic out_valid, out_ready;
+  hbv_out_req_t out_req;
+  logic out_done_valid;
+  hbv_out_done_t out_done;
+  logic budget_valid;
+  logic [CTX_W-1:0] budget_ctx;
+  logic [31:0] budget_bytes;
+  logic flush_valid;
+  logic [CTX_W-1:0] flush_ctx;
+  logic [IdleVectors-1:0][MAX_CONTEXTS-1:0] idle;
+  logic [MAX_CONTEXTS*GEN_W-1:0] ctx_gen;
+
+  hbv_jobs #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .desc_valid_i(desc_valid),
+      .desc_ready_o(desc_ready),
+      .desc_i(desc),
+      .desc_index_i(desc_index),
+      .cpl_valid_o(cpl_valid),
+      .cpl_ready_i(cpl_ready),
+      .cpl_o(cpl),
+      .abort_valid_i(abort_valid),
+      .abort_tag_i(abort_tag),
+      .jobs_busy_o(jobs_busy),
+      .const_locked_i(const_locked),
+      .dst_valid_i(dst_valid),
+      .log_valid_o(log_valid),
+      .log_code_o(log_code),
+      .log_info_o(log_info),
+      .map_start_valid_o(start_valid[0]),
+      .map_start_ready_i(start_ready[0]),
+      .map_start_o(start[0]),
+      .g2_start_valid_o(start_valid[1]),
+      .g2_start_ready_i(start_ready[1]),
+      .g2_start_o(start[1]),
+      .g1_start_valid_o(start_valid[2]),
+      .g1_start_ready_i(start_ready[2]),
+      .g1_start_o(start[2]),
+      .pair_start_valid_o(start_valid[3]),
+      .pair_start_ready_i(start_ready[3]),
+      .pair_start_o(start[3]),
+      .barrier_valid_i(barrier_valid),
+      .barrier_ready_o(barrier_ready),
+      .barrier_i(barrier),
+      .dma_fail_valid_i(dma_fail_valid),
+      .dma_fail_i(dma_fail),
+      .parse_fail_valid_i(parse_fail_valid),
+      .parse_fail_i(parse_fail),
+      .leg_fail_valid_i(leg_fail_valid),
+      .leg_fail_i(leg_fail),
+      .xmd_start_valid_o(xmd_start_valid),
+      .xmd_start_ready_i(xmd_start_ready),
+      .xmd_start_o(xmd_start),
+      .xmd_done_valid_i(xmd_done_valid),
+      .xmd_done_i(xmd_done),
+      .parse_cmd_valid_o(parse_cmd_valid),
+      .parse_cmd_ready_i(parse_cmd_ready),
+      .parse_cmd_o(parse_cmd),
+      .parse_done_valid_i(parse_done_valid),
+      .parse_done_i(parse_done),
+      .out_valid_o(out_valid),
+      .out_ready_i(out_ready),
+      .out_o(out_req),
+      .out_done_valid_i(out_done_valid),
+      .out_done_i(out_done),
+      .budget_valid_o(budget_valid),
+      .budget_ctx_o(budget_ctx),
+      .budget_bytes_o(budget_bytes),
+      .flush_valid_o(flush_valid),
+      .flush_ctx_o(flush_ctx),
+      .sched_idle_i(idle[IdleSched]),
+      .orf_idle_i(idle[IdleOrf]),
+      .fmul_idle_i(idle[IdleFmul]),
+      .dma_idle_i(idle[IdleDma]),
+      .parse_idle_i(idle[IdleParse]),
+      .xmd_idle_i(idle[IdleXmd]),
+      .map_idle_i(idle[IdleMap]),
+      .g2_idle_i(idle[IdleMap+1]),
+      .g1_idle_i(idle[IdleMap+2]),
+      .pair_idle_i(idle[IdleMap+3]),
+      .ctx_gen_o(ctx_gen)
+  );
+
+  // REFERENCE PHASE TABLE
+  // Command kinds of one phase, in the bit order of the job table's wait set.
+  localparam int KindRoutine = 0;
+  localparam int KindXmd = 1;
+  localparam int KindParse = 2;
+  localparam int KindOut = 3;
+
+  typedef struct {
+    int           unit;           // NoUnit when the phase starts no routine
+    hbv_routine_e routine;
+    int           routine_count;
+    bit           xmd;
+    bit           parse;
+    hbv_enc_e     enc;
+    bit           pass2;
+    int           parse_count;
+    bit           parse_sig;      // address is sig_addr, else key_addr
+    bit           out;
+    bit           no_return;
+    bit           last;
+  } ref_phase_t;
+
+  function automatic ref_phase_t make_phase(int unit, hbv_routine_e routine, int routine_count);
+    ref_phase_t phase;
+    phase.unit = unit;
+    phase.routine = routine;
+    phase.routine_count = routine_count;
+    phase.xmd = 0;
+    phase.parse = 0;
+    phase.enc = ENC_G1_COMPRESSED;
+    phase.pass2 = 0;
+    phase.parse_count = 1;
+    phase.parse_sig = 0;
+    phase.out = 0;
+    phase.no_return = 0;
+    phase.last = 0;
+    return phase;
+  endfunction
+
+  function automatic void add_parse(ref ref_phase_t phase, input hbv_enc_e enc, bit pass2,
+                                    int count, bit sig);
+    phase.parse = 1;
+    phase.enc = enc;
+    phase.pass2 = pass2;
+    phase.parse_count = count;
+    phase.parse_sig = sig;
+  endfunction
+
+  // Phases of one job, from the phase table of the architecture.
+  function automatic void phases_of(hbv_desc_t d, ref ref_phase_t list[$]);
+    ref_phase_t phase;
+    bit affine = (d.kfmt == KFMT_AFFINE_TRUSTED);
+    hbv_enc_e key_enc = affine ? ENC_G1_AFFINE : ENC_G1_COMPRESSED;
+    int n = int'(d.count);
+    list.delete();
+    case (d.opcode)
+      OPC_HASH_G2: begin
+        phase = make_phase(0, RT_HASH_MAP, 1);
+        phase.xmd = 1;
+        list.push_back(phase);
+        phase = make_phase(1, RT_G2_CLEAR_OUT, 1);
+        phase.no_return = 1;
+        list.push_back(phase);
+        phase = make_phase(NoUnit, RT_HASH_MAP, 0);
+        phase.out = 1;
+        list.push_back(phase);
+      end
+      OPC_CHECK_G1: begin
+        phase = make_phase(affine ? NoUnit : 2, RT_G1_SCREEN, 1);
+        add_parse(phase, key_enc, 0, 1, 0);
+        list.push_back(phase);
+        phase = make_phase(2, RT_G1_DECOMP, 1);
+        add_parse(phase, key_enc, 1, 1, 0);
+        list.push_back(phase);
+        list.push_back(make_phase(2, RT_G1_SUBGROUP, 1));
+      end
+      OPC_CHECK_G2: begin
+        phase = make_phase(1, RT_G2_SCREEN, 1);
+        add_parse(phase, ENC_G2_COMPRESSED, 0, 1, 1);
+        list.push_back(phase);
+        phase = make_phase(1, RT_G2_DECOMP, 1);
+        add_parse(phase, ENC_G2_COMPRESSED, 1, 1, 1);
+        list.push_back(phase);
+        list.push_back(make_phase(1, RT_G2_SUBGROUP, 1));
+      end
+      OPC_VERIFY_FAST, OPC_VERIFY_AGG: begin
+        bit agg = (d.opcode == OPC_VERIFY_AGG);
+        phase = make_phase(1, RT_G2_SCREEN, 1);
+        add_parse(phase, ENC_G2_COMPRESSED, 0, 1, 1);
+        list.push_back(phase);
+        phase = make_phase(affine ? NoUnit : 2, RT_G1_SCREEN, n);
+        add_parse(phase, agg ? ENC_PAIR_RECORD : key_enc, 0, n, 0);
+        list.push_back(phase);
+        phase = make_phase(1, RT_G2_DECOMP, 1);
+        add_parse(phase, ENC_G2_COMPRESSED, 1, 1, 1);
+        list.push_back(phase);
+        list.push_back(make_phase(1, RT_G2_SUBGROUP, 1));
+        if (agg) begin
+          phase = make_phase(3, RT_PAIR_MILLER, n + 1);
+          add_parse(phase, ENC_PAIR_RECORD, 1, n, 0);
+          list.push_back(phase);
+        end else begin
+          phase = make_phase(2, RT_G1_AGGREGATE, n);
+          add_parse(phase, key_enc, 1, n, 0);
+          list.push_back(phase);
+          list.push_back(make_phase(2, RT_G1_AFFINE, 1));
+          phase = make_phase(0, RT_HASH_MAP, 1);
+          phase.xmd = 1;
+          list.push_back(phase);
+          list.push_back(make_phase(1, RT_G2_CLEAR_OUT, 1));
+          list.push_back(make_phase(3, RT_PAIR_MILLER, 2));
+        end
+        list.push_back(make_phase(3, RT_PAIR_FINAL, 1));
+      end
+      default: ;
+    endcase
+    if (list.size() != 0) list[list.size()-1].last = 1;
+  endfunction
+
+  function automatic bit [3:0] kinds_of(ref_phase_t phase);
+    bit [3:0] kinds;
+    kinds[KindRoutine] = (phase.unit != NoUnit);
+    kinds[KindXmd] = phase.xmd;
+    kinds[KindParse] = phase.parse;
+    kinds[KindOut] = phase.out;
+    return kinds;
+  endfunction
+
+
+  // Bytes a job may read: each encoding and record in both passes, and its messages.
+  function automatic longint budget_of(hbv_desc_t d);
+    longint key = (d.kfmt == KFMT_AFFINE_TRUSTED) ? 96 : 48;
+    longint n = longint'(d.count);
+    case (d.opcode)
+      OPC_HASH_G2: return longint'(d.msg_len);
+      OPC_CHECK_G1: return 2 * key;
+      OPC_CHECK_G2: return 2 * 96;
+      OPC_VERIFY_FAST: return 2 * (96 + n * key) + longint'(d.msg_len);
+      default: return 2 * (96 + n * (32 + key)) + n * MSG_MAX_BYTES;
+    endcase
+  endfunction
+
+  // JOB RECORDS
+  typedef struct {
+    hbv_desc_t   desc;
+    hbv_status_e check;         // validation status
+    bit          admitted;
+    int          ctx;
+    int          gen;
+    int          phase;
+    bit [3:0]    accepted;
+    bit [3:0]    waiting;
+    bit          committed;
+    hbv_status_e status;
+    longint      commit_cycle;
+    bit          no_return;
+    int          completions;
+    int          flushes;
+    bit          budget_seen;
+  } job_t;
+
+  job_t jobs[MaxJobs];
+  ref_phase_t job_phases[MaxJobs][$];
+  int submitted = 0;  // descriptors built
+  int accepted_desc = 0;  // descriptors taken by the job table
+  int completed = 0;
+  int pending_valid[$];  // jobs taken and valid, not yet admitted
+  int ctx_job[MAX_CONTEXTS];
+  longint last_commit_cycle = 0;
+  int running_jobs = 0;
+  int max_running = 0;
+  int errors = 0;
+  int test_errors = 0;
+  int passed = 0;
+  int failed = 0;
+
+  // counters of the covered cases
+  int aborts_effective = 0;
+  int aborts_late = 0;
+  int aborts_unknown = 0;
+  int stale_reports = 0;
+  int late_reports = 0;
+  int routine_failures = 0;
+  int report_failures = 0;
+  int collisions = 0;
+  int aborts_waiting = 0;
+
+  function automatic void error(string text);
+    errors++;
+    test_errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, text);
+  endfunction
+
+  // STIMULUS SETTINGS
+  int p_start_ready = 70;  // percent
+  int p_cpl_ready = 80;
+  int delay_min = 5;
+  int delay_max = 60;
+  int p_routine_fail = 0;  // per mille
+  int p_report_fail = 0;
+  int p_out_err = 0;
+  int p_leg_fail = 0;
+  int p_abort = 0;  // per mille per cycle
+  int p_unknown_abort = 0;
+  int p_stale = 0;
+  int p_after_commit = 0;
+  int abort_phase_target = -1;  // abort each job once in this phase
+  bit collide = 0;  // answers go out when due, with same-cycle aborts
+  int p_collide = 0;
+  bit hold_completions = 0;
+  int idle_lag_max = 20;
+
+  // SCHEDULED EVENTS
+  typedef enum int {
+    EV_BARRIER,
+    EV_XMD_DONE,
+    EV_PARSE_DONE,
+    EV_PARSE_FAIL,
+    EV_OUT_DONE,
+    EV_DMA_FAIL,
+    EV_LEG_FAIL,
+    EV_ABORT
+  } event_kind_e;
+  localparam int NumEventKinds = 8;
+
+  typedef struct {
+    longint      due;
+    int          ctx;
+    int          gen;
+    bit          fail;
+    hbv_status_e status;
+    bit          err;
+    logic [7:0]  tag;
+    bit          unit_owned;  // dropped by a flush of its context
+  } event_t;
+
+  event_t queue[NumEventKinds][$];
+
+  function automatic void schedule(event_kind_e kind, int ctx, int gen, bit fail,
+                                   hbv_status_e status, bit err, logic [7:0] tag, int delay);
+    event_t e;
+    e.due = cycle + longint'(delay);
+    e.ctx = ctx;
+    e.gen = gen;
+    e.fail = fail;
+    e.status = status;
+    e.err = err;
+    e.tag = tag;
+    e.unit_owned = (kind != EV_ABORT);
+    queue[kind].push_back(e);
+
+    // An abort of the same job in the same cycle as this answer.
+    if (kind != EV_ABORT && collide && ctx_job[ctx] >= 0 && jobs[ctx_job[ctx]].gen == gen && chance(
+            p_collide
+        )) begin
+      e.unit_owned = 0;
+      e.tag = jobs[ctx_job[ctx]].desc.tag;
+      queue[EV_ABORT].push_back(e);
+      collisions++;
+    end
+  endfunction
+
+  function automatic int random_delay();
+    return $urandom_range(delay_max, delay_min);
+  endfunction
+
+  function automatic bit chance(int per_mille);
+    return ($urandom_range(999, 0) < per_mille);
+  endfunction
+
+  // IDLE MODEL
+  // Each unit holds a context from the work it takes until that work answers, or until a
+  // flush plus a random lag. The scheduler, operand store, field unit and DMA models hold a
+  // context for the whole job.
+  bit [IdleVectors-1:0][MAX_CONTEXTS-1:0] active;
+  longint release_at[IdleVectors][MAX_CONTEXTS];
+
+  function automatic void hold(int vector, int ctx);
+    active[vector][ctx] = 1;
+    release_at[vector][ctx] = -1;
+  endfunction
+
+  function automatic void release_after(int vector, int ctx, int lag);
+    if (active[vector][ctx]) release_at[vector][ctx] = cycle + longint'(lag);
+  endfunction
+
+  // REFERENCE COMMIT
+  function automatic void commit(int id, hbv_status_e status);
+    jobs[id].committed = 1;
+    jobs[id].status = status;
+    jobs[id].commit_cycle = cycle;
+    running_jobs--;
+  endfunction
+
+  // Apply one cycle's events to a running job in the priority of the job table rules.
+  typedef struct {
+    bit          barrier;
+    bit          barrier_fail;
+    hbv_status_e barrier_status;
+    bit          xmd;
+    bit          parse;
+    bit          out;
+    bit          out_err;
+    bit          dma_fail;
+    hbv_status_e dma_status;
+    bit          parse_fail;
+    hbv_status_e parse_status;
+    bit          leg_fail;
+    hbv_status_e leg_status;
+    bit          abort;
+  } job_events_t;
+
+  function automatic job_events_t no_events();
+    job_events_t ev;
+    ev.barrier = 0;
+    ev.barrier_fail = 0;
+    ev.barrier_status = ST_OK;
+    ev.xmd = 0;
+    ev.parse = 0;
+    ev.out = 0;
+    ev.out_err = 0;
+    ev.dma_fail = 0;
+    ev.dma_status = ST_OK;
+    ev.parse_fail = 0;
+    ev.parse_status = ST_OK;
+    ev.leg_fail = 0;
+    ev.leg_status = ST_OK;
+    ev.abort = 0;
+    return ev;
+  endfunction
+
+  // Returns whether an abort of this cycle matched the job before its point of no return.
+  function automatic bit apply_events(int id, job_events_t ev);
+    bit [3:0] left;
+    bit done;
+    ref_phase_t phase;
+    bit matched;
+    if (!jobs[id].admitted || jobs[id].committed) return 0;
+    phase = job_phases[id][jobs[id].phase];
+    left  = jobs[id].waiting;
+    if (ev.barrier) left[KindRoutine] = 0;
+    if (ev.xmd) left[KindXmd] = 0;
+    if (ev.parse) left[KindParse] = 0;
+    if (ev.out) left[KindOut] = 0;
+    done = (jobs[id].accepted == kinds_of(phase)) && left == 0;
+    matched = ev.abort && !jobs[id].no_return && !(done && phase.no_return);
+
+    if (ev.barrier && ev.barrier_fail) commit(id, ev.barrier_status);
+    else if (ev.dma_fail) commit(id, ev.dma_status);
+    else if (ev.parse_fail) commit(id, ev.parse_status);
+    else if (ev.leg_fail) commit(id, ev.leg_status);
+    else if (ev.out && ev.out_err) commit(id, ST_BUS_ERROR);
+    else if (done && phase.last) commit(id, ST_OK);
+    else if (matched) begin
+      commit(id, ST_ABORTED);
+      aborts_effective++;
+    end else begin
+      jobs[id].waiting = left;
+      if (done) begin
+        if (phase.no_return) jobs[id].no_return = 1;
+        jobs[id].phase++;
+        jobs[id].accepted = 0;
+        jobs[id].waiting  = 0;
+      end
+    end
+    if (ev.abort && !matched) begin
+      aborts_late++;
+    end
+    return matched;
+  endfunction
+
+  // DESCRIPTORS
+  hbv_desc_t submit_queue[$];
+  bit [DST_SLOTS-1:0] dst_committed;
+
+  function automatic hbv_desc_t random_desc(int bad_per_mille);
+    hbv_desc_t d;
+    int pick = $urandom_range(99, 0);
+    d = '0;
+    if (pick < 45) d.opcode = OPC_HASH_G2;
+    else if (pick < 58) d.opcode = OPC_CHECK_G1;
+    else if (pick < 71) d.opcode = OPC_CHECK_G2;
+    else if (pick < 86) d.opcode = OPC_VERIFY_FAST;
+    else d.opcode = OPC_VERIFY_AGG;
+    d.tag = 8'($urandom_range(255, 0));
+    d.kfmt = 8'($urandom_range(1, 0));
+    d.count = 16'($urandom_range((d.opcode == OPC_VERIFY_AGG) ? 127 : 128, 1));
+    d.msg_len = 16'($urandom_range(4096, 0));
+    d.dst_slot = 8'($urandom_range(7, 0));
+    if (!dst_committed[d.dst_slot[2:0]]) d.dst_slot = 8'd1;
+    if (chance(bad_per_mille)) begin
+      case ($urandom_range(
+          5, 0
+      ))
+        0: d.opcode = 8'($urandom_range(255, 6));
+        1: d.kfmt = 8'($urandom_range(255, 2));
+        2: d.count = $urandom_range(1, 0) ? 16'd0 : 16'($urandom_range(65535, 129));
+        3: d.msg_len = 16'($urandom_range(65535, 4097));
+        4: d.dst_slot = 8'($urandom_range(255, 8));
+        default: d.opcode = 8'd0;
+      endcase
+    end
+    return d;
+  endfunction
+
+  function automatic void add_desc(hbv_desc_t d);
+    int   id = submitted;
+    job_t job;
+    if (id >= MaxJobs) $fatal(1, "more descriptors than job records");
+    d.msg_addr = {32'h1000_0000 + 32'(id), 32'h0000_0000};
+    d.key_addr = {32'h2000_0000 + 32'(id), 32'h0000_0040};
+    d.sig_addr = {32'h3000_0000 + 32'(id), 32'h0000_0080};
+    d.out_addr = {32'h4000_0000 + 32'(id), 32'h0000_00c0};
+    job.desc = d;
+    job.check = ST_OK;
+    job.admitted = 0;
+    job.ctx = -1;
+    job.gen = 0;
+    job.phase = 0;
+    job.accepted = 0;
+    job.waiting = 0;
+    job.committed = 0;
+    job.status = ST_OK;
+    job.commit_cycle = 0;
+    job.no_return = 0;
+    job.completions = 0;
+    job.flushes = 0;
+    job.budget_seen = 0;
+    jobs[id] = job;
+    phases_of(d, job_phases[id]);
+    submit_queue.push_back(d);
+    submitted++;
+  endfunction
+
+  // PER-CYCLE MODEL
+  // At the falling edge, DUT outputs and the inputs set for this cycle are what the DUT
+  // samples at the next rising edge, so every transfer of this cycle is known here.
+  logic [GEN_W-1:0] gen_seen[MAX_CONTEXTS];
+  int expect_log[$];
+  bit desc_offered = 0;
+  bit abort_pending[MaxJobs];
+
+  function automatic int gen_of(int ctx);
+    return int'(ctx_gen[ctx*GEN_W+:GEN_W]);
+  endfunction
+
+  function automatic int job_at(int ctx, int gen);
+    int id = ctx_job[ctx];
+    if (id < 0) return -1;
+    if (jobs[id].gen != gen) return -1;
+    return id;
+  endfunction
+
+  task automatic observe_admissions();
+    for (int c = 0; c < MAX_CONTEXTS; c++) begin
+      logic [GEN_W-1:0] g = ctx_gen[c*GEN_W+:GEN_W];
+      if (g != gen_seen[c]) begin
+        int id;
+        if (g != gen_seen[c] + 1'b1) error($sformatf("context %0d generation skipped", c));
+        if (c >= int'(Cfg.num_contexts)) error($sformatf("context %0d above the build", c));
+        for (int v = 0; v < IdleVectors; v++) begin
+          if (!idle[v][c]) error($sformatf("context %0d reused while unit %0d busy", c, v));
+        end
+        if (ctx_job[c] >= 0 && jobs[ctx_job[c]].flushes != 1)
+          error($sformatf("context %0d reused before its flush", c));
+        if (pending_valid.size() == 0) begin
+          error("admission without a valid descriptor");
+        end else begin
+          id = pending_valid.pop_front();
+          jobs[id].admitted = 1;
+          jobs[id].ctx = c;
+          jobs[id].gen = int'(g);
+          jobs[id].waiting = 0;
+          jobs[id].accepted = 0;
+          ctx_job[c] = id;
+          running_jobs++;
+          if (running_jobs > max_running) max_running = running_jobs;
+          for (int v = IdleSched; v <= IdleDma; v++) hold(v, c);
+        end
+        gen_seen[c] = g;
+      end
+    end
+  endtask
+
+  // Check a command against the job's current phase and mark it taken.
+  function automatic int take_command(int ctx, int gen, int kind, string what);
+    int id = job_at(ctx, gen);
+    if (id < 0) begin
+      error($sformatf("%s for context %0d generation %0d holds no job", what, ctx, gen));
+      return -1;
+    end
+    if (jobs[id].phase >= job_phases[id].size() || !kinds_of(
+            job_phases[id][jobs[id].phase]
+        ) [kind] || jobs[id].accepted[kind]) begin
+      error($sformatf("%s out of phase for job %0d (phase %0d)", what, id, jobs[id].phase));
+      return -1;
+    end
+    if (jobs[id].flushes != 0) error($sformatf("%s for job %0d after its flush", what, id));
+    jobs[id].accepted[kind] = 1;
+    jobs[id].waiting[kind]  = 1;
+    return id;
+  endfunction
+
+  hbv_status_e routine_fails[] = '{ST_NOT_ON_CURVE, ST_NOT_IN_SUBGROUP, ST_INFINITY, ST_BAD_FLAGS};
+  hbv_status_e parse_fails  [] = '{ST_BAD_FLAGS, ST_X_OUT_OF_RANGE, ST_INFINITY, ST_BAD_LENGTH};
+
+  task automatic observe_commands();
+    // routine starts
+    for (int u = 0; u < NumUnits; u++) begin
+      if (start_valid[u] && start_ready[u]) begin
+        int id = take_command(
+            int'(start[u].ctx), int'(start[u].gen), KindRoutine, $sformatf("start of unit %0d", u)
+        );
+        if (id >= 0) begin
+          ref_phase_t phase = job_phases[id][jobs[id].phase];
+          bit fail = chance(p_routine_fail);
+          if (phase.unit != u || start[u].routine != phase.routine ||
+              int'(start[u].count) != phase.routine_count ||
+              start[u].kfmt_affine != (jobs[id].desc.kfmt == KFMT_AFFINE_TRUSTED))
+            error($sformatf(
+                  "job %0d start %s to unit %0d, expected %s",
+                  id,
+                  start[u].routine.name(),
+                  u,
+                  phase.routine.name()
+                  ));
+          hold(IdleMap + u, int'(start[u].ctx));
+          schedule(EV_BARRIER, int'(start[u].ctx), int'(start[u].gen), fail,
+                   routine_fails[$urandom_range(routine_fails.size()-1, 0)], 0, 0, random_delay());
+          if (fail) routine_failures++;
+          if (phase.routine inside {RT_G1_SCREEN, RT_G2_SCREEN} && chance(p_leg_fail))
+            schedule(EV_LEG_FAIL, int'(start[u].ctx), int'(start[u].gen), 1, ST_NOT_ON_CURVE, 0, 0,
+                     random_delay());
+        end
+      end
+    end
+
+    // message expansion
+    if (xmd_start_valid && xmd_start_ready) begin
+      int id = take_command(int'(xmd_start.ctx), int'(xmd_start.gen), KindXmd, "xmd start");
+      if (id >= 0) begin
+        hbv_desc_t d = jobs[id].desc;
+        if (xmd_start.msg_addr != d.msg_addr || xmd_start.msg_len != d.msg_len ||
+            xmd_start.dst_slot != d.dst_slot[2:0])
+          error($sformatf("job %0d xmd start fields", id));
+        if (!jobs[id].budget_seen) error($sformatf("job %0d xmd start before its budget", id));
+        hold(IdleXmd, int'(xmd_start.ctx));
+        if (chance(p_report_fail)) begin
+          schedule(EV_DMA_FAIL, int'(xmd_start.ctx), int'(xmd_start.gen), 1, $urandom_range(1, 0
+                   ) ? ST_BUS_ERROR : ST_BAD_LENGTH, 0, 0, random_delay());
+          report_failures++;
+        end else begin
+          schedule(EV_XMD_DONE, int'(xmd_start.ctx), int'(xmd_start.gen), 0, ST_OK, 0, 0,
+                   random_delay());
+        end
+      end
+    end
+
+    // parser
+    if (parse_cmd_valid && parse_cmd_ready) begin
+      int id = take_command(int'(parse_cmd.ctx), int'(parse_cmd.gen), KindParse, "parse command");
+      if (id >= 0) begin
+        ref_phase_t phase = job_phases[id][jobs[id].phase];
+        hbv_desc_t  d = jobs[id].desc;
+        if (parse_cmd.enc != phase.enc || parse_cmd.pass2 != phase.pass2 ||
+            int'(parse_cmd.count) != phase.parse_count || parse_cmd.slot != 4'd8 ||
+            parse_cmd.addr != (phase.parse_sig ? d.sig_addr : d.key_addr))
+          error($sformatf("job %0d parse command fields", id));
+        if (!jobs[id].budget_seen) error($sformatf("job %0d parse before its budget", id));
+        hold(IdleParse, int'(parse_cmd.ctx));
+        if (chance(p_report_fail)) begin
+          schedule(EV_PARSE_FAIL, int'(parse_cmd.ctx), int'(parse_cmd.gen), 1,
+                   parse_fails[$urandom_range(parse_fails.size()-1, 0)], 0, 0, random_delay());
+          report_failures++;
+        end else begin
+          schedule(EV_PARSE_DONE, int'(parse_cmd.ctx), int'(parse_cmd.gen), 0, ST_OK, 0, 0,
+                   random_delay());
+        end
+      end
+    end
+
+    // result write
+    if (out_valid && out_ready) begin
+      int id = take_command(int'(out_req.ctx), int'(out_req.gen), KindOut, "result write");
+      if (id >= 0) begin
+        if (out_req.out_addr != jobs[id].desc.out_addr)
+          error($sformatf("job %0d result address", id));
+        if (!jobs[id].no_return && !jobs[id].committed)
+          error($sformatf("job %0d result write before the point of no return", id));
+        hold(IdleParse, int'(out_req.ctx));
+        if (chance(p_report_fail)) begin
+          schedule(EV_DMA_FAIL, int'(out_req.ctx), int'(out_req.gen), 1, ST_BUS_ERROR, 0, 0,
+                   random_delay());
+          report_failures++;
+        end
+        schedule(EV_OUT_DONE, int'(out_req.ctx), int'(out_req.gen), 0, ST_OK, chance(p_out_err), 0,
+                 random_delay());
+      end
+    end
+
+    // budget
+    if (budget_valid) begin
+      int id = ctx_job[budget_ctx];
+      if (id < 0 || jobs[id].budget_seen) error("budget without a new job");
+      else begin
+        jobs[id].budget_seen = 1;
+        if (longint'(budget_bytes) != budget_of(jobs[id].desc))
+          error($sformatf(
+                "job %0d budget %0d, expected %0d", id, budget_bytes, budget_of(jobs[id].desc)));
+      end
+    end
+  endtask
+
+  // Pick this cycle's event of each kind, drive it, and apply the reference rules.
+  event_t driven[NumEventKinds];
+  bit driven_valid[NumEventKinds];
+
+  task automatic drive_events();
+    for (int k = 0; k < NumEventKinds; k++) begin
+      int best = -1;
+      driven_valid[k] = 0;
+      for (int i = 0; i < queue[k].size(); i++) begin
+        if (queue[k][i].due <= cycle && (best < 0 || queue[k][i].due < queue[k][best].due))
+          best = i;
+      end
+      if (best >= 0 && (collide || $urandom_range(3, 0) != 0)) begin
+        driven[k] = queue[k][best];
+        driven_valid[k] = 1;
+        queue[k].delete(best);
+      end
+    end
+
+    barrier_valid = driven_valid[EV_BARRIER];
+    barrier = '{
+        ctx: CTX_W'(driven[EV_BARRIER].ctx),
+        fail: driven[EV_BARRIER].fail,
+        status: driven[EV_BARRIER].status
+    };
+    xmd_done_valid = driven_valid[EV_XMD_DONE];
+    xmd_done = '{ctx: CTX_W'(driven[EV_XMD_DONE].ctx), gen: GEN_W'(driven[EV_XMD_DONE].gen)};
+    parse_done_valid = driven_valid[EV_PARSE_DONE];
+    parse_done = '{
+        ctx: CTX_W'(driven[EV_PARSE_DONE].ctx),
+        gen: GEN_W'(driven[EV_PARSE_DONE].gen)
+    };
+    parse_fail_valid = driven_valid[EV_PARSE_FAIL];
+    parse_fail = '{
+        ctx: CTX_W'(driven[EV_PARSE_FAIL].ctx),
+        gen: GEN_W'(driven[EV_PARSE_FAIL].gen),
+        status: driven[EV_PARSE_FAIL].status
+    };
+    out_done_valid = driven_valid[EV_OUT_DONE];
+    out_done = '{
+        ctx: CTX_W'(driven[EV_OUT_DONE].ctx),
+        gen: GEN_W'(driven[EV_OUT_DONE].gen),
+        err: driven[EV_OUT_DONE].err
+    };
+    dma_fail_valid = driven_valid[EV_DMA_FAIL];
+    dma_fail = '{
+        ctx: CTX_W'(driven[EV_DMA_FAIL].ctx),
+        gen: GEN_W'(driven[EV_DMA_FAIL].gen),
+        status: driven[EV_DMA_FAIL].status
+    };
+    leg_fail_valid = driven_valid[EV_LEG_FAIL];
+    leg_fail = '{
+        ctx: CTX_W'(driven[EV_LEG_FAIL].ctx),
+        gen: GEN_W'(driven[EV_LEG_FAIL].gen),
+        status: driven[EV_LEG_FAIL].status
+    };
+    abort_valid = driven_valid[EV_ABORT];
+    abort_tag = driven[EV_ABORT].tag;
+  endtask
+
+  task automatic apply_driven();
+    job_events_t ev[MAX_CONTEXTS];
+    bit matched = 0;
+    for (int c = 0; c < MAX_CONTEXTS; c++) ev[c] = no_events();
+
+    // Unit answers end the unit's hold on the context.
+    if (driven_valid[EV_BARRIER]) begin
+      int c = driven[EV_BARRIER].ctx;
+      ev[c].barrier = 1;
+      ev[c].barrier_fail = driven[EV_BARRIER].fail;
+      ev[c].barrier_status = driven[EV_BARRIER].status;
+      for (int u = 0; u < NumUnits; u++) begin
+        if (active[IdleMap+u][c]) release_after(IdleMap + u, c, 0);
+      end
+    end
+    if (driven_valid[EV_XMD_DONE]) release_after(IdleXmd, driven[EV_XMD_DONE].ctx, 0);
+    if (driven_valid[EV_PARSE_DONE]) release_after(IdleParse, driven[EV_PARSE_DONE].ctx, 0);
+    if (driven_valid[EV_OUT_DONE]) release_after(IdleParse, driven[EV_OUT_DONE].ctx, 0);
+
+    // Reports reach only the job of their own generation.
+    for (int c = 0; c < MAX_CONTEXTS; c++) begin
+      int id = ctx_job[c];
+      if (id < 0) continue;
+      if (driven_valid[EV_XMD_DONE] && driven[EV_XMD_DONE].ctx == c &&
+          driven[EV_XMD_DONE].gen == jobs[id].gen)
+        ev[c].xmd = 1;
+      if (driven_valid[EV_PARSE_DONE] && driven[EV_PARSE_DONE].ctx == c &&
+          driven[EV_PARSE_DONE].gen == jobs[id].gen)
+        ev[c].parse = 1;
+      if (driven_valid[EV_OUT_DONE] && driven[EV_OUT_DONE].ctx == c &&
+          driven[EV_OUT_DONE].gen == jobs[id].gen) begin
+        ev[c].out = 1;
+        ev[c].out_err = driven[EV_OUT_DONE].err;
+      end
+      if (driven_valid[EV_DMA_FAIL] && driven[EV_DMA_FAIL].ctx == c &&
+          driven[EV_DMA_FAIL].gen == jobs[id].gen) begin
+        ev[c].dma_fail   = 1;
+        ev[c].dma_status = driven[EV_DMA_FAIL].status;
+      end
+      if (driven_valid[EV_PARSE_FAIL] && driven[EV_PARSE_FAIL].ctx == c &&
+          driven[EV_PARSE_FAIL].gen == jobs[id].gen) begin
+        ev[c].parse_fail   = 1;
+        ev[c].parse_status = driven[EV_PARSE_FAIL].status;
+      end
+      if (driven_valid[EV_LEG_FAIL] && driven[EV_LEG_FAIL].ctx == c &&
+          driven[EV_LEG_FAIL].gen == jobs[id].gen) begin
+        ev[c].leg_fail   = 1;
+        ev[c].leg_status = driven[EV_LEG_FAIL].status;
+      end
+      if (driven_valid[EV_ABORT] && jobs[id].desc.tag == driven[EV_ABORT].tag) ev[c].abort = 1;
+    end
+
+    for (int c = 0; c < MAX_CONTEXTS; c++) begin
+      int id = ctx_job[c];
+      if (id < 0) continue;
+      if (ev[c].barrier && !jobs[id].committed && !jobs[id].waiting[KindRoutine])
+        error($sformatf("model sent a barrier to job %0d that waits for none", id));
+      if (apply_events(id, ev[c])) matched = 1;
+    end
+
+    // A valid descriptor taken but not yet admitted is aborted before it gets a context.
+    if (driven_valid[EV_ABORT]) begin
+      for (int i = pending_valid.size() - 1; i >= 0; i--) begin
+        int id = pending_valid[i];
+        if (jobs[id].desc.tag == driven[EV_ABORT].tag) begin
+          running_jobs++;
+          commit(id, ST_ABORTED);
+          pending_valid.delete(i);
+          matched = 1;
+          aborts_waiting++;
+        end
+      end
+    end
+
+    if (driven_valid[EV_ABORT] && !matched) begin
+      expect_log.push_back(int'(driven[EV_ABORT].tag));
+      aborts_unknown++;
+    end
+  endtask
+
+  task automatic observe_flush();
+    if (flush_valid) begin
+      int c = int'(flush_ctx);
+      int id = ctx_job[c];
+      if (id < 0 || !jobs[id].committed) error($sformatf("flush of context %0d before commit", c));
+      else jobs[id].flushes++;
+      if (id >= 0 && jobs[id].flushes > 1) error($sformatf("job %0d flushed twice", id));
+      for (int k = 0; k < NumEventKinds; k++) begin
+        for (int i = queue[k].size() - 1; i >= 0; i--) begin
+          if (queue[k][i].unit_owned && queue[k][i].ctx == c) queue[k].delete(i);
+        end
+      end
+      for (int v = 0; v < IdleVectors; v++) release_after(v, c, $urandom_range(idle_lag_max, 0));
+    end
+  endtask
+
+  task automatic observe_completion();
+    if (cpl_valid && cpl_ready) begin
+      int id = -1;
+      // The ring index names the job among those not yet completed.
+      for (int j = completed > 300 ? completed - 300 : 0; j < accepted_desc; j++) begin
+        if (j % RING_ENTRIES == int'(cpl.ring_index) && jobs[j].completions == 0) begin
+          id = j;
+          break;
+        end
+      end
+      if (id < 0) begin
+        error($sformatf("completion for ring index %0d matches no job", cpl.ring_index));
+      end else begin
+        jobs[id].completions++;
+        completed++;
+        if (cpl.tag != jobs[id].desc.tag) error($sformatf("job %0d completion tag", id));
+        if (!jobs[id].committed) begin
+          error($sformatf(
+                "job %0d completed (status %0d) before the model committed it", id, cpl.status));
+        end else if (cpl.status != 8'(jobs[id].status)) begin
+          error($sformatf("job %0d status %0d, expected %s", id, cpl.status, jobs[id].status.name()
+                ));
+        end
+        if (jobs[id].admitted) begin
+          if (jobs[id].commit_cycle < last_commit_cycle)
+            error($sformatf("job %0d completed out of commit order", id));
+          last_commit_cycle = jobs[id].commit_cycle;
+        end
+      end
+    end
+  endtask
+
+  task automatic observe_log();
+    if (log_valid) begin
+      if (expect_log.size() == 0) begin
+        error($sformatf("unexpected log entry %0h tag %0h", log_code, log_info));
+      end else begin
+        int tag = expect_log.pop_front();
+        if (log_code != LOG_ABORT_UNKNOWN_TAG || log_info != 24'(tag))
+          error($sformatf("log entry %0h %0h, expected tag %0h", log_code, log_info, tag));
+      end
+    end else if (expect_log.size() != 0) begin
+      error("missing log entry for an unknown abort tag");
+      expect_log.delete();
+    end
+  endtask
+
+  // Random aborts, stale and late reports.
+  task automatic inject();
+    if (chance(p_abort)) begin
+      int c = $urandom_range(int'(Cfg.num_contexts) - 1, 0);
+      if (ctx_job[c] >= 0) schedule(EV_ABORT, 0, 0, 0, ST_OK, 0, jobs[ctx_job[c]].desc.tag, 0);
+    end
+    if (chance(p_unknown_abort)) schedule(EV_ABORT, 0, 0, 0, ST_OK, 0, 8'($urandom), 0);
+    if (abort_phase_target >= 0) begin
+      for (int c = 0; c < MAX_CONTEXTS; c++) begin
+        int id = ctx_job[c];
+        if (id >= 0 && !abort_pending[id] && !jobs[id].committed &&
+            jobs[id].phase == abort_phase_target && $urandom_range(
+                7, 0
+            ) == 0) begin
+          abort_pending[id] = 1;
+          schedule(EV_ABORT, 0, 0, 0, ST_OK, 0, jobs[id].desc.tag, $urandom_range(30, 0));
+        end
+      end
+    end
+    if (chance(p_stale)) begin
+      int c = $urandom_range(int'(Cfg.num_contexts) - 1, 0);
+      int g = (gen_of(c) + $urandom_range(15, 1)) % 16;
+      schedule(event_kind_e'($urandom_range(EV_LEG_FAIL, EV_DMA_FAIL)), c, g, 1, ST_INFINITY, 0, 0,
+               0);
+      stale_reports++;
+    end
+    if (chance(p_after_commit)) begin
+      int c = $urandom_range(int'(Cfg.num_contexts) - 1, 0);
+      int id = ctx_job[c];
+      if (id >= 0 && jobs[id].committed && gen_of(c) == jobs[id].gen) begin
+        event_t e;
+        e = '{
+            due: cycle,
+            ctx: c,
+            gen: jobs[id].gen,
+            fail: 1,
+            status: ST_NOT_IN_SUBGROUP,
+            err: 0,
+            tag: 0,
+            unit_owned: 0
+        };
+        queue[EV_DMA_FAIL].push_back(e);
+        late_reports++;
+      end
+    end
+  endtask
+
+  task automatic update_idle();
+    for (int v = 0; v < IdleVectors; v++) begin
+      for (int c = 0; c < MAX_CONTEXTS; c++) begin
+        if (active[v][c] && release_at[v][c] >= 0 && cycle >= release_at[v][c]) active[v][c] = 0;
+      end
+    end
+    idle = ~active;
+  endtask
+
+  task automatic drive_descriptor();
+    if (desc_valid && desc_ready) begin
+      int id = accepted_desc;
+      jobs[id].check = validate(Cfg, submit_queue[0], const_locked, dst_valid);
+      accepted_desc++;
+      void'(submit_queue.pop_front());
+      if (jobs[id].check == ST_OK) pending_valid.push_back(id);
+      else commit(id, jobs[id].check);
+      if (jobs[id].check != ST_OK) running_jobs++;  // commit() counted it down
+      desc_offered = 0;
+    end
+  endtask
+
+  task automatic offer_descriptor();
+    if (!desc_offered && submit_queue.size() != 0 && $urandom_range(3, 0) != 0) begin
+      desc_offered = 1;
+      desc = submit_queue[0];
+      desc_index = RING_IDX_W'(accepted_desc % RING_ENTRIES);
+    end
+    desc_valid = desc_offered;
+  endtask
+
+  // The whole cycle, at the falling edge. Tests wait on the rising edge between cycles.
+  bit model_on = 0;
+
+  always @(negedge clk) begin
+    if (model_on) begin
+      cycle++;
+      observe_admissions();
+      update_idle();
+      drive_events();
+      for (int u = 0; u < NumUnits; u++) start_ready[u] = ($urandom_range(99, 0) < p_start_ready);
+      xmd_start_ready = ($urandom_range(99, 0) < p_start_ready);
+      parse_cmd_ready = ($urandom_range(99, 0) < p_start_ready);
+      out_ready = ($urandom_range(99, 0) < p_start_ready);
+      cpl_ready = !hold_completions && ($urandom_range(99, 0) < p_cpl_ready);
+      offer_descriptor();
+      #1;
+
+      // busy covers an offered descriptor and every job not yet drained
+      if ((desc_valid || running_jobs > 0) && !jobs_busy) error("job table not busy");
+
+      // transfers of this cycle
+      observe_log();
+      observe_commands();
+      apply_driven();
+      observe_completion();
+      drive_descriptor();
+      observe_flush();
+      inject();
+    end
+  end
+
+  task automatic step();
+    @(posedge clk);
+  endtask
+
+  // TEST CONTROL
+  task automatic wait_all(int limit);
+    longint start_cycle = cycle;
+    while ((completed < submitted || jobs_busy) && cycle - start_cycle < limit) step();
+    if (completed < submitted)
+      error($sformatf("timeout: %0d of %0d completed", completed, submitted));
+    repeat (40) step();
+  endtask
+
+  task automatic finish_test(string name);
+    bit ok = (test_errors == 0);
+    // every descriptor has exactly one completion and every admitted job one flush
+    for (int j = 0; j < submitted; j++) begin
+      if (jobs[j].completions != 1) begin
+        ok = 0;
+        if (test_errors < 5) $display("ERROR job %0d has %0d completions", j, jobs[j].completions);
+      end
+      if (jobs[j].admitted && jobs[j].flushes != 1) begin
+        ok = 0;
+        if (test_errors < 5) $display("ERROR job %0d has %0d flushes", j, jobs[j].flushes);
+      end
+    end
+    if (dut.descriptors_q != dut.completions_q || int'(dut.completions_q) != completed) begin
+      ok = 0;
+      $display("ERROR %s: job table counted %0d descriptors and %0d completions", name,
+               dut.descriptors_q, dut.completions_q);
+    end
+    if (ok) passed++;
+    else failed++;
+    $display("%s %s (%0d jobs, cycle %0d)", ok ? "PASS" : "FAIL", name, submitted, cycle);
+    test_errors = 0;
+  endtask
+
+  function automatic void defaults();
+    p_start_ready = 70;
+    p_cpl_ready = 80;
+    delay_min = 5;
+    delay_max = 60;
+    p_routine_fail = 0;
+    p_report_fail = 0;
+    p_out_err = 0;
+    p_leg_fail = 0;
+    p_abort = 0;
+    p_unknown_abort = 0;
+    p_stale = 0;
+    p_after_commit = 0;
+    abort_phase_target = -1;
+    collide = 0;
+    p_collide = 0;
+    hold_completions = 0;
+    idle_lag_max = 20;
+  endfunction
+
+  function automatic hbv_desc_t good_desc(logic [7:0] opcode);
+    hbv_desc_t d = '0;
+    d.opcode = opcode;
+    d.tag = 8'($urandom);
+    d.kfmt = KFMT_COMPRESSED;
+    d.count = 16'd4;
+    d.msg_len = 16'd32;
+    d.dst_slot = 8'd1;
+    return d;
+  endfunction
+
+  // TESTS
+  task automatic test_validation();
+    hbv_desc_t d;
+    logic [7:0] opcodes[5] = '{
+        OPC_HASH_G2,
+        OPC_VERIFY_FAST,
+        OPC_VERIFY_AGG,
+        OPC_CHECK_G1,
+        OPC_CHECK_G2
+    };
+    int counts[8] = '{0, 1, 126, 127, 128, 129, 256, 65535};
+    int lengths[6] = '{0, 1, 4095, 4096, 4097, 65535};
+    defaults();
+    foreach (opcodes[i]) begin
+      add_desc(good_desc(opcodes[i]));
+      d = good_desc(opcodes[i]);
+      d.kfmt = 8'd2;
+      add_desc(d);
+      d.kfmt = 8'd255;
+      add_desc(d);
+      d = good_desc(opcodes[i]);
+      d.kfmt = KFMT_AFFINE_TRUSTED;
+      add_desc(d);
+      foreach (counts[k]) begin
+        d = good_desc(opcodes[i]);
+        d.count = 16'(counts[k]);
+        add_desc(d);
+      end
+      foreach (lengths[k]) begin
+        d = good_desc(opcodes[i]);
+        d.msg_len = 16'(lengths[k]);
+        add_desc(d);
+      end
+      for (int slot = 0; slot < 10; slot++) begin
+        d = good_desc(opcodes[i]);
+        d.dst_slot = 8'(slot);
+        add_desc(d);
+      end
+      d = good_desc(opcodes[i]);
+      d.dst_slot = 8'd255;
+      d.msg_len = 16'd5000;
+      add_desc(d);
+    end
+    for (int opcode = 0; opcode < 256; opcode += 7) begin
+      add_desc(good_desc(8'(opcode)));
+    end
+    add_desc(good_desc(8'hff));
+    wait_all(200000);
+    finish_test("validation");
+
+    // constants unlocked, then both tables whole again
+    const_locked = 1'b0;
+    repeat (3) step();
+    foreach (opcodes[i]) begin
+      add_desc(good_desc(opcodes[i]));
+      d = good_desc(opcodes[i]);
+      d.dst_slot = 8'd3;
+      add_desc(d);
+    end
+    wait_all(100000);
+    const_locked = 1'b1;
+    repeat (3) step();
+    finish_test("no constants");
+  endtask
+
+  task automatic test_in_flight();
+    defaults();
+    delay_min   = 300;
+    delay_max   = 600;
+    max_running = 0;
+    for (int i = 0; i < 40; i++) add_desc(good_desc(OPC_HASH_G2));
+    wait_all(200000);
+    if (max_running != int'(Cfg.num_contexts)) begin
+      error($sformatf("at most %0d jobs in flight, expected %0d", max_running, Cfg.num_contexts));
+    end
+    finish_test("sixteen in flight");
+  endtask
+
+  task automatic test_abort_phases();
+    logic [7:0] opcodes[5] = '{
+        OPC_HASH_G2,
+        OPC_CHECK_G1,
+        OPC_CHECK_G2,
+        OPC_VERIFY_FAST,
+        OPC_VERIFY_AGG
+    };
+    int late_before = aborts_late;
+    int effect_before = aborts_effective;
+    for (int phase = 0; phase < 10; phase++) begin
+      defaults();
+      abort_phase_target = phase;
+      foreach (opcodes[i]) begin
+        for (int j = 0; j < 6; j++) begin
+          hbv_desc_t d = good_desc(opcodes[i]);
+          d.kfmt = 8'(j % 2);
+          add_desc(d);
+        end
+      end
+      wait_all(200000);
+    end
+    if (aborts_late == late_before) error("no abort after the point of no return");
+    if (aborts_effective == effect_before) error("no abort took effect");
+    finish_test("abort in every phase");
+  endtask
+
+  task automatic test_waiting_abort();
+    int waiting_before = aborts_waiting;
+    defaults();
+    delay_min = 300;
+    delay_max = 400;
+    for (int i = 0; i < 18; i++) begin
+      hbv_desc_t d = good_desc(OPC_HASH_G2);
+      d.tag = 8'(8'h40 + i);
+      add_desc(d);
+    end
+    repeat (150) step();
+    if (pending_valid.size() != 1) error("no descriptor waits for a context");
+    schedule(EV_ABORT, 0, 0, 0, ST_OK, 0, 8'h50, 0);
+    repeat (10) step();
+    if (aborts_waiting != waiting_before + 1) error("the waiting descriptor was not aborted");
+    wait_all(200000);
+    finish_test("abort of a descriptor waiting for a context");
+  endtask
+
+  task automatic test_collisions();
+    int late_before = aborts_late;
+    defaults();
+    collide = 1;
+    p_collide = 250;
+    p_routine_fail = 100;
+    p_report_fail = 100;
+    p_out_err = 200;
+    for (int i = 0; i < 300; i++) add_desc(random_desc(0));
+    wait_all(400000);
+    if (collisions == 0 || aborts_late == late_before) error("no abort met another event");
+    finish_test("abort against other events");
+  endtask
+
+  task automatic test_unknown_abort();
+    int unknown_before = aborts_unknown;
+    defaults();
+    for (int i = 0; i < 8; i++) begin
+      hbv_desc_t d = good_desc(OPC_HASH_G2);
+      d.tag = 8'(i);
+      add_desc(d);
+    end
+    for (int i = 0; i < 100; i++) begin
+      step();
+      if (i % 10 == 0) schedule(EV_ABORT, 0, 0, 0, ST_OK, 0, 8'(8'hf0 + i / 10), 0);
+    end
+    wait_all(100000);
+    if (aborts_unknown - unknown_before < 10) error("unknown tags were not all counted");
+    finish_test("abort of an unknown tag");
+  endtask
+
+  task automatic test_stale_reports();
+    int stale_before = stale_reports;
+    int late_before = late_reports;
+    defaults();
+    p_stale = 100;
+    p_after_commit = 300;
+    idle_lag_max = 60;
+    for (int i = 0; i < 200; i++) add_desc(random_desc(0));
+    wait_all(400000);
+    if (stale_reports == stale_before || late_reports == late_before)
+      error("stale or late reports were not sent");
+    finish_test("stale and late reports");
+  endtask
+
+  task automatic test_backpressure();
+    int admitted_before;
+    int admitted_after;
+    defaults();
+    delay_min = 2;
+    delay_max = 10;
+    hold_completions = 1;
+    for (int i = 0; i < 60; i++) add_desc(good_desc(OPC_CHECK_G2));
+    repeat (3000) step();
+    admitted_before = 0;
+    for (int j = 0; j < submitted; j++) if (jobs[j].admitted) admitted_before++;
+    repeat (1000) step();
+    admitted_after = 0;
+    for (int j = 0; j < submitted; j++) if (jobs[j].admitted) admitted_after++;
+    if (admitted_after != admitted_before) error("a context was reused while the ring was full");
+    if (!jobs_busy) error("contexts released while their completions wait");
+    hold_completions = 0;
+    wait_all(200000);
+    finish_test("full completion ring");
+  endtask
+
+  task automatic test_random(int count);
+    defaults();
+    p_start_ready = 60;
+    p_cpl_ready = 70;
+    delay_min = 1;
+    delay_max = 40;
+    p_routine_fail = 40;
+    p_report_fail = 30;
+    p_out_err = 80;
+    p_leg_fail = 60;
+    p_abort = 6;
+    p_unknown_abort = 2;
+    p_stale = 10;
+    p_after_commit = 30;
+    for (int i = 0; i < count; i++) begin
+      add_desc(random_desc(100));
+      if (i % 500 == 250) begin
+        // a burst of ring back-pressure
+        hold_completions = 1;
+        repeat (400) step();
+        hold_completions = 0;
+      end
+      while (submit_queue.size() > 20) step();
+    end
+    wait_all(1000000);
+    finish_test("random");
+  endtask
+
+  initial begin
+    for (int c = 0; c < MAX_CONTEXTS; c++) begin
+      ctx_job[c]  = -1;
+      gen_seen[c] = '0;
+    end
+    active = '0;
+    idle = '1;
+    desc_valid = 0;
+    desc = '0;
+    desc_index = '0;
+    cpl_ready = 0;
+    abort_valid = 0;
+    abort_tag = 0;
+    start_ready = '0;
+    barrier_valid = 0;
+    barrier = '0;
+    dma_fail_valid = 0;
+    dma_fail = '0;
+    parse_fail_valid = 0;
+    parse_fail = '0;
+    leg_fail_valid = 0;
+    leg_fail = '0;
+    xmd_start_ready = 0;
+    xmd_done_valid = 0;
+    xmd_done = '0;
+    parse_cmd_ready = 0;
+    parse_done_valid = 0;
+    parse_done = '0;
+    out_ready = 0;
+    out_done_valid = 0;
+    out_done = '0;
+    const_locked = 1;
+    dst_committed = 8'b1011_0111;
+    dst_valid = dst_committed;
+
+    repeat (5) @(negedge clk);
+    rst_n = 1;
+    for (int c = 0; c < MAX_CONTEXTS; c++) gen_seen[c] = ctx_gen[c*GEN_W+:GEN_W];
+    model_on = 1;
+
+    test_validation();
+    test_in_flight();
+    test_abort_phases();
+    test_unknown_abort();
+    test_collisions();
+    test_waiting_abort();
+    test_stale_reports();
+    test_backpressure();
+    test_random(RandomJobs);
+
+    // reduced builds
+    wait (build_done == '1);
+    foreach (build_errors[i]) begin
+      string name;
+      name = (i == 0) ? "build without pairing" : "build without G1";
+      if (build_errors[i] == 0) passed++;
+      else failed++;
+      $display("%s %s", (build_errors[i] == 0) ? "PASS" : "FAIL", name);
+    end
+
+    $display("max jobs in flight %0d, aborts taking effect %0d, after the point of no return %0d",
+             max_running, aborts_effective, aborts_late);
+    $display("unknown tags %0d, stale reports %0d, reports after commit %0d", aborts_unknown,
+             stale_reports, late_reports);
+    $display("routine failures %0d, reported failures %0d, aborts meeting other events %0d",
+             routine_failures, report_failures, collisions);
+    $display("aborts of descriptors waiting for a context %0d", aborts_waiting);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0 || errors != 0) $fatal(1, "job table tests failed");
+    $finish;
+  end
+
+  // REDUCED BUILDS
+  logic [1:0] build_done;
+  int build_errors[2];
+
+  tb_jobs_build #(
+      .Cfg(HBV_CFG_NO_PAIRING)
+  ) u_no_pairing (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .done_o  (build_done[0]),
+      .errors_o(build_errors[0])
+  );
+
+  tb_jobs_build #(
+      .Cfg(HBV_CFG_NO_G1)
+  ) u_no_g1 (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .done_o  (build_done[1]),
+      .errors_o(build_errors[1])
+  );
+
+  // WATCHDOG
+  initial begin
+    repeat (4_000_000) @(posedge clk);
+    $display("ERROR watchdog");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "watchdog");
+  end
+
+endmodule

@@ -1,0 +1,234 @@
+// Job kinds and the phase table of the job table.
+package hbv_jobs_pkg;
+  import hbv_pkg::*;
+
+  localparam int unsigned JOB_ROW_W = 4;
+  localparam int unsigned JOB_W = 3;
+
+  typedef enum logic [JOB_W-1:0] {
+    JOB_HASH_G2,
+    JOB_VERIFY_FAST,
+    JOB_VERIFY_AGG,
+    JOB_CHECK_G1,
+    JOB_CHECK_G2
+  } hbv_job_e;
+
+  typedef enum logic [1:0] {
+    UNIT_MAP  = 2'd0,
+    UNIT_G2   = 2'd1,
+    UNIT_G1   = 2'd2,
+    UNIT_PAIR = 2'd3
+  } hbv_unit_e;
+
+  typedef enum logic [1:0] {
+    AMOUNT_ONE,
+    AMOUNT_TWO,
+    AMOUNT_N,
+    AMOUNT_N_PLUS_ONE
+  } hbv_amount_e;
+
+  typedef enum logic [1:0] {
+    SOURCE_SIG,
+    SOURCE_KEY,
+    SOURCE_RECORD
+  } hbv_source_e;
+
+  typedef struct packed {
+    logic         routine;
+    logic         screen;         // skipped for trusted affine keys
+    hbv_unit_e    unit;
+    hbv_routine_e routine_id;
+    hbv_amount_e  routine_count;
+    logic         xmd;
+    logic         parse;
+    hbv_source_e  parse_source;
+    logic         parse_pass2;
+    hbv_amount_e  parse_count;
+    logic         out;
+    logic         no_return;      // the result write follows this row
+    logic         last;
+  } hbv_phase_t;
+
+  // completion fields of one finished job
+  typedef struct packed {
+    logic [RING_IDX_W-1:0] ring_index;
+    hbv_status_e           status;
+    logic [TAG_W-1:0]      tag;
+  } hbv_cpl_entry_t;
+
+  // Each opcode is a list of rows. A row starts its commands together and is complete when
+  // every one of them has reported, and the last row's completion commits the job.
+  function automatic hbv_phase_t hbv_job_phase(hbv_job_e job, logic [JOB_ROW_W-1:0] row);
+    hbv_phase_t row_phase;
+    row_phase = '0;
+    row_phase.routine_id = RT_HASH_MAP;
+    case (job)
+      JOB_HASH_G2: begin
+        case (row)
+          4'd0: begin
+            row_phase.routine = 1'b1;
+            row_phase.unit = UNIT_MAP;
+            row_phase.routine_id = RT_HASH_MAP;
+            row_phase.xmd = 1'b1;
+          end
+          4'd1: begin
+            row_phase.routine = 1'b1;
+            row_phase.unit = UNIT_G2;
+            row_phase.routine_id = RT_G2_CLEAR_OUT;
+            row_phase.no_return = 1'b1;
+          end
+          default: begin
+            row_phase.out  = 1'b1;
+            row_phase.last = 1'b1;
+          end
+        endcase
+      end
+
+      JOB_CHECK_G1: begin
+        row_phase.routine = 1'b1;
+        row_phase.unit = UNIT_G1;
+        row_phase.parse = 1'b1;
+        row_phase.parse_source = SOURCE_KEY;
+        case (row)
+          4'd0: begin
+            row_phase.routine_id = RT_G1_SCREEN;
+            row_phase.screen = 1'b1;
+          end
+          4'd1: begin
+            row_phase.routine_id  = RT_G1_DECOMP;
+            row_phase.parse_pass2 = 1'b1;
+          end
+          default: begin
+            row_phase.routine_id = RT_G1_SUBGROUP;
+            row_phase.parse = 1'b0;
+            row_phase.last = 1'b1;
+          end
+        endcase
+      end
+
+      JOB_CHECK_G2: begin
+        row_phase.routine = 1'b1;
+        row_phase.unit = UNIT_G2;
+        row_phase.parse = 1'b1;
+        row_phase.parse_source = SOURCE_SIG;
+        case (row)
+          4'd0: row_phase.routine_id = RT_G2_SCREEN;
+          4'd1: begin
+            row_phase.routine_id  = RT_G2_DECOMP;
+            row_phase.parse_pass2 = 1'b1;
+          end
+          default: begin
+            row_phase.routine_id = RT_G2_SUBGROUP;
+            row_phase.parse = 1'b0;
+            row_phase.last = 1'b1;
+          end
+        endcase
+      end
+
+      JOB_VERIFY_FAST, JOB_VERIFY_AGG: begin
+        row_phase.routine = 1'b1;
+        case (row)
+          // pass 1
+          4'd0: begin
+            row_phase.unit = UNIT_G2;
+            row_phase.routine_id = RT_G2_SCREEN;
+            row_phase.parse = 1'b1;
+            row_phase.parse_source = SOURCE_SIG;
+          end
+          4'd1: begin
+            row_phase.unit = UNIT_G1;
+            row_phase.routine_id = RT_G1_SCREEN;
+            row_phase.screen = 1'b1;
+            row_phase.routine_count = AMOUNT_N;
+            row_phase.parse = 1'b1;
+            row_phase.parse_source = (job == JOB_VERIFY_AGG) ? SOURCE_RECORD : SOURCE_KEY;
+            row_phase.parse_count = AMOUNT_N;
+          end
+
+          // signature
+          4'd2: begin
+            row_phase.unit = UNIT_G2;
+            row_phase.routine_id = RT_G2_DECOMP;
+            row_phase.parse = 1'b1;
+            row_phase.parse_source = SOURCE_SIG;
+            row_phase.parse_pass2 = 1'b1;
+          end
+          4'd3: begin
+            row_phase.unit = UNIT_G2;
+            row_phase.routine_id = RT_G2_SUBGROUP;
+          end
+
+          // keys, hash and pairing
+          default: begin
+            if (job == JOB_VERIFY_AGG) begin
+              row_phase.unit = UNIT_PAIR;
+              if (row == 4'd4) begin
+                row_phase.routine_id = RT_PAIR_MILLER;
+                row_phase.routine_count = AMOUNT_N_PLUS_ONE;
+                row_phase.parse = 1'b1;
+                row_phase.parse_source = SOURCE_RECORD;
+                row_phase.parse_pass2 = 1'b1;
+                row_phase.parse_count = AMOUNT_N;
+              end else begin
+                row_phase.routine_id = RT_PAIR_FINAL;
+                row_phase.last = 1'b1;
+              end
+            end else begin
+              case (row)
+                4'd4: begin
+                  row_phase.unit = UNIT_G1;
+                  row_phase.routine_id = RT_G1_AGGREGATE;
+                  row_phase.routine_count = AMOUNT_N;
+                  row_phase.parse = 1'b1;
+                  row_phase.parse_source = SOURCE_KEY;
+                  row_phase.parse_pass2 = 1'b1;
+                  row_phase.parse_count = AMOUNT_N;
+                end
+                4'd5: begin
+                  row_phase.unit = UNIT_G1;
+                  row_phase.routine_id = RT_G1_AFFINE;
+                end
+                4'd6: begin
+                  row_phase.unit = UNIT_MAP;
+                  row_phase.routine_id = RT_HASH_MAP;
+                  row_phase.xmd = 1'b1;
+                end
+                4'd7: begin
+                  row_phase.unit = UNIT_G2;
+                  row_phase.routine_id = RT_G2_CLEAR_OUT;
+                end
+                4'd8: begin
+                  row_phase.unit = UNIT_PAIR;
+                  row_phase.routine_id = RT_PAIR_MILLER;
+                  row_phase.routine_count = AMOUNT_TWO;
+                end
+                default: begin
+                  row_phase.unit = UNIT_PAIR;
+                  row_phase.routine_id = RT_PAIR_FINAL;
+                  row_phase.last = 1'b1;
+                end
+              endcase
+            end
+          end
+        endcase
+      end
+
+      default: row_phase.last = 1'b1;
+    endcase
+    return row_phase;
+  endfunction
+
+  // Opcode to job kind, with the known bit clear for an opcode the build lacks.
+  function automatic logic [JOB_W:0] hbv_job_decode(logic [7:0] opcode, logic has_pairing,
+                                                    logic has_g1);
+    case (hbv_opcode_e'(opcode))
+      OPC_HASH_G2: return {1'b1, JOB_HASH_G2};
+      OPC_VERIFY_FAST: return {has_pairing && has_g1, JOB_VERIFY_FAST};
+      OPC_VERIFY_AGG: return {has_pairing, JOB_VERIFY_AGG};
+      OPC_CHECK_G1: return {has_g1, JOB_CHECK_G1};
+      OPC_CHECK_G2: return {1'b1, JOB_CHECK_G2};
+      default: return {1'b0, JOB_HASH_G2};
+    endcase
+  endfunction
+
+endpackage
