@@ -1,1 +1,2 @@
 // g2
+rtl/g2/hbv_g2.sv

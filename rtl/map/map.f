@@ -1,1 +1,2 @@
 // map
+rtl/map/hbv_map.sv

@@ -1,0 +1,452 @@
+// Testbench of the map and g2 microcode on an ideal field engine.
+module tb_map;
+  import hbv_pkg::*;
+
+  localparam int unsigned RecordWords = 32;
+  localparam int unsigned MaxCases = 64;
+  localparam int unsigned Workers = 4;
+  localparam longint unsigned Watchdog = 4_000_000;
+
+  // record layout written by gen_map_vectors.py
+  localparam int unsigned RecFlags = 8;
+  localparam int unsigned RecPoints = 9;  // Q0, Q1, sum: x0 x1 y0 y1 each
+  localparam int unsigned RecOut = 21;
+  localparam int unsigned SigWords = 16;
+  localparam int unsigned SigSlot = 8;
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // MICROCODE UNITS
+  logic                                       map_start_valid;
+  logic                                       map_start_ready;
+  hbv_start_t                                 map_start;
+  logic                                       g2_start_valid;
+  logic                                       g2_start_ready;
+  hbv_start_t                                 g2_start;
+  logic                                       flush_valid;
+  logic          [                 CTX_W-1:0] flush_ctx;
+  logic          [          MAX_CONTEXTS-1:0] map_idle;
+  logic          [          MAX_CONTEXTS-1:0] g2_idle;
+  logic          [                       1:0] mop_valid;
+  hbv_mop_push_t                              mop             [2];
+  logic          [          MAX_CONTEXTS-1:0] mop_space;
+  logic          [MAX_CONTEXTS*NUM_FLAGS-1:0] flags;
+  logic          [          MAX_CONTEXTS-1:0] flag_busy;
+  logic          [ MAX_CONTEXTS*LB_SLOTS-1:0] lb_valid;
+
+  hbv_map u_map (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .start_valid_i(map_start_valid),
+      .start_ready_o(map_start_ready),
+      .start_i      (map_start),
+      .flush_valid_i(flush_valid),
+      .flush_ctx_i  (flush_ctx),
+      .idle_o       (map_idle),
+      .mop_valid_o  (mop_valid[0]),
+      .mop_o        (mop[0]),
+      .mop_space_i  (mop_space),
+      .flags_i      (flags),
+      .flag_busy_i  (flag_busy),
+      .lb_valid_i   (lb_valid)
+  );
+
+  hbv_g2 u_g2 (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .start_valid_i(g2_start_valid),
+      .start_ready_o(g2_start_ready),
+      .start_i      (g2_start),
+      .flush_valid_i(flush_valid),
+      .flush_ctx_i  (flush_ctx),
+      .idle_o       (g2_idle),
+      .mop_valid_o  (mop_valid[1]),
+      .mop_o        (mop[1]),
+      .mop_space_i  (mop_space),
+      .flags_i      (flags),
+      .flag_busy_i  (flag_busy),
+      .lb_valid_i   (lb_valid)
+  );
+
+  tb_field_exec #(
+      .Ports(2)
+  ) u_exec (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .mop_valid_i  (mop_valid),
+      .mop_i        (mop),
+      .mop_space_o  (mop_space),
+      .flags_o      (flags),
+      .flag_busy_o  (flag_busy),
+      .lb_valid_o   (lb_valid),
+      .flush_valid_i(flush_valid),
+      .flush_ctx_i  (flush_ctx)
+  );
+
+  // FIXED CONSTANTS FROM THE DESIGN ROM, LOADED ONES FROM THE MODEL TABLE
+  logic [CONST_W-1:0] rom_index;
+  fp_t                rom_data;
+
+  hbv_const_rom u_rom (
+      .index_i(rom_index),
+      .data_o (rom_data)
+  );
+
+  // CASES
+  fp_t             cases      [MaxCases*RecordWords];
+  fp_t             loaded     [          NUM_CONSTS];
+  string           names      [            MaxCases];
+  fp_t             sigs       [   MaxCases*SigWords];
+  string           sig_names  [            MaxCases];
+  int unsigned     num_sigs;
+  int unsigned     num_cases;
+  int unsigned     passed;
+  int unsigned     failed;
+  int unsigned     next_case;
+  logic            start_lock;
+  longint unsigned cycles;
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > Watchdog) begin
+      $display("watchdog: no progress after %0d cycles", cycles);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  function automatic fp_t word(int unsigned index, int unsigned offset);
+    return cases[index*RecordWords+offset];
+  endfunction
+
+  // Fp2 check that (X : Y : Z) equals the affine (x, y), all Montgomery form.
+  function automatic logic same_point(int unsigned ctx, int unsigned x, int unsigned y,
+                                      int unsigned z, int unsigned index, int unsigned point,
+                                      logic infinity);
+    fp_t zv [2];
+    fp_t ex [2];
+    fp_t ey [2];
+    fp_t pxz[2];
+    fp_t pyz[2];
+    zv[0] = u_exec.regs[ctx][z];
+    zv[1] = u_exec.regs[ctx][z+1];
+    if (infinity) return zv[0] == '0 && zv[1] == '0;
+    if (zv[0] == '0 && zv[1] == '0) return 1'b0;
+    for (int unsigned h = 0; h < 2; h++) begin
+      ex[h] = word(index, RecPoints + 4 * point + h);
+      ey[h] = word(index, RecPoints + 4 * point + 2 + h);
+    end
+    pxz[0] = u_exec.sub_mod(u_exec.mont(ex[0], zv[0]), u_exec.mont(ex[1], zv[1]));
+    pxz[1] = u_exec.add_mod(u_exec.mont(ex[0], zv[1]), u_exec.mont(ex[1], zv[0]));
+    pyz[0] = u_exec.sub_mod(u_exec.mont(ey[0], zv[0]), u_exec.mont(ey[1], zv[1]));
+    pyz[1] = u_exec.add_mod(u_exec.mont(ey[0], zv[1]), u_exec.mont(ey[1], zv[0]));
+    return pxz[0] == u_exec.regs[ctx][x] && pxz[1] == u_exec.regs[ctx][x+1] &&
+        pyz[0] == u_exec.regs[ctx][y] && pyz[1] == u_exec.regs[ctx][y+1];
+  endfunction
+
+  task automatic check(logic ok, string what, int unsigned index, int unsigned ctx);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL case %0d (%s) context %0d: %s", index, names[index], ctx, what);
+    end
+  endtask
+
+  task automatic start_routine(int unsigned ctx, hbv_routine_e routine, logic on_g2);
+    while (start_lock) @(posedge clk);
+    start_lock = 1'b1;
+    @(negedge clk);
+    if (on_g2) begin
+      g2_start_valid = 1'b1;
+      g2_start = '{ctx: CTX_W'(ctx), gen: '0, routine: routine, count: '0, kfmt_affine: 1'b0};
+    end else begin
+      map_start_valid = 1'b1;
+      map_start = '{ctx: CTX_W'(ctx), gen: '0, routine: routine, count: '0, kfmt_affine: 1'b0};
+    end
+    do @(posedge clk); while (!(on_g2 ? g2_start_ready : map_start_ready));
+    @(negedge clk);
+    map_start_valid = 1'b0;
+    g2_start_valid = 1'b0;
+    start_lock = 1'b0;
+  endtask
+
+  task automatic flush_context(int unsigned ctx);
+    while (start_lock) @(posedge clk);
+    start_lock = 1'b1;
+    @(negedge clk);
+    flush_valid = 1'b1;
+    flush_ctx   = CTX_W'(ctx);
+    @(negedge clk);
+    flush_valid = 1'b0;
+    start_lock  = 1'b0;
+    while (!(map_idle[ctx] && g2_idle[ctx])) @(posedge clk);
+  endtask
+
+  task automatic wait_barrier(int unsigned ctx, int unsigned count);
+    while (u_exec.barriers[ctx] < count) @(posedge clk);
+  endtask
+
+  // One job: load buffer, map routine and, for full hashes, the g2 routine.
+  task automatic run_case(int unsigned index, int unsigned ctx, logic report);
+    int unsigned barriers;
+    logic full_hash;
+    int unsigned map_products;
+    int unsigned map_linear;
+    full_hash = word(index, RecFlags) [0];
+    u_exec.clear_context(ctx);
+    for (int unsigned s = 0; s < 8; s++) u_exec.write_lb(ctx, s, word(index, s), 1'b0, 1'b0);
+    barriers = u_exec.barriers[ctx];
+    start_routine(ctx, RT_HASH_MAP, 1'b0);
+    wait_barrier(ctx, barriers + 1);
+    check(!u_exec.barrier_fail[ctx], "map routine failed", index, ctx);
+    check(same_point(ctx, 0, 6, 10, index, 0, word(index, RecFlags) [1]), "Q0", index, ctx);
+    check(same_point(ctx, 24, 30, 34, index, 1, word(index, RecFlags) [2]), "Q1", index, ctx);
+    check(same_point(ctx, 48, 50, 52, index, 2, word(index, RecFlags) [3]), "Q0 + Q1", index, ctx);
+    map_products = u_exec.products[ctx];
+    map_linear   = u_exec.linear[ctx];
+    if (report) begin
+      $display("map routine: %0d macro-operations, %0d products, %0d linear operations",
+               u_exec.mops[ctx], map_products, map_linear);
+    end
+    if (full_hash) begin
+      start_routine(ctx, RT_G2_CLEAR_OUT, 1'b1);
+      wait_barrier(ctx, barriers + 2);
+      check(!u_exec.barrier_fail[ctx], "g2 routine failed", index, ctx);
+      for (int unsigned w = 0; w < 4; w++) begin
+        check(u_exec.out_words[ctx][w] == word(index, RecOut + w), $sformatf("output word %0d", w),
+              index, ctx);
+      end
+      if (report) begin
+        $display("g2 clear and output: %0d products, %0d linear operations",
+                 u_exec.products[ctx] - map_products, u_exec.linear[ctx] - map_linear);
+        $display("HASH_G2 total: %0d products, %0d linear operations", u_exec.products[ctx],
+                 u_exec.linear[ctx]);
+      end
+    end
+    flush_context(ctx);
+  endtask
+
+  // Jobs flushed in the middle of each unit's routine leave the context idle and reusable.
+  task automatic run_flush(int unsigned ctx);
+    for (int unit = 0; unit < 2; unit++) begin
+      u_exec.clear_context(ctx);
+      for (int unsigned s = 0; s < 8; s++) u_exec.write_lb(ctx, s, word(0, s), 1'b0, 1'b0);
+      start_routine(ctx, unit == 0 ? RT_HASH_MAP : RT_G2_CLEAR_OUT, unit == 1);
+      repeat (3000) @(posedge clk);
+      flush_context(ctx);
+      if (map_idle[ctx] && g2_idle[ctx] && u_exec.queue[ctx].size() == 0) begin
+        passed++;
+      end else begin
+        failed++;
+        $display("FAIL flush of context %0d in unit %0d", ctx, unit);
+      end
+    end
+  endtask
+
+  function automatic fp_t sig_word(int unsigned index, int unsigned offset);
+    return sigs[index*SigWords+offset];
+  endfunction
+
+  task automatic sig_check(logic ok, string what, int unsigned index, int unsigned ctx);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL signature %0d (%s) context %0d: %s", index, sig_names[index], ctx, what);
+    end
+  endtask
+
+  function automatic fp_t fp2_mul_half(fp_t a0, fp_t a1, fp_t b0, fp_t b1, logic imaginary);
+    if (imaginary) return u_exec.add_mod(u_exec.mont(a0, b1), u_exec.mont(a1, b0));
+    return u_exec.sub_mod(u_exec.mont(a0, b0), u_exec.mont(a1, b1));
+  endfunction
+
+  // The ladder leaves [x]Q in Jacobian registers 28, 30 and 32.
+  function automatic logic ladder_matches(int unsigned ctx, int unsigned index);
+    fp_t z [2];
+    fp_t z2[2];
+    fp_t z3[2];
+    fp_t ex[2];
+    fp_t ey[2];
+    for (int unsigned h = 0; h < 2; h++) z[h] = u_exec.regs[ctx][32+h];
+    if (sig_word(index, 14) [0]) return z[0] == '0 && z[1] == '0;
+    if (z[0] == '0 && z[1] == '0) return 1'b0;
+    for (int unsigned h = 0; h < 2; h++) begin
+      ex[h] = sig_word(index, 10 + h);
+      ey[h] = sig_word(index, 12 + h);
+    end
+    for (int unsigned h = 0; h < 2; h++) z2[h] = fp2_mul_half(z[0], z[1], z[0], z[1], h == 1);
+    for (int unsigned h = 0; h < 2; h++) z3[h] = fp2_mul_half(z2[0], z2[1], z[0], z[1], h == 1);
+    for (int unsigned h = 0; h < 2; h++) begin
+      if (fp2_mul_half(ex[0], ex[1], z2[0], z2[1], h == 1) != u_exec.regs[ctx][28+h]) return 1'b0;
+      if (fp2_mul_half(ey[0], ey[1], z3[0], z3[1], h == 1) != u_exec.regs[ctx][30+h]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // The point at infinity given straight to the subgroup check must fail it.
+  task automatic run_infinity_subgroup(int unsigned ctx);
+    u_exec.clear_context(ctx);
+    for (int unsigned w = 48; w < 54; w++) u_exec.regs[ctx][w] = '0;
+    u_exec.regs[ctx][50] = MONT_ONE;
+    run_routine(ctx, RT_G2_SUBGROUP);
+    if (u_exec.barrier_fail[ctx] && u_exec.barrier_status[ctx] == ST_NOT_IN_SUBGROUP) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL subgroup check of infinity: %s", u_exec.barrier_status[ctx].name());
+    end
+    flush_context(ctx);
+  endtask
+
+  task automatic load_signature(int unsigned index, int unsigned ctx);
+    for (int unsigned h = 0; h < 2; h++) begin
+      u_exec.write_lb(ctx, SigSlot + h, sig_word(index, h), sig_word(index, 2) [0], sig_word(
+                      index, 2) [1]);
+    end
+  endtask
+
+  task automatic run_routine(int unsigned ctx, hbv_routine_e routine);
+    int unsigned barriers;
+    barriers = u_exec.barriers[ctx];
+    start_routine(ctx, routine, 1'b1);
+    wait_barrier(ctx, barriers + 1);
+  endtask
+
+  // Screen, decompression and subgroup check of one compressed signature.
+  task automatic run_signature(int unsigned index, int unsigned ctx, logic report);
+    hbv_status_e status;
+    u_exec.clear_context(ctx);
+    load_signature(index, ctx);
+    run_routine(ctx, RT_G2_SCREEN);
+    sig_check(!u_exec.barrier_fail[ctx], "screen routine failed", index, ctx);
+    sig_check(u_exec.non_residue[ctx] == sig_word(index, 3) [0], "Legendre screen", index, ctx);
+    sig_check(u_exec.symbols[ctx] == (sig_word(index, 2) [1] ? 0 : 1), "Legendre count", index,
+              ctx);
+
+    load_signature(index, ctx);
+    run_routine(ctx, RT_G2_DECOMP);
+    status = u_exec.barrier_fail[ctx] ? u_exec.barrier_status[ctx] : ST_OK;
+    sig_check(status == hbv_status_e'(sig_word(index, 4) [3:0]), $sformatf(
+              "decompression status %s", status.name()), index, ctx);
+    if (report) begin
+      $display("decompression: %0d products, %0d linear operations", u_exec.products[ctx],
+               u_exec.linear[ctx]);
+    end
+    if (status == ST_OK) begin
+      for (int unsigned w = 0; w < 4; w++) begin
+        sig_check(u_exec.regs[ctx][48+w] == sig_word(index, 6 + w), $sformatf("point word %0d", w),
+                  index, ctx);
+      end
+      sig_check(u_exec.regs[ctx][52] == MONT_ONE && u_exec.regs[ctx][53] == '0, "point Z", index,
+                ctx);
+      u_exec.products[ctx] = 0;
+      u_exec.linear[ctx]   = 0;
+      run_routine(ctx, RT_G2_SUBGROUP);
+      status = u_exec.barrier_fail[ctx] ? u_exec.barrier_status[ctx] : ST_OK;
+      sig_check(status == hbv_status_e'(sig_word(index, 5) [3:0]), $sformatf(
+                "subgroup status %s", status.name()), index, ctx);
+      sig_check(ladder_matches(ctx, index), "[x]Q", index, ctx);
+      if (report) begin
+        $display("subgroup check: %0d products, %0d linear operations", u_exec.products[ctx],
+                 u_exec.linear[ctx]);
+      end
+    end
+    flush_context(ctx);
+  endtask
+
+  task automatic worker(int unsigned ctx);
+    int unsigned index;
+    forever begin
+      if (next_case >= num_cases + num_sigs) break;
+      index = next_case;
+      next_case++;
+      if (index < num_cases) run_case(index, ctx, index == num_cases - 1);
+      else run_signature(index - num_cases, ctx, index == num_cases);
+    end
+  endtask
+
+  function automatic int unsigned read_names(string path, ref string list[MaxCases]);
+    int fd;
+    int unsigned count;
+    fd = $fopen(path, "r");
+    count = 0;
+    while (!$feof(
+        fd
+    ) && count < MaxCases) begin
+      string line;
+      if ($fgets(line, fd) == 0) break;
+      if (line.len() < 2) continue;
+      list[count] = line.substr(0, line.len() - 2);
+      count++;
+    end
+    $fclose(fd);
+    return count;
+  endfunction
+
+  initial begin
+    string dir;
+    int unsigned finished;
+    if (!$value$plusargs("vectors=%s", dir)) dir = ".";
+    $readmemh({dir, "/cases.hex"}, cases);
+    $readmemh({dir, "/consts.hex"}, loaded);
+    $readmemh({dir, "/sigs.hex"}, sigs);
+    num_cases = read_names({dir, "/case_names.txt"}, names);
+    num_sigs = read_names({dir, "/sig_names.txt"}, sig_names);
+
+    passed = 0;
+    failed = 0;
+    cycles = 0;
+    next_case = 0;
+    start_lock = 1'b0;
+    map_start_valid = 1'b0;
+    g2_start_valid = 1'b0;
+    map_start = '0;
+    g2_start = '0;
+    flush_valid = 1'b0;
+    flush_ctx = '0;
+    rst_n = 1'b0;
+
+    for (int unsigned k = 0; k < NUM_CONSTS; k++) begin
+      rom_index = CONST_W'(k);
+      #1;
+      u_exec.const_table[k] = (k < CONST_LOADED_BASE) ? rom_data : loaded[k];
+    end
+    for (int unsigned c = 0; c < MAX_CONTEXTS; c++) u_exec.clear_context(c);
+
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+
+    run_flush(3);
+    run_infinity_subgroup(3);
+
+    finished = 0;
+    for (int unsigned w = 0; w < Workers; w++) begin
+      fork
+        automatic int unsigned ctx = 5 * w;
+        begin
+          worker(ctx);
+          finished++;
+        end
+      join_none
+    end
+    wait (finished == Workers);
+
+    if (u_exec.errors != 0) begin
+      failed += u_exec.errors;
+      $display("FAIL executor reported %0d errors", u_exec.errors);
+    end
+    $display("%0d cycles, %0d context-cycles with a full queue", cycles, u_exec.full_cycles);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "map unit test failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,393 @@
+// Directed test of the microsequencer against an instruction-level model of its program.
+module tb_seq;
+  import hbv_pkg::*;
+  import hbv_seq_pkg::*;
+  import hbv_exp_rom_pkg::*;
+
+  localparam int unsigned Contexts = 6;
+  localparam int unsigned Runs = 40;
+  localparam int unsigned QueueDepth = 8;
+  localparam int unsigned DualRegs = 24;
+  localparam int unsigned DualFlags = 4;
+  localparam logic [FLAG_W-1:0] BranchFlag = 3'd2;
+  localparam int unsigned LbMask = 'h0300;
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // PROGRAM
+  localparam int unsigned L_MAIN = 0;
+  localparam int unsigned L_SUB = 30;
+  localparam int unsigned L_LEAF = 40;
+  localparam int unsigned L_SECOND = 50;
+
+  function automatic hbv_seq_instr_t test_rom(logic [PC_W-1:0] pc);
+    hbv_seq_instr_t i;
+    case (32'(pc))
+      L_MAIN + 0: i = set_loop(1'b1, 2);
+      L_MAIN + 1: i = set_pair(5);
+      L_MAIN + 2: begin
+        i = offset(mop2(MOP_MOV, reg_opnd(1), pair_opnd(3)), OFS_NONE, OFS_PAIR, OFS_NONE);
+        i = loop(i, 1'b1, L_MAIN + 2);
+      end
+      L_MAIN + 3: i = next_pair();
+      L_MAIN + 4:
+      i = offset(mop2(MOP_STORE, pair_opnd(1), reg_opnd(2)), OFS_PAIR, OFS_NONE, OFS_NONE);
+      L_MAIN + 5: i = call(L_SUB);
+      L_MAIN + 6: i = wait_lb(LbMask);
+      L_MAIN + 7: i = branch(BranchFlag, 1'b1, L_MAIN + 10);
+      L_MAIN + 8: i = mop2(MOP_MOV, reg_opnd(3), reg_opnd(0));
+      L_MAIN + 9: i = jump(L_MAIN + 11);
+      L_MAIN + 10: i = mop2(MOP_MOV, reg_opnd(4), reg_opnd(0));
+      L_MAIN + 11: i = exp_init(EXP_X_ABS);
+      L_MAIN + 12: i = exp_step(L_MAIN + 15);
+      L_MAIN + 13: i = loop(mop2(MOP_FP2_SQR, reg_opnd(6), reg_opnd(6)), 1'b0, L_MAIN + 13);
+      L_MAIN + 14: begin
+        i = offset(
+            mop3(
+                MOP_FP2_MUL, reg_opnd(6), reg_opnd(6), reg_opnd(10)
+            ),
+            OFS_NONE,
+            OFS_NONE,
+            OFS_DIGIT_FP2
+        );
+        i = then_jump(skip_zero(i), L_MAIN + 12);
+      end
+      L_MAIN + 15: i = set_loop_count(1'b0);
+      L_MAIN + 16: begin
+        i = dual(
+            cond(mop3(MOP_ADD, reg_opnd(7), reg_opnd(8), const_opnd(C_MONT_ONE)), COND_ZERO, 3'd1));
+        i = loop(i, 1'b0, L_MAIN + 16);
+      end
+      L_MAIN + 17: i = call(L_SECOND);
+      L_MAIN + 18: i = fail(ST_NOT_IN_SUBGROUP);
+      L_SUB + 0: i = call(L_LEAF);
+      L_SUB + 1: i = mop2(MOP_NEG, reg_opnd(9), reg_opnd(9));
+      L_SUB + 2: i = ret();
+      L_LEAF + 0: i = dual(sel(mop3(MOP_SEL, reg_opnd(11), reg_opnd(12), reg_opnd(13)), 3'd2));
+      L_LEAF + 1: i = ret();
+      L_SECOND + 0:
+      i = offset(mop2(MOP_MOV, reg_opnd(14), reg_opnd(20)), OFS_NONE, OFS_DIGIT_FP, OFS_NONE);
+      L_SECOND + 1: i = ret();
+      default: i = fail(ST_INVALID);
+    endcase
+    return i;
+  endfunction
+
+  // INSTRUCTION-LEVEL MODEL
+  function automatic hbv_opnd_t model_opnd(hbv_opnd_t opnd, hbv_seq_ofs_e ofs, logic second,
+                                           int unsigned digit, int unsigned pair);
+    int unsigned index;
+    index = int'(opnd.index);
+    if (ofs == OFS_DIGIT_FP) index += 2 * (digit / 2);
+    if (ofs == OFS_DIGIT_FP2) index += 4 * (digit / 2);
+    if (ofs == OFS_PAIR) index += 16 * pair;
+    if (second && opnd.space == SPACE_REG) index += DualRegs;
+    return '{space: opnd.space, index: OPND_INDEX_W'(index)};
+  endfunction
+
+  task automatic model_run(int unsigned entry, int unsigned count, logic flag,
+                           ref hbv_mop_t stream[$]);
+    int unsigned pc;
+    int unsigned stack[$];
+    int unsigned loops[2];
+    int unsigned pair;
+    int unsigned pos;
+    int unsigned digit;
+    hbv_seq_instr_t i;
+    hbv_exp_entry_t e;
+    pc = entry;
+    loops = '{0, 0};
+    pair = 0;
+    pos = 0;
+    digit = 0;
+    stream.delete();
+    for (int unsigned step = 0; step < 10000; step++) begin
+      int unsigned next;
+      logic follow;
+      i = test_rom(PC_W'(pc));
+      next = pc + 1;
+      follow = 1'b1;
+      case (i.op)
+        SEQ_MOP: begin
+          if (!(i.skip_zero && digit == 0)) begin
+            for (int unsigned h = 0; h < (i.dual ? 2 : 1); h++) begin
+              hbv_mop_t m;
+              m = i.mop;
+              m.dst = model_opnd(i.mop.dst, i.ofs_dst, h == 1, digit, pair);
+              m.src_a = model_opnd(i.mop.src_a, i.ofs_a, h == 1, digit, pair);
+              m.src_b = model_opnd(i.mop.src_b, i.ofs_b, h == 1, digit, pair);
+              if (h == 1) begin
+                m.flag_dst += DualFlags;
+                m.flag_a += DualFlags;
+                m.flag_b += DualFlags;
+              end
+              stream.push_back(m);
+            end
+            if (i.mop.op inside {MOP_DONE, MOP_FAIL}) return;
+          end
+        end
+        SEQ_CALL: begin
+          follow = 1'b0;
+          if (!(i.skip_zero && digit == 0)) begin
+            stack.push_back(pc + 1);
+            next = i.target;
+          end
+        end
+        SEQ_RET: begin
+          follow = 1'b0;
+          next   = stack.pop_back();
+        end
+        SEQ_SET: loops[i.loop_sel] = i.imm[15] ? count : int'(i.imm[LOOP_W-1:0]);
+        SEQ_PAIR: pair = i.imm[15] ? pair + 1 : int'(i.imm[PAIR_SLOT_W-1:0]);
+        SEQ_EXP_INIT: pos = i.imm;
+        SEQ_EXP_STEP: begin
+          follow = 1'b0;
+          e = hbv_exp_rom(EXP_ADDR_W'(pos));
+          if (e.stop) begin
+            next = i.target;
+          end else begin
+            pos++;
+            digit = e.digit;
+            loops[0] = (e.squarings == 0) ? 0 : e.squarings - 1;
+          end
+        end
+        SEQ_BRANCH: begin
+          follow = 1'b0;
+          if (flag == i.imm[0]) next = i.target;
+        end
+        default: ;
+      endcase
+      if (follow && i.next == NEXT_JUMP) next = i.target;
+      if (follow && i.next == NEXT_LOOP && loops[i.loop_sel] != 0) begin
+        loops[i.loop_sel]--;
+        next = i.target;
+      end
+      pc = next;
+    end
+    $fatal(1, "model did not finish");
+  endtask
+
+  // DEVICE UNDER TEST
+  logic                                       start_valid;
+  logic                                       start_ready;
+  hbv_start_t                                 start;
+  logic          [                  PC_W-1:0] start_pc;
+  logic                                       flush_valid;
+  logic          [                 CTX_W-1:0] flush_ctx;
+  logic          [          MAX_CONTEXTS-1:0] idle;
+  logic          [                  PC_W-1:0] rom_addr;
+  logic          [            EXP_ADDR_W-1:0] exp_addr;
+  logic                                       mop_valid;
+  hbv_mop_push_t                              mop;
+  logic          [          MAX_CONTEXTS-1:0] mop_space;
+  logic          [MAX_CONTEXTS*NUM_FLAGS-1:0] flags;
+  logic          [          MAX_CONTEXTS-1:0] flag_busy;
+  logic          [ MAX_CONTEXTS*LB_SLOTS-1:0] lb_valid;
+
+  hbv_seq_core #(
+      .StackDepth    (3),
+      .DualRegOffset (DualRegs),
+      .DualFlagOffset(DualFlags)
+  ) u_core (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .start_valid_i(start_valid),
+      .start_ready_o(start_ready),
+      .start_i      (start),
+      .start_pc_i   (start_pc),
+      .flush_valid_i(flush_valid),
+      .flush_ctx_i  (flush_ctx),
+      .idle_o       (idle),
+      .rom_addr_o   (rom_addr),
+      .rom_data_i   (test_rom(rom_addr)),
+      .exp_addr_o   (exp_addr),
+      .exp_entry_i  (hbv_exp_rom(exp_addr)),
+      .mop_valid_o  (mop_valid),
+      .mop_o        (mop),
+      .mop_space_i  (mop_space),
+      .flags_i      (flags),
+      .flag_busy_i  (flag_busy),
+      .lb_valid_i   (lb_valid)
+  );
+
+  // SCHEDULER STAND-IN: queues that drain at random, random flag-writer activity
+  int unsigned queue_count[MAX_CONTEXTS];
+  logic        busy_q     [MAX_CONTEXTS];
+  logic        flag_value [MAX_CONTEXTS];
+  logic        lb_ready   [MAX_CONTEXTS];
+  hbv_mop_t    received   [MAX_CONTEXTS] [$];
+  int unsigned errors;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned c = 0; c < MAX_CONTEXTS; c++) begin
+        queue_count[c] = 0;
+        busy_q[c] = 1'b0;
+      end
+      mop_space <= '1;
+      flag_busy <= '0;
+    end else begin
+      for (int unsigned c = 0; c < MAX_CONTEXTS; c++) begin
+        if (queue_count[c] != 0 && $urandom_range(99) < 30) queue_count[c]--;
+      end
+      if (mop_valid) begin
+        if (!mop_space[mop.ctx]) begin
+          $display("ERROR push to context %0d without space", mop.ctx);
+          errors++;
+        end
+        if (mop.mop.op == MOP_MOV && mop.mop.dst.index inside {3, 4} && !lb_ready[mop.ctx]) begin
+          $display("ERROR context %0d passed its load-buffer wait early", mop.ctx);
+          errors++;
+        end
+        queue_count[mop.ctx]++;
+        received[mop.ctx].push_back(mop.mop);
+      end
+      if (flush_valid) queue_count[flush_ctx] = 0;
+      for (int unsigned c = 0; c < MAX_CONTEXTS; c++) begin
+        if ($urandom_range(99) < 10) busy_q[c] = !busy_q[c];
+        mop_space[c] <= queue_count[c] < QueueDepth;
+        flag_busy[c] <= busy_q[c];
+      end
+    end
+  end
+
+  // While a flag writer is pending the flag shows the wrong value, so an early read takes the
+  // wrong branch.
+  always_comb begin
+    flags = '0;
+    lb_valid = '0;
+    for (int unsigned c = 0; c < MAX_CONTEXTS; c++) begin
+      flags[c*NUM_FLAGS+BranchFlag] = flag_busy[c] ? !flag_value[c] : flag_value[c];
+      lb_valid[c*LB_SLOTS+8] = lb_ready[c];
+      lb_valid[c*LB_SLOTS+9] = lb_ready[c];
+    end
+  end
+
+  // RUNS
+  int unsigned passed;
+  int unsigned failed;
+  logic        start_lock;
+
+  task automatic drive_start(int unsigned ctx, int unsigned count);
+    while (start_lock) @(posedge clk);
+    start_lock = 1'b1;
+    @(negedge clk);
+    start_valid = 1'b1;
+    start = '{
+        ctx: CTX_W'(ctx),
+        gen: '0,
+        routine: RT_G2_SCREEN,
+        count: COUNT_W'(count),
+        kfmt_affine: 1'b0
+    };
+    start_pc = PC_W'(L_MAIN);
+    do @(posedge clk); while (!start_ready);
+    @(negedge clk);
+    start_valid = 1'b0;
+    start_lock  = 1'b0;
+  endtask
+
+  task automatic drive_flush(int unsigned ctx);
+    while (start_lock) @(posedge clk);
+    start_lock = 1'b1;
+    @(negedge clk);
+    flush_valid = 1'b1;
+    flush_ctx   = CTX_W'(ctx);
+    @(negedge clk);
+    flush_valid = 1'b0;
+    start_lock  = 1'b0;
+  endtask
+
+  function automatic logic same_stream(ref hbv_mop_t got[$], ref hbv_mop_t want[$]);
+    if (got.size() != want.size()) return 1'b0;
+    foreach (want[k]) if (got[k] != want[k]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic run(int unsigned ctx, int unsigned serial);
+    hbv_mop_t expected[$];
+    int unsigned count;
+    logic aborted;
+    count = $urandom_range(5);
+    flag_value[ctx] = $urandom_range(1);
+    lb_ready[ctx] = 1'b0;
+    aborted = (serial % 7) == 3;
+    received[ctx].delete();
+    model_run(L_MAIN, count, flag_value[ctx], expected);
+    drive_start(ctx, count);
+    repeat ($urandom_range(300)) @(posedge clk);
+    lb_ready[ctx] = 1'b1;
+    if (aborted) begin
+      repeat ($urandom_range(40)) @(posedge clk);
+      drive_flush(ctx);
+      repeat (4) @(posedge clk);
+      if (idle[ctx] && received[ctx].size() <= expected.size()) passed++;
+      else begin
+        failed++;
+        $display("FAIL run %0d context %0d: not idle after the flush", serial, ctx);
+      end
+    end else begin
+      while (!idle[ctx]) @(posedge clk);
+      repeat (2) @(posedge clk);
+      if (same_stream(received[ctx], expected)) begin
+        passed++;
+      end else begin
+        failed++;
+        $display("FAIL run %0d context %0d: %0d macro-operations, %0d expected", serial, ctx,
+                 received[ctx].size(), expected.size());
+      end
+    end
+  endtask
+
+  initial begin
+    int unsigned serial;
+    int unsigned finished;
+    passed = 0;
+    failed = 0;
+    errors = 0;
+    serial = 0;
+    start_lock = 1'b0;
+    start_valid = 1'b0;
+    start = '0;
+    start_pc = '0;
+    flush_valid = 1'b0;
+    flush_ctx = '0;
+    for (int unsigned c = 0; c < MAX_CONTEXTS; c++) begin
+      flag_value[c] = 1'b0;
+      lb_ready[c]   = 1'b0;
+    end
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    finished = 0;
+    for (int unsigned w = 0; w < Contexts; w++) begin
+      fork
+        automatic int unsigned ctx = 2 * w + 1;
+        begin
+          while (serial < Runs) begin
+            automatic int unsigned mine = serial;
+            serial++;
+            run(ctx, mine);
+          end
+          finished++;
+        end
+      join_none
+    end
+    wait (finished == Contexts);
+
+    if (errors != 0) begin
+      failed += errors;
+      $display("FAIL %0d protocol errors", errors);
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "sequencer test failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,351 @@
+// Map unit: hash_to_field, two simplified SWU maps in lockstep, the 3-isogeny and their sum.
+module hbv_map
+  import hbv_pkg::*;
+  import hbv_seq_pkg::*;
+  import hbv_exp_rom_pkg::*;
+#(
+    parameter hbv_cfg_t Cfg     = HBV_CFG_DEFAULT,
+    parameter type      start_t = hbv_start_t,
+    parameter type      push_t  = hbv_mop_push_t
+) (
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                start_valid_i,
+    output logic                                start_ready_o,
+    input  start_t                              start_i,
+    input  logic                                flush_valid_i,
+    input  logic   [                 CTX_W-1:0] flush_ctx_i,
+    output logic   [          MAX_CONTEXTS-1:0] idle_o,
+    output logic                                mop_valid_o,
+    output push_t                               mop_o,
+    input  logic   [          MAX_CONTEXTS-1:0] mop_space_i,
+    input  logic   [MAX_CONTEXTS*NUM_FLAGS-1:0] flags_i,
+    input  logic   [          MAX_CONTEXTS-1:0] flag_busy_i,
+    input  logic   [ MAX_CONTEXTS*LB_SLOTS-1:0] lb_valid_i
+);
+
+  // REGISTERS OF ONE MAP
+  // Dual instructions run each map in turn, the second 24 registers and 4 flags further on.
+  // The window table sits in even register pairs and the accumulator in an odd one.
+  localparam int unsigned MapRegs = 24;
+  localparam int unsigned MapFlags = 4;
+
+  localparam hbv_opnd_t U = reg_opnd(0);  // u, then X of the mapped point
+  localparam hbv_opnd_t TV3 = reg_opnd(2);  // tv3, then x numerator
+  localparam hbv_opnd_t TV4 = reg_opnd(4);  // tv4, the x denominator
+  localparam hbv_opnd_t SU = reg_opnd(6);  // sqrt_ratio u, then Y
+  localparam hbv_opnd_t SV = reg_opnd(10);  // sqrt_ratio v, then Z
+  localparam hbv_opnd_t V7 = reg_opnd(14);  // v^7
+  localparam hbv_opnd_t T1 = reg_opnd(8);  // odd powers of the base
+  localparam hbv_opnd_t T3 = reg_opnd(12);
+  localparam hbv_opnd_t T5 = reg_opnd(16);
+  localparam hbv_opnd_t T7 = reg_opnd(20);
+  localparam hbv_opnd_t W = reg_opnd(18);  // scratch
+  localparam hbv_opnd_t ACC = reg_opnd(22);  // exponent accumulator
+
+  // isogeny names for the same registers
+  localparam hbv_opnd_t XN = TV3;
+  localparam hbv_opnd_t XD = TV4;
+  localparam hbv_opnd_t YM = T3;
+  localparam hbv_opnd_t XD2 = SU;
+  localparam hbv_opnd_t XD3 = SV;
+  localparam hbv_opnd_t XNUM = V7;
+  localparam hbv_opnd_t XDEN = T5;
+  localparam hbv_opnd_t YNUM = T7;
+  localparam hbv_opnd_t YDEN = ACC;
+
+  // mapped points, homogeneous projective
+  localparam hbv_opnd_t X1 = reg_opnd(0);
+  localparam hbv_opnd_t Y1 = reg_opnd(6);
+  localparam hbv_opnd_t Z1 = reg_opnd(10);
+  localparam hbv_opnd_t X2 = reg_opnd(0 + MapRegs);
+  localparam hbv_opnd_t Y2 = reg_opnd(6 + MapRegs);
+  localparam hbv_opnd_t Z2 = reg_opnd(10 + MapRegs);
+
+  // sum, left for the g2 unit, and the temporaries of the addition
+  localparam hbv_opnd_t X3 = reg_opnd(48);
+  localparam hbv_opnd_t Y3 = reg_opnd(50);
+  localparam hbv_opnd_t Z3 = reg_opnd(52);
+  localparam hbv_opnd_t S0 = reg_opnd(54);
+  localparam hbv_opnd_t S1 = reg_opnd(56);
+  localparam hbv_opnd_t S2 = reg_opnd(58);
+  localparam hbv_opnd_t S3 = reg_opnd(60);
+  localparam hbv_opnd_t S4 = reg_opnd(62);
+
+  // FLAGS OF ONE MAP
+  localparam logic [FLAG_W-1:0] F_EXC = 3'd0;  // tv2 is zero
+  localparam logic [FLAG_W-1:0] F_QR = 3'd1;  // gx1 is square
+  localparam logic [FLAG_W-1:0] F_E1 = 3'd2;
+  localparam logic [FLAG_W-1:0] F_SGN = 3'd3;  // sgn0(u)
+
+  // CONSTANTS
+  localparam hbv_opnd_t K_ONE = const_opnd(C_MONT_ONE);
+  localparam hbv_opnd_t K_RAW_ONE = const_opnd(C_RAW_ONE);
+  localparam hbv_opnd_t K_R2 = const_opnd(C_R2);
+  localparam hbv_opnd_t K_R2_HI = const_opnd(C_R2_2P256);
+  localparam hbv_opnd_t K_A = const_opnd(C_SWU_A);
+  localparam hbv_opnd_t K_B = const_opnd(C_SWU_B);
+  localparam hbv_opnd_t K_Z = const_opnd(C_SWU_Z);
+  localparam hbv_opnd_t K_C6 = const_opnd(C_SQRT_C);
+  localparam hbv_opnd_t K_C7 = const_opnd(C_SQRT_C + 7'd2);
+
+  function automatic hbv_opnd_t iso(logic [CONST_W-1:0] table_base, int unsigned degree);
+    return const_opnd(table_base + CONST_W'(2 * degree));
+  endfunction
+
+  // ROUTINE LAYOUT
+  localparam int unsigned L_HASH = 0;
+  localparam int unsigned L_SWU = L_HASH + 21;
+  localparam int unsigned L_EXP = L_SWU + 32;
+  localparam int unsigned L_ROOT = L_SWU + 35;
+  localparam int unsigned L_ISO = L_SWU + 79;
+  localparam int unsigned L_SUM = L_ISO + 38;
+
+  // MICROCODE
+  function automatic hbv_seq_instr_t map_rom(logic [PC_W-1:0] pc);
+    hbv_seq_instr_t i;
+    case (32'(pc))
+      // HASH_TO_FIELD
+      L_HASH + 0:  i = wait_lb('h00ff);
+      L_HASH + 1:  i = mop2(MOP_LOAD, reg_opnd(8), lb_opnd(0));
+      L_HASH + 2:  i = mop2(MOP_LOAD, reg_opnd(9), lb_opnd(1));
+      L_HASH + 3:  i = mop2(MOP_LOAD, reg_opnd(10), lb_opnd(2));
+      L_HASH + 4:  i = mop2(MOP_LOAD, reg_opnd(11), lb_opnd(3));
+      L_HASH + 5:  i = mop2(MOP_LOAD, reg_opnd(12), lb_opnd(4));
+      L_HASH + 6:  i = mop2(MOP_LOAD, reg_opnd(13), lb_opnd(5));
+      L_HASH + 7:  i = mop2(MOP_LOAD, reg_opnd(14), lb_opnd(6));
+      L_HASH + 8:  i = mop2(MOP_LOAD, reg_opnd(15), lb_opnd(7));
+      L_HASH + 9:  i = mop3(MOP_MUL, reg_opnd(8), reg_opnd(8), K_R2_HI);
+      L_HASH + 10: i = mop3(MOP_MUL, reg_opnd(9), reg_opnd(9), K_R2);
+      L_HASH + 11: i = mop3(MOP_MUL, reg_opnd(10), reg_opnd(10), K_R2_HI);
+      L_HASH + 12: i = mop3(MOP_MUL, reg_opnd(11), reg_opnd(11), K_R2);
+      L_HASH + 13: i = mop3(MOP_MUL, reg_opnd(12), reg_opnd(12), K_R2_HI);
+      L_HASH + 14: i = mop3(MOP_MUL, reg_opnd(13), reg_opnd(13), K_R2);
+      L_HASH + 15: i = mop3(MOP_MUL, reg_opnd(14), reg_opnd(14), K_R2_HI);
+      L_HASH + 16: i = mop3(MOP_MUL, reg_opnd(15), reg_opnd(15), K_R2);
+      L_HASH + 17: i = mop3(MOP_ADD, U, reg_opnd(8), reg_opnd(9));
+      L_HASH + 18: i = mop3(MOP_ADD, hi(U), reg_opnd(10), reg_opnd(11));
+      L_HASH + 19: i = mop3(MOP_ADD, reg_opnd(MapRegs), reg_opnd(12), reg_opnd(13));
+      L_HASH + 20: i = mop3(MOP_ADD, reg_opnd(MapRegs + 1), reg_opnd(14), reg_opnd(15));
+
+      // SIMPLIFIED SWU
+      L_SWU + 0:  i = dual(mop2(MOP_FP2_SQR, W, U));
+      L_SWU + 1:  i = dual(mop3(MOP_FP2_MUL, W, W, K_Z));
+      L_SWU + 2:  i = dual(mop2(MOP_FP2_SQR, SU, W));
+      L_SWU + 3:  i = dual(cond(mop3(MOP_FP2_ADD, SU, SU, W), COND_ZERO, F_EXC));
+      L_SWU + 4:  i = dual(mop3(MOP_ADD, TV3, SU, K_ONE));
+      L_SWU + 5:  i = dual(mop2(MOP_MOV, hi(TV3), hi(SU)));
+      L_SWU + 6:  i = dual(mop3(MOP_FP2_MUL, TV3, TV3, K_B));
+      L_SWU + 7:  i = dual(mop2(MOP_FP2_NEG, TV4, SU));
+      L_SWU + 8:  i = dual(sel(mop3(MOP_FP2_SEL, TV4, K_Z, TV4), F_EXC));
+      L_SWU + 9:  i = dual(mop3(MOP_FP2_MUL, TV4, TV4, K_A));
+      L_SWU + 10: i = dual(mop2(MOP_FP2_SQR, SU, TV3));
+      L_SWU + 11: i = dual(mop2(MOP_FP2_SQR, SV, TV4));
+      L_SWU + 12: i = dual(mop3(MOP_FP2_MUL, W, SV, K_A));
+      L_SWU + 13: i = dual(mop3(MOP_FP2_ADD, SU, SU, W));
+      L_SWU + 14: i = dual(mop3(MOP_FP2_MUL, SU, SU, TV3));
+      L_SWU + 15: i = dual(mop3(MOP_FP2_MUL, SV, SV, TV4));
+      L_SWU + 16: i = dual(mop3(MOP_FP2_MUL, W, SV, K_B));
+      L_SWU + 17: i = dual(mop3(MOP_FP2_ADD, SU, SU, W));
+
+      // sqrt_ratio(SU, SV): v^7, v^15 and the window table of b = u v^15
+      L_SWU + 18: i = dual(mop2(MOP_FP2_SQR, W, SV));
+      L_SWU + 19: i = dual(mop3(MOP_FP2_MUL, V7, W, SV));
+      L_SWU + 20: i = dual(mop2(MOP_FP2_SQR, W, W));
+      L_SWU + 21: i = dual(mop3(MOP_FP2_MUL, V7, V7, W));
+      L_SWU + 22: i = dual(mop2(MOP_FP2_SQR, W, V7));
+      L_SWU + 23: i = dual(mop3(MOP_FP2_MUL, W, W, SV));
+      L_SWU + 24: i = dual(mop3(MOP_FP2_MUL, T1, SU, W));
+      L_SWU + 25: i = dual(mop2(MOP_FP2_SQR, ACC, T1));
+      L_SWU + 26: i = dual(mop3(MOP_FP2_MUL, T3, T1, ACC));
+      L_SWU + 27: i = dual(mop3(MOP_FP2_MUL, T5, T3, ACC));
+      L_SWU + 28: i = dual(mop3(MOP_FP2_MUL, T7, T5, ACC));
+
+      // b^c3 by sliding windows
+      L_SWU + 29: i = exp_init(EXP_SQRT_RATIO);
+      L_SWU + 30: i = exp_step(L_EXP);
+      L_SWU + 31: i = dual(offset(mop2(MOP_FP2_MOV, ACC, T1), OFS_NONE, OFS_DIGIT_FP2, OFS_NONE));
+      L_EXP + 0:  i = exp_step(L_ROOT);
+      L_EXP + 1:  i = dual(loop(mop2(MOP_FP2_SQR, ACC, ACC), 1'b0, L_EXP + 1));
+      L_EXP + 2: begin
+        i = dual(offset(mop3(MOP_FP2_MUL, ACC, ACC, T1), OFS_NONE, OFS_NONE, OFS_DIGIT_FP2));
+        i = then_jump(skip_zero(i), L_EXP);
+      end
+
+      // sqrt_ratio tail, c1 = 3
+      L_ROOT + 0:  i = dual(mop3(MOP_FP2_MUL, ACC, ACC, V7));
+      L_ROOT + 1:  i = dual(mop3(MOP_FP2_MUL, T1, ACC, SV));
+      L_ROOT + 2:  i = dual(mop3(MOP_FP2_MUL, T3, ACC, SU));
+      L_ROOT + 3:  i = dual(mop3(MOP_FP2_MUL, T5, T3, T1));
+      L_ROOT + 4:  i = dual(mop2(MOP_FP2_SQR, T7, T5));
+      L_ROOT + 5:  i = dual(mop2(MOP_FP2_SQR, T7, T7));
+      L_ROOT + 6:  i = dual(mop3(MOP_SUB, T7, T7, K_ONE));
+      L_ROOT + 7:  i = dual(cond(mop2(MOP_FP2_MOV, ACC, T7), COND_ZERO, F_QR));
+      L_ROOT + 8:  i = dual(mop3(MOP_FP2_MUL, T1, T3, K_C7));
+      L_ROOT + 9:  i = dual(mop3(MOP_FP2_MUL, T7, T5, K_C6));
+      L_ROOT + 10: i = dual(sel(mop3(MOP_FP2_SEL, T3, T3, T1), F_QR));
+      L_ROOT + 11: i = dual(sel(mop3(MOP_FP2_SEL, T5, T5, T7), F_QR));
+      L_ROOT + 12: i = dual(mop2(MOP_FP2_SQR, W, K_C6));
+      L_ROOT + 13: i = dual(mop2(MOP_FP2_SQR, T7, T5));
+      L_ROOT + 14: i = dual(mop3(MOP_SUB, T7, T7, K_ONE));
+      L_ROOT + 15: i = dual(cond(mop2(MOP_FP2_MOV, ACC, T7), COND_ZERO, F_E1));
+      L_ROOT + 16: i = dual(mop3(MOP_FP2_MUL, T1, T3, K_C6));
+      L_ROOT + 17: i = dual(mop3(MOP_FP2_MUL, T7, T5, W));
+      L_ROOT + 18: i = dual(sel(mop3(MOP_FP2_SEL, T3, T3, T1), F_E1));
+      L_ROOT + 19: i = dual(sel(mop3(MOP_FP2_SEL, T5, T5, T7), F_E1));
+      L_ROOT + 20: i = dual(mop3(MOP_SUB, T5, T5, K_ONE));
+      L_ROOT + 21: i = dual(cond(mop2(MOP_FP2_MOV, ACC, T5), COND_ZERO, F_E1));
+      L_ROOT + 22: i = dual(mop3(MOP_FP2_MUL, T1, T3, W));
+      L_ROOT + 23: i = dual(sel(mop3(MOP_FP2_SEL, T3, T3, T1), F_E1));
+
+      // x and y of the map
+      L_ROOT + 24: i = dual(mop2(MOP_FP2_SQR, W, U));
+      L_ROOT + 25: i = dual(mop3(MOP_FP2_MUL, W, W, K_Z));
+      L_ROOT + 26: i = dual(mop3(MOP_FP2_MUL, ACC, W, TV3));
+      L_ROOT + 27: i = dual(mop3(MOP_FP2_MUL, W, W, U));
+      L_ROOT + 28: i = dual(mop3(MOP_FP2_MUL, W, W, T3));
+      L_ROOT + 29: i = dual(sel(mop3(MOP_FP2_SEL, TV3, TV3, ACC), F_QR));
+      L_ROOT + 30: i = dual(sel(mop3(MOP_FP2_SEL, T3, T3, W), F_QR));
+
+      // sign of y from sgn0 of canonical u and y
+      L_ROOT + 31: i = dual(cond(mop3(MOP_MUL, ACC, U, K_RAW_ONE), COND_ODD, F_EXC));
+      L_ROOT + 32: i = dual(cond(mop2(MOP_MOV, hi(ACC), U), COND_ZERO, F_QR));
+      L_ROOT + 33: i = dual(cond(mop3(MOP_MUL, V7, hi(U), K_RAW_ONE), COND_ODD, F_E1));
+      L_ROOT + 34: i = dual(flag_op(F_QR, F_QR, F_E1, TRUTH_AND));
+      L_ROOT + 35: i = dual(flag_op(F_SGN, F_EXC, F_QR, TRUTH_OR));
+      L_ROOT + 36: i = dual(cond(mop3(MOP_MUL, ACC, T3, K_RAW_ONE), COND_ODD, F_EXC));
+      L_ROOT + 37: i = dual(cond(mop2(MOP_MOV, hi(ACC), T3), COND_ZERO, F_QR));
+      L_ROOT + 38: i = dual(cond(mop3(MOP_MUL, V7, hi(T3), K_RAW_ONE), COND_ODD, F_E1));
+      L_ROOT + 39: i = dual(flag_op(F_QR, F_QR, F_E1, TRUTH_AND));
+      L_ROOT + 40: i = dual(flag_op(F_EXC, F_EXC, F_QR, TRUTH_OR));
+      L_ROOT + 41: i = dual(flag_op(F_E1, F_SGN, F_EXC, TRUTH_XNOR));
+      L_ROOT + 42: i = dual(mop2(MOP_FP2_NEG, W, T3));
+      L_ROOT + 43: i = dual(sel(mop3(MOP_FP2_SEL, T3, T3, W), F_E1));
+
+      // 3-ISOGENY, x = XN / XD kept as a fraction
+      L_ISO + 0:  i = dual(mop2(MOP_FP2_SQR, XD2, XD));
+      L_ISO + 1:  i = dual(mop3(MOP_FP2_MUL, XD3, XD2, XD));
+      L_ISO + 2:  i = dual(mop3(MOP_FP2_MUL, XNUM, XN, iso(C_ISO_XNUM, 3)));
+      L_ISO + 3:  i = dual(mop3(MOP_FP2_MUL, T1, XD, iso(C_ISO_XNUM, 2)));
+      L_ISO + 4:  i = dual(mop3(MOP_FP2_ADD, XNUM, XNUM, T1));
+      L_ISO + 5:  i = dual(mop3(MOP_FP2_MUL, XNUM, XNUM, XN));
+      L_ISO + 6:  i = dual(mop3(MOP_FP2_MUL, T1, XD2, iso(C_ISO_XNUM, 1)));
+      L_ISO + 7:  i = dual(mop3(MOP_FP2_ADD, XNUM, XNUM, T1));
+      L_ISO + 8:  i = dual(mop3(MOP_FP2_MUL, XNUM, XNUM, XN));
+      L_ISO + 9:  i = dual(mop3(MOP_FP2_MUL, T1, XD3, iso(C_ISO_XNUM, 0)));
+      L_ISO + 10: i = dual(mop3(MOP_FP2_ADD, XNUM, XNUM, T1));
+      L_ISO + 11: i = dual(mop3(MOP_FP2_MUL, XDEN, XD, iso(C_ISO_XDEN, 1)));
+      L_ISO + 12: i = dual(mop3(MOP_FP2_ADD, XDEN, XDEN, XN));
+      L_ISO + 13: i = dual(mop3(MOP_FP2_MUL, XDEN, XDEN, XN));
+      L_ISO + 14: i = dual(mop3(MOP_FP2_MUL, T1, XD2, iso(C_ISO_XDEN, 0)));
+      L_ISO + 15: i = dual(mop3(MOP_FP2_ADD, XDEN, XDEN, T1));
+      L_ISO + 16: i = dual(mop3(MOP_FP2_MUL, YNUM, XN, iso(C_ISO_YNUM, 3)));
+      L_ISO + 17: i = dual(mop3(MOP_FP2_MUL, T1, XD, iso(C_ISO_YNUM, 2)));
+      L_ISO + 18: i = dual(mop3(MOP_FP2_ADD, YNUM, YNUM, T1));
+      L_ISO + 19: i = dual(mop3(MOP_FP2_MUL, YNUM, YNUM, XN));
+      L_ISO + 20: i = dual(mop3(MOP_FP2_MUL, T1, XD2, iso(C_ISO_YNUM, 1)));
+      L_ISO + 21: i = dual(mop3(MOP_FP2_ADD, YNUM, YNUM, T1));
+      L_ISO + 22: i = dual(mop3(MOP_FP2_MUL, YNUM, YNUM, XN));
+      L_ISO + 23: i = dual(mop3(MOP_FP2_MUL, T1, XD3, iso(C_ISO_YNUM, 0)));
+      L_ISO + 24: i = dual(mop3(MOP_FP2_ADD, YNUM, YNUM, T1));
+      L_ISO + 25: i = dual(mop3(MOP_FP2_MUL, YDEN, XD, iso(C_ISO_YDEN, 2)));
+      L_ISO + 26: i = dual(mop3(MOP_FP2_ADD, YDEN, YDEN, XN));
+      L_ISO + 27: i = dual(mop3(MOP_FP2_MUL, YDEN, YDEN, XN));
+      L_ISO + 28: i = dual(mop3(MOP_FP2_MUL, T1, XD2, iso(C_ISO_YDEN, 1)));
+      L_ISO + 29: i = dual(mop3(MOP_FP2_ADD, YDEN, YDEN, T1));
+      L_ISO + 30: i = dual(mop3(MOP_FP2_MUL, YDEN, YDEN, XN));
+      L_ISO + 31: i = dual(mop3(MOP_FP2_MUL, T1, XD3, iso(C_ISO_YDEN, 0)));
+      L_ISO + 32: i = dual(mop3(MOP_FP2_ADD, YDEN, YDEN, T1));
+
+      // (X : Y : Z) = (xnum yden : y ynum xden xd : xden xd yden)
+      L_ISO + 33: i = dual(mop3(MOP_FP2_MUL, W, XDEN, XD));
+      L_ISO + 34: i = dual(mop3(MOP_FP2_MUL, X1, XNUM, YDEN));
+      L_ISO + 35: i = dual(mop3(MOP_FP2_MUL, Z1, W, YDEN));
+      L_ISO + 36: i = dual(mop3(MOP_FP2_MUL, T1, YM, YNUM));
+      L_ISO + 37: i = dual(mop3(MOP_FP2_MUL, Y1, T1, W));
+
+      // COMPLETE ADDITION ON E2, b3 = 12 (1 + i)
+      L_SUM + 0:  i = mop3(MOP_FP2_MUL, S0, X1, X2);
+      L_SUM + 1:  i = mop3(MOP_FP2_MUL, S1, Y1, Y2);
+      L_SUM + 2:  i = mop3(MOP_FP2_MUL, S2, Z1, Z2);
+      L_SUM + 3:  i = mop3(MOP_FP2_ADD, S3, X1, Y1);
+      L_SUM + 4:  i = mop3(MOP_FP2_ADD, S4, X2, Y2);
+      L_SUM + 5:  i = mop3(MOP_FP2_MUL, S3, S3, S4);
+      L_SUM + 6:  i = mop3(MOP_FP2_ADD, S4, S0, S1);
+      L_SUM + 7:  i = mop3(MOP_FP2_SUB, S3, S3, S4);
+      L_SUM + 8:  i = mop3(MOP_FP2_ADD, S4, Y1, Z1);
+      L_SUM + 9:  i = mop3(MOP_FP2_ADD, X3, Y2, Z2);
+      L_SUM + 10: i = mop3(MOP_FP2_MUL, S4, S4, X3);
+      L_SUM + 11: i = mop3(MOP_FP2_ADD, X3, S1, S2);
+      L_SUM + 12: i = mop3(MOP_FP2_SUB, S4, S4, X3);
+      L_SUM + 13: i = mop3(MOP_FP2_ADD, X3, X1, Z1);
+      L_SUM + 14: i = mop3(MOP_FP2_ADD, Y3, X2, Z2);
+      L_SUM + 15: i = mop3(MOP_FP2_MUL, X3, X3, Y3);
+      L_SUM + 16: i = mop3(MOP_FP2_ADD, Y3, S0, S2);
+      L_SUM + 17: i = mop3(MOP_FP2_SUB, Y3, X3, Y3);
+      L_SUM + 18: i = mop2(MOP_FP2_X3, S0, S0);
+      L_SUM + 19: i = mop2(MOP_FP2_MUL_XI, S2, S2);
+      L_SUM + 20: i = mop2(MOP_FP2_X4, S2, S2);
+      L_SUM + 21: i = mop2(MOP_FP2_X3, S2, S2);
+      L_SUM + 22: i = mop3(MOP_FP2_ADD, Z3, S1, S2);
+      L_SUM + 23: i = mop3(MOP_FP2_SUB, S1, S1, S2);
+      L_SUM + 24: i = mop2(MOP_FP2_MUL_XI, Y3, Y3);
+      L_SUM + 25: i = mop2(MOP_FP2_X4, Y3, Y3);
+      L_SUM + 26: i = mop2(MOP_FP2_X3, Y3, Y3);
+      L_SUM + 27: i = mop3(MOP_FP2_MUL, X3, S4, Y3);
+      L_SUM + 28: i = mop3(MOP_FP2_MUL, S2, S3, S1);
+      L_SUM + 29: i = mop3(MOP_FP2_SUB, X3, S2, X3);
+      L_SUM + 30: i = mop3(MOP_FP2_MUL, Y3, Y3, S0);
+      L_SUM + 31: i = mop3(MOP_FP2_MUL, S1, S1, Z3);
+      L_SUM + 32: i = mop3(MOP_FP2_ADD, Y3, S1, Y3);
+      L_SUM + 33: i = mop3(MOP_FP2_MUL, S0, S0, S3);
+      L_SUM + 34: i = mop3(MOP_FP2_MUL, Z3, Z3, S4);
+      L_SUM + 35: i = mop3(MOP_FP2_ADD, Z3, Z3, S0);
+      L_SUM + 36: i = done();
+
+      default: i = fail(ST_INVALID);
+    endcase
+    return i;
+  endfunction
+
+  // SEQUENCER
+  logic [      PC_W-1:0] rom_addr;
+  logic [EXP_ADDR_W-1:0] exp_addr;
+
+  hbv_seq_core #(
+      .Cfg           (Cfg),
+      .start_t       (start_t),
+      .push_t        (push_t),
+      .StackDepth    (1),
+      .DualRegOffset (MapRegs),
+      .DualFlagOffset(MapFlags)
+  ) u_core (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_valid_i(start_valid_i),
+      .start_ready_o(start_ready_o),
+      .start_i      (start_i),
+      .start_pc_i   (PC_W'(L_HASH)),
+      .flush_valid_i(flush_valid_i),
+      .flush_ctx_i  (flush_ctx_i),
+      .idle_o       (idle_o),
+      .rom_addr_o   (rom_addr),
+      .rom_data_i   (map_rom(rom_addr)),
+      .exp_addr_o   (exp_addr),
+      .exp_entry_i  (hbv_exp_rom(exp_addr)),
+      .mop_valid_o  (mop_valid_o),
+      .mop_o        (mop_o),
+      .mop_space_i  (mop_space_i),
+      .flags_i      (flags_i),
+      .flag_busy_i  (flag_busy_i),
+      .lb_valid_i   (lb_valid_i)
+  );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_routine :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_valid_i |-> start_i.routine == RT_HASH_MAP);
+`endif
+
+endmodule
