@@ -16,10 +16,10 @@ RTL_FILES = $(wildcard rtl/*/*.sv rtl/*/*.f)
 # SIMULATION
 # Random initial state of every variable, assertions on, fixed seeds.
 VERILATE = $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
-	--x-assign unique --x-initial unique -Irtl/pkg
+	--x-assign unique --x-initial unique -Werror-USERERROR -Werror-USERFATAL -Irtl/pkg
 SIM_ARGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-ELAB_TOPS ?= hbv_fifo hbv_ram_1r1w hbv_rst_sync
+ELAB_TOPS ?= hbv_top
 
 UNIT_TESTS :=
 TOP_TESTS :=
@@ -33,7 +33,7 @@ include $(sort $(wildcard dv/units/*/unit.mk))
 all: lint test elab
 
 # LINT
-LINT_TOP ?=
+LINT_TOP ?= hbv_top
 lint: $(addprefix $(BUILD)/lint/verilator-,$(BUILDS)) $(addprefix $(BUILD)/lint/slang-,$(BUILDS))
 
 $(BUILD)/lint/verilator-%: rtl/hbv_%.f rtl/lint.vlt $(RTL_FILES)

@@ -224,7 +224,7 @@ package hbv_jobs_pkg;
     case (hbv_opcode_e'(opcode))
       OPC_HASH_G2: return {1'b1, JOB_HASH_G2};
       OPC_VERIFY_FAST: return {has_pairing && has_g1, JOB_VERIFY_FAST};
-      OPC_VERIFY_AGG: return {has_pairing, JOB_VERIFY_AGG};
+      OPC_VERIFY_AGG: return {has_pairing && has_g1, JOB_VERIFY_AGG};
       OPC_CHECK_G1: return {has_g1, JOB_CHECK_G1};
       OPC_CHECK_G2: return {1'b1, JOB_CHECK_G2};
       default: return {1'b0, JOB_HASH_G2};

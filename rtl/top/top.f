@@ -1,1 +1,2 @@
 // top
+rtl/top/hbv_top.sv
