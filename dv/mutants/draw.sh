@@ -61,7 +61,8 @@ draw() {
       old=${operator%%@@*}
       new=${operator#*@@}
       if [[ "$text" == *"$old"* ]]; then
-        id=$(printf 'M%02d' "$(($(wc -l < "$table") - 1))")
+        last=$(grep -o -E '^M[0-9]+' "$table" | tr -d M | sort -n | tail -1)
+        id=$(printf 'M%02d' "$((10#${last:-0} + 1))")
         printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$file" "$line" "$kind" \
           "$text" "${text/"$old"/"$new"}" "$test_target" >> "$table"
         break

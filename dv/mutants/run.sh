@@ -30,7 +30,7 @@ run_one() {
     echo "$id wall-clock time-out: $file:$line (not a kill)"
     return 2
   fi
-  if grep -q -E '%Error|error:' "$copy/run.log" && ! grep -q -E 'passed, [0-9]+ failed|watchdog|Assertion' "$copy/run.log"; then
+  if grep -q -E '%Error: Exiting due to|\.(cpp|h):[0-9]+:[0-9]+: error:' "$copy/run.log"; then
     echo "$id build error: $file:$line (not a kill)"
     return 2
   fi
