@@ -118,6 +118,52 @@ per-bank reservation record tells a cycle ahead. A linear operation held past
 an age limit blocks the multiply issues that would take its bank's write slot,
 so it too issues within a bound.
 
+Each macro-operation expands into lane slots as below. In the table a0 is the
+source a, a1 the next word of the same space, and likewise for b and d.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Macro-operation
+     - Slots
+   * - MUL, MUL_SD, MUL_DBL
+     - one slot of the same form (a, b) to d
+   * - FP2_MUL
+     - MUL_FP2_LO (a0, b0) with no write, MUL_FP2_HI (a1, b1) to d0, MUL_FP2_CROSS to d1
+   * - FP2_SQR
+     - MUL_SD (a0, a1) to d0, MUL_DBL (a0, a1) to d1
+   * - FP2_MUL_FP
+     - MUL_AB (a0, b) to d0, MUL_AB (a1, b) to d1
+   * - ADD, SUB, SEL, NEG, X2 to X8, MOV, LOAD, STORE, FLAG
+     - one linear slot
+   * - FP2_ADD, FP2_SUB, FP2_SEL, FP2_NEG, FP2_X2 to FP2_X8, FP2_MOV
+     - the Fp slot on each half
+   * - FP2_CONJ
+     - MOV (a0) to d0, NEG (a1) to d1
+   * - FP2_MUL_XI
+     - SUB (a0, a1) to d0, ADD (a0, a1) to d1
+   * - FP2_LOAD, FP2_STORE
+     - two LOAD or STORE slots on consecutive words
+
+A multiply-lane Fp2 operation carries its flag condition on its last slot only,
+so its flag reflects the second half. A linear Fp2 operation carries the
+condition on both slots and ANDs the second with the first.
+
+The operand store returns the new word when a register is read in the cycle it
+is written. The scheduler times its bypass for that, so a dependent product
+issues 25 cycles after the product it depends on (27 for an Fp2 multiply). A
+destination is released only by a write-back that lands before the new grant,
+because an earlier release would let the old write-back clear the new busy bit.
+
+The arbitration bounds, each checked by an assertion, are as follows.
+
+* A context that keeps requesting the multiply lane is granted within 88 cycles.
+* A context that keeps requesting the linear lane is granted within 72 cycles.
+* A linear operation whose operands are ready issues within 114 cycles, even
+  against multiply write-backs to its bank. After 16 cycles of holding it claims
+  its destination banks, and multiply operations that would write those banks
+  wait until it issues.
+
 A DONE or FAIL barrier leaves the queue only when nothing ahead of it is queued
 or in flight for its context, including flag writers and Legendre symbols. It
 then goes to the job table.
@@ -154,6 +200,17 @@ branch waits on a flag only for rejections and loop exits.
      - Miller loop shared by up to 128 pairs with sparse line multiplication,
        final exponentiation and the test for one
 
+The core runs three stages (pick a context, read the ROM, execute), so one
+context advances at most every third cycle. A dual instruction is emitted twice,
+the second time 24 registers and 4 flags further on, which is how the two SWU
+maps run in lockstep in 48 registers. Exponent digit ROMs are generated
+constant tables, committed with their generator.
+
+Routines pass points in fixed registers. The map leaves Q0 + Q1 in homogeneous
+coordinates (X : Y : Z) in register pairs 48, 50 and 52, and the G2 cofactor
+routine reads it there. Signature decompression leaves (x, y, 1) in the same
+registers for the subgroup check.
+
 Inversion is exponentiation by p−2. Every addition that hostile input can
 drive into an exceptional case uses complete formulas. Both subgroup checks
 fail when the ladder's final Z is zero.
@@ -181,6 +238,18 @@ generation, so stale ones are dropped.
 ``hbv_parse`` checks every encoding byte by byte as beats arrive, before any
 field work, and writes accepted coordinates to the load buffer. It also
 encodes the HASH_G2 result and writes it once the job's field work is done.
+
+The load buffer has a fixed slot plan. hbv_xmd writes slots 0 to 7: slot 2i
+holds the first 32 bytes of the i-th 64-byte chunk of the expanded message and
+slot 2i+1 the next 32, each as a raw big-endian integer. hbv_parse writes point
+coordinates from slot 8 up, wrapping from 15 back to 8. A G1 affine key takes x
+then y, and a G2 x coordinate takes x.c0 then x.c1. Every slot of a point
+carries its sign and infinity bits. A LOAD clears its slot's valid bit.
+
+The read budget of a job is its message length for HASH_G2, twice the key size
+for CHECK_G1, 192 bytes for CHECK_G2, 192 bytes plus twice the key table plus
+the message for VERIFY_FAST, and 192 bytes plus n times (64 bytes, twice the
+key size and 4096 bytes) for VERIFY_AGG.
 
 ``hbv_xmd`` runs expand_message_xmd over SHA-256 with four streams through a
 round pipeline four deep, one round per cycle in total. The zero-pad block
