@@ -373,7 +373,8 @@ module hbv_parse_engine #(
         report_fail_q   <= 1'b0;
         report_status_q <= ST_OK;
       end
-      if (report_take_i) report_valid_q <= 1'b0;
+      // A report of a flushed command is dropped, or it would block the next job of the context.
+      if (report_take_i || kill_o) report_valid_q <= 1'b0;
     end
   end
 

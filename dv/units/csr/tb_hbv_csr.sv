@@ -521,6 +521,14 @@ module tb_hbv_csr;
       error($sformatf("%s: log entry %h, expected code %0d info %0h", what, entry, code, info));
   endtask
 
+  function automatic logic mapped(logic [11:0] addr);
+    if (addr <= RESTART) return 1'b1;
+    if (addr >= PERF_CYCLES && addr <= PERF_COMPLETIONS + 12'h4) return 1'b1;
+    return addr inside {IRQ_STATUS, IRQ_ENABLE, IRQ_COALESCE, STICKY, ERRLOG, ERRLOG_COUNT,
+                        CONST_CTRL, CONST_INDEX, CONST_DATA, DST_STAGE_LEN, DST_STAGE_DATA,
+                        DST_COMMIT, DST_VALID};
+  endfunction
+
   task automatic test_registers();
     int unsigned e = errors;
     logic [11:0] read_only[8] = '{
@@ -566,7 +574,9 @@ module tb_hbv_csr;
         error($sformatf("read-only %h was written", a));
     end
     for (int unsigned a = 'h100; a < 'h1000; a += 'h1f4) expect_reg(12'(a), 32'h0, "unmapped");
-    expect_reg(12'h0a0, 32'h0, "unmapped");
+    for (int unsigned a = 0; a < 'h100; a += 4) begin
+      if (!mapped(12'(a))) expect_reg(12'(a), 32'h0, "unmapped gap");
+    end
     expect_reg(ABORT, 32'h0, "write-only ABORT");
     reg_write(ABORT, 32'h0000_01a7);
     cycles(2);

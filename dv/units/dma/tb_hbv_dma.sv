@@ -561,6 +561,39 @@ module tb_hbv_dma;
     report("8 reads and 4 writes outstanding", e);
   endtask
 
+  // With every ready high and a beat on offer each cycle, the W channel must carry one beat per
+  // cycle. A burst boundary may cost a cycle, so 256 beats get 256 + 16 cycles.
+  task automatic test_write_rate();
+    int unsigned e = errors;
+    int unsigned beats = 0;
+    int unsigned first = 0;
+    int unsigned span = 0;
+    int unsigned n = 0;
+    u_mem.aw_ready_pct = 100;
+    u_mem.w_ready_pct  = 100;
+    u_mem.b_valid_pct  = 100;
+    beat_valid_pct     = 100;
+    write(CLIENT_PARSE, 4'd2, 4'd4, 64'h8_0000, 4096);
+    while (beats < 256 && n < 5000) begin
+      @(posedge clk);
+      n++;
+      if (wvalid && wready) begin
+        if (beats == 0) first = n;
+        beats++;
+        span = n - first + 1;
+      end
+    end
+    $display("write rate: %0d beats in %0d cycles", beats, span);
+    settle("write rate");
+    if (beats != 256 || span > 272)
+      error($sformatf("%0d write beats in %0d cycles, expected 256 in at most 272", beats, span));
+    u_mem.aw_ready_pct = 70;
+    u_mem.w_ready_pct  = 70;
+    u_mem.b_valid_pct  = 70;
+    beat_valid_pct     = 80;
+    report("write data at one beat per cycle", e);
+  endtask
+
   task automatic test_errors();
     int unsigned e = errors;
     fails.delete();
@@ -730,6 +763,7 @@ module tb_hbv_dma;
     test_page_split();
     test_writes();
     test_outstanding();
+    test_write_rate();
     test_errors();
     test_budget();
     test_flush();

@@ -217,6 +217,7 @@ module tb_parse;
   bit cmd_flushed[MaxCmds];
   bit cmd_failed[MaxCmds];
   bit cmd_err_sent[MaxCmds];
+  bit cmd_raced[MaxCmds];
 
   longint req_addr[$];
   int req_left[$];
@@ -326,6 +327,7 @@ module tb_parse;
           cmd_failed[j] = 1'b0;
           cmd_beats[j] = 0;
           cmd_err_sent[j] = 1'b0;
+          cmd_raced[j] = 1'b0;
           for (int w = cmd_wbase[j]; w < cmd_wbase[j] + cmd_nwrites[j]; w++) wr_seen[w] = 1'b0;
           cmd_flush_at[j] = (cmd_mode[j] == ModeFlush) ? cycle + cmd_param[j] : -1;
           cmd_valid <= 1'b1;
@@ -362,7 +364,7 @@ module tb_parse;
         j = ctx_cmd[c];
         if (ctx_wait[c] > 0) ctx_wait[c]--;
         if ((j >= 0) && cmd_flushed[j] && idle[c] && (ctx_wait[c] == 0)) begin
-          if (cmd_failed[j] || (cmd_mode[j] != 0)) passed++;
+          if (cmd_failed[j] || cmd_raced[j] || (cmd_mode[j] != 0)) passed++;
           lb_valid[c*LB_SLOTS+:LB_SLOTS] <= '0;
           for (int s = 0; s < LB_SLOTS; s++) consume_at[c*LB_SLOTS+s] = -1;
           finish_cmd(j);
@@ -534,6 +536,7 @@ module tb_parse;
       if ((phase == 0) && (finished == num_cmds) && (outs_done == num_outs)) begin
         $display("%0d commands and %0d results in %0d cycles, rejection at most %0d cycles",
                  num_cmds, num_outs, cycle, max_latency);
+        if (flush_race && (races == 0)) fail("no flush met a report");
         phase = 1;
         run_cmds = ResetCmds;
         next_cmd = 0;
@@ -550,6 +553,45 @@ module tb_parse;
         end
         $display("%0d passed, %0d failed", passed, failed + run_cmds - finished);
         $fatal(1, "parse test timed out");
+      end
+    end
+  end
+
+  // FLUSH AGAINST A REPORT
+  // With +flush_race, a context is flushed in the very cycle its engine finds a bad byte or
+  // finishes, as an abort or another unit's failure of the job may do. The flush must drop the
+  // report, and the context must run its next command.
+  bit         flush_race;
+  int         races;
+  logic [3:0] engine_reports;
+
+  for (genvar e = 0; e < 4; e++) begin : g_report
+    assign engine_reports[e] = u_dut.g_engine[e].u_engine.check_fail
+        || u_dut.g_engine[e].u_engine.finished;
+  end
+
+  initial begin
+    flush_race = $test$plusargs("flush_race");
+    races = 0;
+  end
+
+  always @(negedge clk) begin
+    if (flush_race && rst_n && (phase == 0)) begin
+      for (int e = 0; e < 4; e++) begin
+        int c;
+        int j;
+        c = int'(u_dut.engine_ctx[e]);
+        j = ctx_cmd[c];
+        if (engine_reports[e] && u_dut.engine_busy[e] && !flush_valid && (j >= 0)
+            && !cmd_flushed[j] && ($urandom % 2 == 0)) begin
+          flush_valid = 1'b1;
+          flush_ctx = CTX_W'(c);
+          cmd_flushed[j] = 1'b1;
+          cmd_flush_cyc[j] = cycle;
+          cmd_raced[j] = 1'b1;
+          ctx_wait[c] = 2;
+          races++;
+        end
       end
     end
   end

@@ -1,10 +1,20 @@
-UNIT_TESTS += test-parse
+UNIT_TESTS += test-parse test-parse-flush-race
 
 PARSE_BUILD = $(BUILD)/parse
+PARSE_SIM = $(PARSE_BUILD)/obj/tb_parse
 
-test-parse:
+$(PARSE_SIM): dv/units/parse/tb_parse.sv $(RTL_FILES)
 	@mkdir -p $(PARSE_BUILD)
-	$(PYTHON) dv/units/parse/parse_vectors.py --seed $(SEED) --out $(PARSE_BUILD)
 	$(VERILATE) --top-module tb_parse -Mdir $(PARSE_BUILD)/obj -o tb_parse \
 		rtl/pkg/hbv_pkg.sv -f rtl/common/common.f -f rtl/parse/parse.f dv/units/parse/tb_parse.sv
-	$(PARSE_BUILD)/obj/tb_parse $(SIM_ARGS) +vectors=$(PARSE_BUILD)
+
+test-parse: $(PARSE_SIM)
+	$(PYTHON) dv/units/parse/parse_vectors.py --seed $(SEED) --out $(PARSE_BUILD)
+	$(PARSE_SIM) $(SIM_ARGS) +vectors=$(PARSE_BUILD)
+
+# Flushes that meet an engine's report, which must then never be sent.
+test-parse-flush-race: $(PARSE_SIM)
+	$(PYTHON) dv/units/parse/parse_vectors.py --seed $(SEED) --out $(PARSE_BUILD)/race
+	$(PARSE_SIM) $(SIM_ARGS) +vectors=$(PARSE_BUILD)/race +flush_race
+
+.PHONY: test-parse-flush-race
