@@ -68,5 +68,6 @@ while read -r id rest; do
     failed=$((failed + 1))
   fi
 done < "$results"
-echo "mutants: $killed passed, $failed failed, $listed known issues"
+echo "mutants listed as known issues: $listed"
+echo "mutants: $killed passed, $failed failed"
 [[ $failed -eq 0 ]]
