@@ -46,6 +46,42 @@ make lint test elab mutants
 Python 3.11 with the `cryptography` and `galois` packages runs the reference
 model. `.ci/run` installs what is missing.
 
+## Features
+
+Built and tested at unit level:
+- the field unit with its multiply, linear and Legendre lanes;
+- the operand store with the generated fixed constant table, the load buffer and
+  the pair store, and the mapping of large arrays onto the platform's
+  register-file macros;
+- the scheduler with per-context queues, the in-flight result table and two
+  lane arbiters with aging;
+- the microsequencer core, the map microcode (hash_to_field, two SWU maps in
+  lockstep, sqrt_ratio, 3-isogeny, point sum) and the G2 microcode (cofactor
+  clearing, affine output, signature screen, decompression, subgroup check);
+- the register slave, the memory master, the job table, the encoding checks
+  with the result encoder, and expand_message_xmd over SHA-256;
+- the reference model with the derived constant table.
+
+Not built yet: hbv_g1 (key decompression, subgroup check, aggregation) and
+hbv_pair (Miller loop, final exponentiation). Until they are, every build runs
+as one without them, so CHECK_G1, VERIFY_FAST and VERIFY_AGG complete with
+INVALID, and the BUILD register reports neither feature.
+
+## Measured results
+
+| Figure | Result | Target | Measured by |
+|---|---|---|---|
+| Field unit synthesis, ASAP7 slow corner, 2.5 ns | 428,877 cells, 63,696 registers, met with 16 ps to spare (layout estimate) | 2.5 ns | `make synth-fmul` |
+| Scheduler synthesis, same corner | 70,559 cells, 12,099 registers, met with 3 ps to spare (layout estimate) | 2.5 ns | `make synth-sched` |
+| 128 Legendre symbols | about 14,400 cycles | 30,000 cycles | `make test-fmul` |
+| Product to dependent product | 25 cycles (Fp), 27 (Fp2 multiply) | 28 cycles | `make test-sched` |
+| Rejection of a bad flag, range or length byte | at most 37 cycles after the byte | 1,000 cycles | `make test-parse` |
+| HASH_G2 field operations | 7,853 products, 3,920 linear operations | about 7,620 and 3,530 (plan) | `make test-map` |
+
+## Known issues
+
+See the list at the end of this file.
+
 ## Conformance
 
 The SWU map's constants (the isogenous curve, Z and the 3-isogeny) are derived
