@@ -272,6 +272,23 @@ module tb_seq;
   int unsigned failed;
   logic        start_lock;
 
+  // WATCHDOG
+  // Progress is a push or a finished run. A good run goes quiet at most while every context
+  // waits for its load buffer (up to 300 cycles), so the limit leaves a wide margin.
+  localparam int unsigned StallLimit = 2000;
+  int unsigned stall_cycles = 0;
+  int unsigned stall_longest = 0;
+  int unsigned runs_seen = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || mop_valid || passed + failed != runs_seen) stall_cycles <= 0;
+    else stall_cycles <= stall_cycles + 1;
+    runs_seen <= passed + failed;
+    if (stall_cycles > stall_longest) stall_longest <= stall_cycles;
+    if (stall_cycles >= StallLimit)
+      $fatal(1, "watchdog: no push and no finished run for %0d cycles", StallLimit);
+  end
+
   task automatic drive_start(int unsigned ctx, int unsigned count);
     while (start_lock) @(posedge clk);
     start_lock = 1'b1;
@@ -385,6 +402,8 @@ module tb_seq;
       failed += errors;
       $display("FAIL %0d protocol errors", errors);
     end
+    $display("longest stretch without progress: %0d cycles (watchdog at %0d)", stall_longest,
+             StallLimit);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "sequencer test failed");
     $finish;

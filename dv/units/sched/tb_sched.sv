@@ -358,11 +358,12 @@ module tb_sched;
   string              mode;
   longint             cycle = 0;
   int                 ops_target;
-  int                 ops_made   [NumCtx];
-  logic               finished   [NumCtx];
-  logic               draining   [NumCtx];
-  longint             flush_cycle[NumCtx];
-  logic   [GEN_W-1:0] gen_of     [NumCtx];
+  int                 ops_made    [NumCtx];
+  logic               finished    [NumCtx];
+  longint             finish_cycle[NumCtx];
+  logic               draining    [NumCtx];
+  longint             flush_cycle [NumCtx];
+  logic   [GEN_W-1:0] gen_of      [NumCtx];
 
   string              chain_kind;
 
@@ -504,7 +505,9 @@ module tb_sched;
     return m;
   endfunction
 
-  // Directed streams: dependent product chains, and products that fill bank 0 with writes.
+  // Directed streams: dependent product chains, and products that fill one bank with writes.
+  // In hold mode context 0 waits on that bank. With kind fp2 it runs an Fp2 addition into
+  // r0/r1 while the products write bank 1, so only the upper half of the addition is blocked.
   function automatic hbv_mop_t directed_op(int c);
     hbv_mop_t m;
     m = '0;
@@ -521,11 +524,21 @@ module tb_sched;
         m.dst = reg_opnd(ops_made[c] % 2 == 0 ? 10 : 8);
       end
     end else begin
-      if (c == 0) begin
+      if (c == 0 && chain_kind == "fp2") begin
+        m.op = MOP_FP2_ADD;
+        m.src_a = reg_opnd(2);
+        m.src_b = reg_opnd(4);
+        m.dst = reg_opnd(0);
+      end else if (c == 0) begin
         m.op = MOP_ADD;
         m.src_a = reg_opnd(1);
         m.src_b = reg_opnd(2);
         m.dst = reg_opnd(0);
+      end else if (chain_kind == "fp2") begin
+        m.op = MOP_MUL;
+        m.src_a = const_opnd(3);
+        m.src_b = reg_opnd(2);
+        m.dst = reg_opnd(4 * (ops_made[c] % 16) + 1);
       end else begin
         m.op = MOP_MUL;
         m.src_a = const_opnd(3);
@@ -838,7 +851,10 @@ module tb_sched;
       check(leg_jobs[i].ctx != c, $sformatf("barrier of ctx %0d with a Legendre result pending", c
             ));
     compare_state(c, snap, "barrier");
-    if (snapshots[c].size() == 0 && ops_made[c] > target_of(c)) finished[c] = 1;
+    if (snapshots[c].size() == 0 && ops_made[c] > target_of(c)) begin
+      finished[c] = 1;
+      finish_cycle[c] = cycle;
+    end
   endtask
 
   // The operand store takes a Legendre issue and reads its operand up to a few cycles later,
@@ -905,6 +921,17 @@ module tb_sched;
               flags[c*NUM_FLAGS+:NUM_FLAGS],
               ref_flags[c]
               ));
+    end
+  endtask
+
+  // IDLE REPORTS
+  // A context that was never pushed to holds nothing. Once its last barrier is taken, idle_o
+  // is allowed two cycles to rise, one for the pop and one for the output register.
+  task automatic check_idle();
+    for (int c = 0; c < NumCtx; c++) begin
+      if (draining[c]) continue;
+      if (ops_made[c] == 0 || (finished[c] && cycle > finish_cycle[c] + 2))
+        check(idle[c], $sformatf("ctx %0d not idle with nothing queued or in flight", c));
     end
   endtask
 
@@ -984,7 +1011,7 @@ module tb_sched;
         end else begin
           m = directed_op(c);
         end
-        if (mode == "hold" && c == 0 && m.op == MOP_ADD) push_cycle_add = cycle;
+        if (mode == "hold" && c == 0 && m.op inside {MOP_ADD, MOP_FP2_ADD}) push_cycle_add = cycle;
         ops_made[c]++;
         trace_push(c, m);
         ref_exec(c, m);
@@ -1057,6 +1084,7 @@ module tb_sched;
     for (int c = 0; c < NumCtx; c++) begin
       ops_made[c] = 0;
       finished[c] = 0;
+      finish_cycle[c] = 0;
       draining[c] = 0;
       flush_cycle[c] = 0;
       gen_of[c] = '0;
@@ -1103,12 +1131,14 @@ module tb_sched;
 
     repeat (3) @(negedge clk);
     rst_n = 1;
+    check(idle == '1, $sformatf("idle %h right after reset, expected every context idle", idle));
 
     forever begin
       @(negedge clk);
       cycle++;
       trace_cycle();
       check_flags();
+      check_idle();
       // Reads see the write-backs of their own cycle only with a write-through operand store.
       if (WriteThrough) drive_writebacks();
       read_issues();

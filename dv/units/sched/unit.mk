@@ -6,7 +6,8 @@ SCHED_RUNS = \
 	"+mode=turn +seed=$(SEED)" \
 	"+mode=chain +kind=fp +ops=300 +seed=$(SEED)" \
 	"+mode=chain +kind=fp2 +ops=300 +seed=$(SEED)" \
-	"+mode=hold +ops=600 +seed=$(SEED)"
+	"+mode=hold +ops=600 +seed=$(SEED)" \
+	"+mode=hold +kind=fp2 +ops=600 +seed=$(SEED)"
 
 UNIT_TESTS += test-sched
 
