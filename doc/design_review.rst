@@ -38,8 +38,9 @@ First review
      - high
      - Flag writers are counted from the push into the context queue to the
        write-back, and a flag branch waits for zero.
-     - ``test-sched`` (flag busy), ``test-map`` (branches on fresh flags).
-       Directed VERIFY in both directions not yet written.
+     - ``test-sched`` (flag busy counts), ``test-seq`` (the flag shows a wrong
+       value while a writer is pending, so an early read fails). Directed
+       VERIFY in both directions not yet written.
    * - R3
      - An in-place Fp2 square read its own first result as a source.
      - medium
@@ -54,8 +55,9 @@ First review
      - high
      - LOAD sets the sign and infinity flags from the load-buffer side bits.
        Parity and half-range flags come from a product by raw one.
-     - ``test-map`` sgn0 cases where Montgomery and canonical parity differ.
-       Top-level CHECK_G1 and CHECK_G2 with both signs not yet written.
+     - ``test-map``: sgn0 cases where Montgomery and canonical parity differ,
+       and signature decompression with both sign bits. Top-level CHECK_G1 and
+       CHECK_G2 with both signs not yet written.
    * - R5
      - Two SWU maps in lockstep with a 4- or 5-bit window needed 64 to 96
        registers, against 60 free.
@@ -71,7 +73,8 @@ First review
      - Generation numbers on every load-buffer write, report, burst and page
        grant, and stale ones dropped. The drain waits for every unit's idle
        bit and clears the load buffer.
-     - ``test-jobs`` (stale reports), ``test-orf`` (stale load-buffer writes).
+     - ``test-jobs`` (stale reports), ``test-orf`` (stale load-buffer writes),
+       ``test-parse-flush-race`` (a report of a flushed command is dropped).
        Top-level bus error on the last beat of a key table with 15 jobs
        running, then an abort and a new job, not yet written.
    * - R7
@@ -87,7 +90,8 @@ First review
      - medium
      - The ring pointer holds, that queue stops, the error is logged and
        interrupts, and the host's restart retries the same access.
-     - ``test-csr``. Top-level test not yet written.
+     - ``test-csr`` (fetch and completion errors, then restart, one completion
+       per descriptor).
    * - R9
      - A constant-table or DST load was torn by an admission between writes.
      - medium
@@ -125,13 +129,14 @@ First review
      - One copy of each bank per lane and one lane per context head, so the
        arbiters run in parallel. Readiness and write reservations are computed
        a cycle ahead.
-     - Synthesis of the scheduler at 2.5 ns (not yet run).
+     - ``make synth-sched``: met at 2.5 ns with 3 ps to spare by the layout
+       estimate of synthesis.
    * - R14
      - NOT_ON_CURVE for a compressed key came only after the earlier keys'
        square roots and subgroup checks.
      - medium
      - The Legendre lane screens every compressed point in the first pass.
-     - ``test-fmul`` (128 symbols within 30,000 cycles).
+     - ``test-fmul``: 128 symbols in about 14,400 cycles.
    * - R15
      - The VERIFY_FAST per-phase estimates were low.
      - medium
@@ -166,7 +171,9 @@ Second review
      - high
      - Both subgroup checks fail with NOT_IN_SUBGROUP when the ladder's final
        Z is zero, which no valid point other than infinity gives.
-     - Not yet written (the subgroup checks are not built).
+     - ``test-map``: an order-13 G2 point whose ladder passes through
+       infinity fails with NOT_IN_SUBGROUP. The G1 case waits for hbv_g1,
+       which is not built.
    * - S3
      - A VERIFY_AGG whose last key is outside the subgroup held the whole pair
        pool through 126 hashes before failing, which cut good-job throughput
@@ -182,13 +189,16 @@ Second review
      - medium
      - An infinity signature completes with INFINITY in every opcode that takes
        a signature, decided from its flag bits before any field work.
-     - Not yet written (the signature path is not built).
+     - ``test-map``: decompression of an infinity signature fails with
+       INFINITY, and the screen skips the Legendre symbol for it. Top-level
+       test not yet written.
    * - S5
      - After a reset with reads outstanding, a fabric that was not reset
        returned old data that was taken as a new descriptor.
      - medium
      - The specification requires the fabric to be reset with the block, or
-       the host to set DRAIN and wait for BUS_IDLE before reset.
+       the host to set DRAIN and wait for BUS_IDLE before reset. Both bits are
+       in the registers.
      - Not yet written.
    * - S6
      - A linear operation into a bank that other contexts' products kept busy
@@ -198,4 +208,5 @@ Second review
      - A linear operation held past an age limit blocks multiply issues whose
        write-back would take its bank's slot, so it issues within a stated
        bound.
-     - ``test-sched`` directed case and bound assertion.
+     - ``test-sched`` held Fp and Fp2 additions against a full multiply lane,
+       and the bound assertion (114 cycles).
