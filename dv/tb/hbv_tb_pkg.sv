@@ -1,0 +1,336 @@
+package hbv_tb_pkg;
+
+  // REGISTER MAP
+  localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_BUILD = 12'h004;
+  localparam logic [11:0] REG_CTRL = 12'h008;
+  localparam logic [11:0] REG_STATUS = 12'h00C;
+  localparam logic [11:0] REG_SQ_BASE_LO = 12'h010;
+  localparam logic [11:0] REG_SQ_BASE_HI = 12'h014;
+  localparam logic [11:0] REG_SQ_HEAD = 12'h018;
+  localparam logic [11:0] REG_SQ_TAIL = 12'h01C;
+  localparam logic [11:0] REG_CQ_BASE_LO = 12'h020;
+  localparam logic [11:0] REG_CQ_BASE_HI = 12'h024;
+  localparam logic [11:0] REG_CQ_TAIL = 12'h028;
+  localparam logic [11:0] REG_CQ_HEAD = 12'h02C;
+  localparam logic [11:0] REG_ABORT = 12'h030;
+  localparam logic [11:0] REG_RESTART = 12'h034;
+  localparam logic [11:0] REG_IRQ_STATUS = 12'h040;
+  localparam logic [11:0] REG_IRQ_ENABLE = 12'h044;
+  localparam logic [11:0] REG_IRQ_COALESCE = 12'h048;
+  localparam logic [11:0] REG_STICKY = 12'h050;
+  localparam logic [11:0] REG_ERRLOG = 12'h060;
+  localparam logic [11:0] REG_ERRLOG_COUNT = 12'h064;
+  localparam logic [11:0] REG_CONST_CTRL = 12'h080;
+  localparam logic [11:0] REG_CONST_INDEX = 12'h084;
+  localparam logic [11:0] REG_CONST_DATA = 12'h088;
+  localparam logic [11:0] REG_DST_STAGE_LEN = 12'h090;
+  localparam logic [11:0] REG_DST_STAGE_DATA = 12'h094;
+  localparam logic [11:0] REG_DST_COMMIT = 12'h098;
+  localparam logic [11:0] REG_DST_VALID = 12'h09C;
+  localparam logic [11:0] REG_PERF_CYCLES = 12'h0C0;
+  localparam logic [11:0] REG_PERF_MUL_ISSUES = 12'h0C8;
+  localparam logic [11:0] REG_PERF_LIN_ISSUES = 12'h0D0;
+  localparam logic [11:0] REG_PERF_COMPLETIONS = 12'h0D8;
+
+  localparam logic [31:0] ID_VALUE = 32'h4842_4C53;
+  localparam logic [31:0] STATUS_RESET = 32'h11;
+
+  // Register fields
+  localparam int unsigned CTRL_ENABLE = 0;
+  localparam int unsigned CTRL_DRAIN = 1;
+  localparam int unsigned STATUS_IDLE = 0;
+  localparam int unsigned STATUS_SQ_STOPPED = 1;
+  localparam int unsigned STATUS_CQ_STOPPED = 2;
+  localparam int unsigned STATUS_CONST_LOCKED = 3;
+  localparam int unsigned STATUS_BUS_IDLE = 4;
+  localparam int unsigned IRQ_COMPLETION = 0;
+  localparam int unsigned IRQ_ERROR = 1;
+
+  // Error log codes, STICKY bit is code - 1
+  localparam int unsigned EV_UNLOCK_REFUSED = 1;
+  localparam int unsigned EV_CONST_WRITE_REFUSED = 2;
+  localparam int unsigned EV_DST_COMMIT_REFUSED = 3;
+  localparam int unsigned EV_SQ_FETCH_ERROR = 4;
+  localparam int unsigned EV_CQ_WRITE_ERROR = 5;
+  localparam int unsigned EV_ERRLOG_OVERFLOW = 6;
+  localparam int unsigned EV_ABORT_UNKNOWN_TAG = 7;
+
+  // Statuses
+  localparam int unsigned ST_OK = 0;
+  localparam int unsigned ST_BUS_ERROR = 9;
+  localparam int unsigned ST_ABORTED = 10;
+  localparam int unsigned ST_FROM_CASE = 255;  // expected status as the case file gives it
+
+  localparam int unsigned RESULT_BYTES = 192;
+  localparam int unsigned BEAT_BYTES = 16;
+  localparam int unsigned DESC_BYTES = 64;
+  localparam int unsigned CPL_BYTES = 16;
+  localparam int unsigned RING_ENTRIES = 256;
+
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [1:0] RESP_DECERR = 2'b11;
+
+  // TEST COUNTS
+  /* verilator lint_off PROCASSINIT */
+  int unsigned checks_passed = 0;
+  int unsigned checks_failed = 0;
+  longint cycle = 0;
+  /* verilator lint_on PROCASSINIT */
+
+  function automatic void check(bit condition, string what);
+    if (condition) begin
+      checks_passed++;
+    end else begin
+      checks_failed++;
+      $display("[%0d] FAIL %s", cycle, what);
+    end
+  endfunction
+
+  // HOST MEMORY
+  // Bytes never written read as zero. The DUT-side records hold, per byte, the cycle of the
+  // write burst's address handshake and of its write response.
+  logic [7:0] host_mem[logic [63:0]];
+  longint aw_cycle_of[logic [63:0]];
+  longint ack_cycle_of[logic [63:0]];
+
+  function automatic logic [7:0] mem_peek(logic [63:0] addr);
+    if (host_mem.exists(addr)) return host_mem[addr];
+    return 8'h00;
+  endfunction
+
+  function automatic void mem_poke(logic [63:0] addr, logic [7:0] value);
+    host_mem[addr] = value;
+  endfunction
+
+  function automatic void forget_writes(logic [63:0] addr, int unsigned bytes);
+    for (int unsigned i = 0; i < bytes; i++) begin
+      aw_cycle_of.delete(addr + 64'(i));
+      ack_cycle_of.delete(addr + 64'(i));
+    end
+  endfunction
+
+  // ERROR INJECTION
+  typedef struct {
+    logic [63:0] lo;
+    logic [63:0] hi;        // exclusive
+    logic [1:0]  resp;
+    bit          on_write;
+  } error_window_t;
+
+  error_window_t error_windows[$];
+
+  function automatic void add_error(logic [63:0] addr, int unsigned bytes, logic [1:0] resp,
+                                    bit on_write);
+    error_window_t w;
+    w.lo = addr;
+    w.hi = addr + 64'(bytes);
+    w.resp = resp;
+    w.on_write = on_write;
+    error_windows.push_back(w);
+  endfunction
+
+  function automatic logic [1:0] beat_resp(logic [63:0] beat_addr, bit on_write);
+    foreach (error_windows[i]) begin
+      if (error_windows[i].on_write == on_write && beat_addr + 64'(BEAT_BYTES) > error_windows[i].lo
+          && beat_addr < error_windows[i].hi) begin
+        return error_windows[i].resp;
+      end
+    end
+    return RESP_OKAY;
+  endfunction
+
+  // MEMORY TIMING
+  typedef enum int {
+    READY_ALWAYS,
+    READY_RANDOM,
+    READY_BURSTS
+  } ready_mode_e;
+
+  ready_mode_e ready_mode = READY_RANDOM;
+
+  // Write bursts as the write response was given, for the completion checker
+  typedef struct {
+    logic [63:0] addr;
+    int unsigned bytes;
+    logic [1:0]  resp;
+    longint      aw_cycle;
+    longint      b_cycle;
+  } write_record_t;
+
+  write_record_t write_log[$];
+
+  // Memory-port events that tests wait on
+  typedef struct {
+    logic [63:0] addr;
+    longint      cycle;
+    bit          is_write;
+  } burst_event_t;
+
+  burst_event_t burst_events[$];
+
+  // TEST CASES
+  // A case file holds the host memory, descriptor and expected outcome of each job.
+  typedef struct {
+    string        name;
+    logic [511:0] desc;
+    int unsigned  tag;
+    int unsigned  status;
+    logic [63:0]  out_addr;
+    logic [63:0]  msg_addr;
+    int unsigned  msg_len;
+    bit           has_result;
+    logic [7:0]   result[RESULT_BYTES];
+    bit           write_error;
+  } job_case_t;
+
+  job_case_t cases[$];
+  int unsigned dst_length[8];
+  logic [7:0] dst_bytes[8][256];
+  bit dst_present[8];
+
+  function automatic int unsigned find_case(string name);
+    foreach (cases[i]) if (cases[i].name == name) return unsigned'(i);
+    $fatal(1, "no case named %s", name);
+    return 0;
+  endfunction
+
+  // Load a case file, fill host memory and register its error windows. Bus errors of a
+  // write take resp_write, reads get SLVERR.
+  function automatic void load_cases(string path, logic [1:0] resp_write);
+    int                  fd;
+    string               line;
+    string               keyword;
+    string               name;
+    int unsigned         index;
+    logic        [  2:0] slot;
+    int unsigned         length;
+    logic        [ 63:0] addr;
+    logic        [127:0] value;
+    logic        [511:0] desc;
+    job_case_t           current;
+
+    cases.delete();
+    error_windows.delete();
+    foreach (dst_present[i]) dst_present[i] = 0;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open case file %s", path);
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      if (line.len() < 2 || line.substr(0, 1) == "//") continue;
+      void'($sscanf(line, "%s", keyword));
+      case (keyword)
+        "dst_len": begin
+          void'($sscanf(line, "dst_len %d %d", slot, length));
+          dst_length[slot]  = length;
+          dst_present[slot] = 1;
+        end
+        "dst_data": begin
+          void'($sscanf(line, "dst_data %d %d %d %h", slot, index, length, value));
+          for (int unsigned k = 0; k < length; k++) dst_bytes[slot][index+k] = value[8*k+:8];
+        end
+        "case": begin
+          void'($sscanf(line, "case %d %s", index, name));
+          current.name = name;
+          current.has_result = 0;
+          current.write_error = 0;
+          current.status = 0;
+        end
+        "mem": begin
+          void'($sscanf(line, "mem %h %d %h", addr, length, value));
+          for (int unsigned k = 0; k < length; k++) mem_poke(addr + 64'(k), value[8*k+:8]);
+        end
+        "read_error": begin
+          void'($sscanf(line, "read_error %h %d", addr, length));
+          add_error(addr, length, RESP_SLVERR, 0);
+        end
+        "write_error": begin
+          void'($sscanf(line, "write_error %h %d", addr, length));
+          add_error(addr, length, resp_write, 1);
+          current.write_error = 1;
+        end
+        "desc": begin
+          void'($sscanf(line, "desc %h", desc));
+          current.desc = desc;
+          current.tag = 32'(desc[15:8]);
+          current.msg_len = 32'(desc[63:48]);
+          current.msg_addr = desc[127:64];
+          current.out_addr = desc[319:256];
+        end
+        "expect": begin
+          void'($sscanf(line, "expect %h %d", current.tag, current.status));
+        end
+        "result": begin
+          void'($sscanf(line, "result %h %d %h", addr, length, value));
+          current.has_result = 1;
+          for (int unsigned k = 0; k < length; k++) begin
+            current.result[32'(addr-current.out_addr)+k] = value[8*k+:8];
+          end
+        end
+        "end":   cases.push_back(current);
+        default: ;
+      endcase
+    end
+    $fclose(fd);
+  endfunction
+
+  // COMPLETION EXPECTATIONS
+  typedef struct {
+    bit          pending;
+    int unsigned case_index;
+    int unsigned ring_index;
+    int unsigned status;
+    longint      submit_cycle;
+  } expect_t;
+
+  expect_t expected[256];
+  int unsigned completions_seen = 0;
+  int unsigned completions_expected = 0;
+  logic [63:0] cq_base = 0;
+  int unsigned cq_next = 0;
+  longint last_completion_cycle = 0;
+
+  function automatic void expect_job(int unsigned case_index, int unsigned ring_index,
+                                     int unsigned status);
+    int unsigned tag = cases[case_index].tag;
+    if (expected[tag].pending) $fatal(1, "tag %0d submitted twice while in flight", tag);
+    expected[tag].pending = 1;
+    expected[tag].case_index = case_index;
+    expected[tag].ring_index = ring_index;
+    expected[tag].status = status;
+    expected[tag].submit_cycle = cycle;
+    completions_expected++;
+    forget_writes(cases[case_index].out_addr, RESULT_BYTES);
+  endfunction
+
+  // Forget every job, as a reset does
+  function automatic void clear_expectations();
+    foreach (expected[i]) expected[i].pending = 0;
+    completions_seen = 0;
+    completions_expected = 0;
+    cq_next = 0;
+    write_log.delete();
+    burst_events.delete();
+  endfunction
+
+  function automatic string status_name(int unsigned status);
+    case (status)
+      0: return "OK";
+      1: return "INVALID";
+      2: return "BAD_FLAGS";
+      3: return "X_OUT_OF_RANGE";
+      4: return "NOT_ON_CURVE";
+      5: return "NOT_IN_SUBGROUP";
+      6: return "INFINITY";
+      7: return "BAD_LENGTH";
+      8: return "BAD_DST";
+      9: return "BUS_ERROR";
+      10: return "ABORTED";
+      11: return "NO_CONSTANTS";
+      default: return $sformatf("status %0d", status);
+    endcase
+  endfunction
+
+endpackage

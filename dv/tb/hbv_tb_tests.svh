@@ -1,0 +1,579 @@
+// HELPERS
+localparam logic [31:0] IDLE_LOCKED = (32'h1 << STATUS_IDLE) | (32'h1 << STATUS_CONST_LOCKED) |
+    (32'h1 << STATUS_BUS_IDLE);
+
+task automatic rw_field(logic [11:0] addr, logic [31:0] value, logic [31:0] readback,
+                        logic [31:0] restore);
+  host.write(addr, value);
+  host.expect_reg(addr, readback, '1, "read/write");
+  host.write(addr, restore);
+endtask
+
+task automatic ignored_write(logic [11:0] addr);
+  logic [31:0] old_value;
+  host.read(addr, old_value);
+  host.write(addr, ~old_value);
+  host.expect_reg(addr, old_value, '1, "read-only");
+endtask
+
+task automatic expect_bit(logic [11:0] addr, int unsigned position, bit value, string what);
+  logic [31:0] data;
+  host.read(addr, data);
+  check(data[position] == value, $sformatf(
+        "%s: bit %0d of register %h is %0b", what, position, addr, data[position]));
+endtask
+
+task automatic read_build();
+  logic [31:0] data;
+  host.read(REG_BUILD, data);
+  contexts = 32'(data[7:0]);
+  check(data[7:0] == 16 && data[8] == has_pairing && data[9], $sformatf(
+        "BUILD reads %h, expected 16 contexts, HAS_PAIRING %0b, HAS_G1 1", data, has_pairing));
+endtask
+
+task automatic wait_sq_head(int unsigned value, longint limit, string what);
+  logic [31:0] head;
+  longint start = cycle;
+  do begin
+    host.read(REG_SQ_HEAD, head);
+    check(head[31:8] == 0, $sformatf("SQ_HEAD reads %h", head));
+    if (head[7:0] != 8'(value)) wait_cycles(POLL_CYCLES);
+  end while (head[7:0] != 8'(value) && cycle - start < limit);
+  check(head[7:0] == 8'(value), $sformatf("%s: SQ_HEAD %0d, expected %0d", what, head[7:0], value));
+endtask
+
+task automatic wait_completions(int unsigned count, longint limit);
+  longint start = cycle;
+  while (completions_seen < count && cycle - start < limit) @(posedge clk);
+endtask
+
+task automatic consume(int unsigned count);
+  cq_head = (cq_head + count) % RING_ENTRIES;
+  host.write(REG_CQ_HEAD, cq_head);
+endtask
+
+task automatic clear_events();
+  host.write(REG_STICKY, 32'hFFFF_FFFF);
+  host.write(REG_IRQ_STATUS, 32'h3);
+endtask
+
+task automatic reset_values(string when);
+  host.expect_reg(REG_CTRL, 32'h0, '1, when);
+  host.expect_reg(REG_STATUS, STATUS_RESET, '1, when);
+  host.expect_reg(REG_SQ_BASE_LO, 32'h0, '1, when);
+  host.expect_reg(REG_SQ_BASE_HI, 32'h0, '1, when);
+  host.expect_reg(REG_SQ_HEAD, 32'h0, '1, when);
+  host.expect_reg(REG_SQ_TAIL, 32'h0, '1, when);
+  host.expect_reg(REG_CQ_BASE_LO, 32'h0, '1, when);
+  host.expect_reg(REG_CQ_BASE_HI, 32'h0, '1, when);
+  host.expect_reg(REG_CQ_TAIL, 32'h0, '1, when);
+  host.expect_reg(REG_CQ_HEAD, 32'h0, '1, when);
+  host.expect_reg(REG_IRQ_STATUS, 32'h0, '1, when);
+  host.expect_reg(REG_IRQ_ENABLE, 32'h0, '1, when);
+  host.expect_reg(REG_IRQ_COALESCE, 32'h1, '1, when);
+  host.expect_reg(REG_STICKY, 32'h0, '1, when);
+  host.expect_reg(REG_ERRLOG_COUNT, 32'h0, '1, when);
+  host.expect_reg(REG_ERRLOG, 32'h0, '1, when);
+  host.expect_reg(REG_CONST_CTRL, 32'h0, '1, when);
+  host.expect_reg(REG_CONST_INDEX, 32'h0, '1, when);
+  host.expect_reg(REG_DST_STAGE_LEN, 32'h0, '1, when);
+  host.expect_reg(REG_DST_VALID, 32'h0, '1, when);
+  host.expect_reg(REG_PERF_MUL_ISSUES, 32'h0, '1, when);
+  host.expect_reg(REG_PERF_MUL_ISSUES + 12'd4, 32'h0, '1, when);
+  host.expect_reg(REG_PERF_LIN_ISSUES, 32'h0, '1, when);
+  host.expect_reg(REG_PERF_LIN_ISSUES + 12'd4, 32'h0, '1, when);
+  host.expect_reg(REG_PERF_COMPLETIONS, 32'h0, '1, when);
+  host.expect_reg(REG_PERF_COMPLETIONS + 12'd4, 32'h0, '1, when);
+  irq_low(when);
+endtask
+
+// irq_o may be registered, so it is sampled two cycles after the access that changes it
+task automatic irq_low(string when);
+  wait_cycles(2);
+  check(!irq, $sformatf("%s: irq_o is high", when));
+endtask
+
+function automatic logic [7:0] committed_slots();
+  logic [7:0] mask = '0;
+  for (int unsigned slot = 0; slot < 8; slot++) mask[slot] = dst_present[slot];
+  return mask;
+endfunction
+
+// REGISTERS AND RESET
+task automatic test_regs();
+  logic [31:0] data;
+  bit          found;
+
+  // reset values
+  step("reset values");
+  host.expect_reg(REG_ID, ID_VALUE, '1, "ID");
+  read_build();
+  reset_values("after reset");
+  host.expect_reg(12'h038, 32'h0, '1, "unmapped");
+  host.expect_reg(12'h100, 32'h0, '1, "unmapped");
+  host.expect_reg(12'hFFC, 32'h0, '1, "unmapped");
+
+  // read/write fields
+  step("read/write fields");
+  rw_field(REG_CTRL, 32'hFFFF_FFFF, (32'h1 << CTRL_ENABLE) | (32'h1 << CTRL_DRAIN), 32'h0);
+  rw_field(REG_SQ_BASE_LO, 32'hFFFF_FFC0, 32'hFFFF_FFC0, 32'h0);
+  rw_field(REG_SQ_BASE_HI, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'h0);
+  rw_field(REG_SQ_TAIL, 32'hFFFF_FFFF, 32'hFF, 32'h0);
+  rw_field(REG_CQ_BASE_LO, 32'hFFFF_FFF0, 32'hFFFF_FFF0, 32'h0);
+  rw_field(REG_CQ_BASE_HI, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'h0);
+  rw_field(REG_CQ_HEAD, 32'hFFFF_FFFF, 32'hFF, 32'h0);
+  rw_field(REG_IRQ_ENABLE, 32'hFFFF_FFFF, 32'h3, 32'h0);
+  rw_field(REG_IRQ_COALESCE, 32'hFFFF_FFFF, 32'hFFFF_00FF, 32'h1);
+  rw_field(REG_CONST_INDEX, 32'hFFFF_FFFF, 32'h7F, 32'h0);
+  rw_field(REG_DST_STAGE_LEN, 32'hFFFF_FFFF, 32'hFF, 32'h0);
+  ignored_write(REG_ID);
+  ignored_write(REG_BUILD);
+  ignored_write(REG_STATUS);
+  ignored_write(REG_SQ_HEAD);
+  ignored_write(REG_CQ_TAIL);
+  ignored_write(REG_DST_VALID);
+  ignored_write(REG_ERRLOG_COUNT);
+  host.write(12'h038, 32'hFFFF_FFFF);
+  host.expect_reg(12'h038, 32'h0, '1, "unmapped after write");
+  reset_values("after field writes");
+
+  // refusals while a job runs
+  step("refusals while a job runs");
+  load_cases("dv/tests/cases/top_hash.cases", RESP_DECERR);
+  bring_up();
+  host.expect_reg(REG_DST_VALID, {24'h0, committed_slots()}, '1, "committed slots");
+  expect_bit(REG_STATUS, STATUS_CONST_LOCKED, 1, "locked");
+  submit_named("hash_one");
+  wait_burst(cases[find_case("hash_one")].msg_addr, cases[find_case("hash_one")].msg_addr + 64, 0,
+             0, 100_000, found);
+  check(found, "message of hash_one read");
+  host.write(REG_CONST_CTRL, 32'h0);
+  expect_bit(REG_STATUS, STATUS_CONST_LOCKED, 1, "unlock while busy");
+  expect_bit(REG_STICKY, EV_UNLOCK_REFUSED - 1, 1, "unlock while busy");
+  expect_error(EV_UNLOCK_REFUSED, 0, "unlock while busy");
+  host.write(REG_CONST_INDEX, 32'd70);
+  host.write(REG_CONST_DATA, 32'h1234_5678);
+  expect_bit(REG_STICKY, EV_CONST_WRITE_REFUSED - 1, 1, "constant write while locked");
+  expect_error(EV_CONST_WRITE_REFUSED, 70, "constant write while locked");
+  host.write(REG_DST_STAGE_LEN, 32'd4);
+  host.write(REG_DST_STAGE_DATA, 32'h6463_6261);
+  host.write(REG_DST_COMMIT, 32'd3);
+  expect_bit(REG_STICKY, EV_DST_COMMIT_REFUSED - 1, 1, "DST commit while busy");
+  expect_error(EV_DST_COMMIT_REFUSED, 3, "DST commit while busy");
+  host.expect_reg(REG_DST_VALID, {24'h0, committed_slots()}, '1, "DST commit while busy");
+  expect_bit(REG_IRQ_STATUS, IRQ_ERROR, 1, "refusals");
+  expect_bit(REG_STATUS, STATUS_IDLE, 0, "job in flight");
+  wait_all();
+  host.expect_reg(REG_STATUS, IDLE_LOCKED, '1, "idle and locked");
+
+  // the same requests while idle
+  step("the same requests while idle");
+  host.write(REG_DST_STAGE_LEN, 32'd0);
+  host.write(REG_DST_COMMIT, 32'd4);
+  expect_error(EV_DST_COMMIT_REFUSED, 4, "DST commit of length 0");
+  host.write(REG_DST_STAGE_LEN, 32'd3);
+  host.write(REG_DST_STAGE_DATA, 32'h0063_6261);
+  host.write(REG_DST_COMMIT, 32'd3);
+  host.expect_reg(REG_DST_VALID, {24'h0, committed_slots() | 8'h08}, '1, "DST commit while idle");
+  host.write(REG_CONST_CTRL, 32'h0);
+  expect_bit(REG_STATUS, STATUS_CONST_LOCKED, 0, "unlock while idle");
+  expect_no_error("idle commit and unlock");
+  host.write(REG_STICKY, 32'hFFFF_FFFF);
+  host.expect_reg(REG_STICKY, 32'h0, '1, "STICKY after clear");
+  host.write(REG_IRQ_STATUS, 32'h1 << IRQ_ERROR);
+  expect_bit(REG_IRQ_STATUS, IRQ_ERROR, 0, "IRQ_STATUS after clear");
+
+  // error log overflow
+  step("error log overflow");
+  lock_consts();
+  for (int unsigned k = 0; k < 17; k++) host.write(REG_CONST_DATA, k);
+  host.expect_reg(REG_ERRLOG_COUNT, 32'd16, '1, "full error log");
+  expect_bit(REG_STICKY, EV_ERRLOG_OVERFLOW - 1, 1, "error log overflow");
+  for (int unsigned k = 0; k < 16; k++) begin
+    host.read(REG_ERRLOG, data);
+    check(data[31] && data[30:24] == 7'(EV_CONST_WRITE_REFUSED), $sformatf(
+          "error log entry %0d reads %h", k, data));
+  end
+  host.expect_reg(REG_ERRLOG, 32'h0, '1, "empty error log");
+  clear_events();
+
+  // reset while idle, then an access in the first cycle after release
+  step("reset while idle, then an access in the first cycle after release");
+  reset_dut();
+  host.read(REG_CTRL, data);
+  check(data == 0, $sformatf("first-cycle read of CTRL after an idle reset gives %h", data));
+  reset_values("after an idle reset");
+
+  // reset in mid-traffic
+  step("reset in mid-traffic");
+  bring_up();
+  for (int unsigned k = 0; k < 4; k++) post(find_case($sformatf("hash_flight_%0d", k)));
+  doorbell();
+  wait_burst(cases[find_case("hash_flight_3")].msg_addr, cases[find_case("hash_flight_3"
+             )].msg_addr + 64, 0, 0, 100_000, found);
+  check(found, "traffic before the reset");
+  wait_cycles(3000);
+  reset_dut(5);
+  host.read(REG_CTRL, data);
+  check(data == 0, $sformatf("first-cycle read of CTRL after a reset in traffic gives %h", data));
+  reset_values("after a reset in traffic");
+  wait_cycles(20_000);
+  check(completions_seen == 0, "no completion from a job of before the reset");
+
+  // a write in the first cycle, then the block works again
+  step("a write in the first cycle, then the block works again");
+  reset_dut(3);
+  host.write(REG_IRQ_ENABLE, 32'h1);
+  host.expect_reg(REG_IRQ_ENABLE, 32'h1, '1, "first-cycle write");
+  host.write(REG_IRQ_ENABLE, 32'h0);
+  bring_up();
+  submit_named("hash_flight_4");
+  wait_all();
+  expect_no_error("after resets");
+endtask
+
+// RINGS
+task automatic test_rings();
+  logic [31:0] data;
+  int unsigned seen;
+  int unsigned head;
+
+  load_cases("dv/tests/cases/top_filler.cases", RESP_SLVERR);
+  read_build();
+  bring_up(0, 0);
+
+  // descriptor fetch error, then RESTART[0]
+  step("descriptor fetch error, then RESTART[0]");
+  add_error(SQ_BASE + 64'(DESC_BYTES), DESC_BYTES, RESP_DECERR, 0);
+  for (int unsigned k = 0; k < 3; k++) post(k);
+  doorbell();
+  wait_completions(1, 20_000);
+  wait_cycles(2000);
+  check(completions_seen == 1, $sformatf(
+        "%0d completions before the fetch error, expected 1", completions_seen));
+  host.expect_reg(REG_SQ_HEAD, 32'd1, '1, "SQ_HEAD after fetch error");
+  expect_bit(REG_STATUS, STATUS_SQ_STOPPED, 1, "fetch error");
+  expect_bit(REG_STICKY, EV_SQ_FETCH_ERROR - 1, 1, "fetch error");
+  expect_bit(REG_IRQ_STATUS, IRQ_ERROR, 1, "fetch error");
+  expect_error(EV_SQ_FETCH_ERROR, 1, "fetch error");
+  error_windows.delete();
+  host.write(REG_RESTART, 32'h1);
+  wait_all(200_000);
+  expect_bit(REG_STATUS, STATUS_SQ_STOPPED, 0, "after RESTART[0]");
+  clear_events();
+
+  // completion write error, then RESTART[1] writes the same entry again
+  step("completion write error, then RESTART[1] writes the same entry again");
+  seen = completions_seen;
+  add_error(CQ_BASE + 64'(cq_next * CPL_BYTES), CPL_BYTES, RESP_SLVERR, 1);
+  submit(3);
+  submit(4);
+  wait_cycles(5000);
+  check(completions_seen == seen, "no completion counted while the completion write fails");
+  host.expect_reg(REG_CQ_TAIL, cq_next, '1, "CQ_TAIL after completion write error");
+  expect_bit(REG_STATUS, STATUS_CQ_STOPPED, 1, "completion write error");
+  expect_bit(REG_STICKY, EV_CQ_WRITE_ERROR - 1, 1, "completion write error");
+  expect_error(EV_CQ_WRITE_ERROR, cq_next, "completion write error");
+  error_windows.delete();
+  host.write(REG_RESTART, 32'h2);
+  wait_all(200_000);
+  expect_bit(REG_STATUS, STATUS_CQ_STOPPED, 0, "after RESTART[1]");
+  expect_no_error("after RESTART");
+  clear_events();
+
+  // a full completion ring holds finished jobs in their contexts
+  step("a full completion ring holds finished jobs in their contexts");
+  for (int unsigned k = 0; k < RING_ENTRIES - 1; k++) post((5 + k) % RING_ENTRIES);
+  doorbell();
+  wait_completions(completions_expected, 400_000);
+  wait_cycles(1000);
+  check(completions_seen == completions_expected, "ring filled");
+  host.expect_reg(REG_CQ_TAIL, (cq_head + RING_ENTRIES - 1) % RING_ENTRIES, '1,
+                  "CQ_TAIL of a full ring");
+  head = sq_tail;
+  for (int unsigned k = 0; k < contexts + 3; k++) post((head + k) % RING_ENTRIES);
+  doorbell();
+  wait_cycles(20_000);
+  seen = completions_seen;
+  check(seen == completions_expected - contexts - 3, $sformatf(
+        "%0d completions written into a full ring", seen - (completions_expected - contexts - 3)));
+  host.expect_reg(REG_SQ_HEAD, (head + contexts) % RING_ENTRIES, '1,
+                  "SQ_HEAD with every context holding a finished job");
+  expect_bit(REG_STATUS, STATUS_IDLE, 0, "full ring");
+  consume(1);
+  wait_cycles(5000);
+  check(completions_seen == seen + 1, $sformatf(
+        "%0d completions after one entry was freed, expected 1", completions_seen - seen));
+  host.expect_reg(REG_SQ_HEAD, (head + contexts + 1) % RING_ENTRIES, '1,
+                  "SQ_HEAD after one entry was freed");
+  wait_all(400_000);
+  expect_no_error("full ring");
+
+  // interrupt coalescing by count
+  step("interrupt coalescing by count");
+  host.write(REG_IRQ_COALESCE, 32'd4);
+  host.write(REG_IRQ_ENABLE, 32'h1 << IRQ_COMPLETION);
+  clear_events();
+  irq_low("coalescing start");
+  for (int unsigned k = 0; k < 8; k++) begin
+    seen = completions_seen;
+    submit((sq_tail + 7) % RING_ENTRIES);
+    wait_completions(seen + 1, 20_000);
+    wait_cycles(50);
+    if (k % 4 != 3) begin
+      irq_low($sformatf("completion %0d of 4", k % 4 + 1));
+    end else begin
+      check(irq, $sformatf("irq_o low after completion 4 of 4 (round %0d)", k / 4));
+      host.write(REG_IRQ_STATUS, 32'h1 << IRQ_COMPLETION);
+      irq_low("after clearing COMPLETION");
+    end
+    wait_all(20_000);
+  end
+
+  // interrupt coalescing by timer
+  step("interrupt coalescing by timer");
+  host.write(REG_IRQ_COALESCE, (32'd1000 << 16) | 32'd200);
+  clear_events();
+  seen = completions_seen;
+  submit((sq_tail + 7) % RING_ENTRIES);
+  wait_completions(seen + 1, 20_000);
+  while (cycle < last_completion_cycle + 900) @(posedge clk);
+  irq_low("900 cycles into a 1000-cycle timer");
+  while (cycle < last_completion_cycle + 1100) @(posedge clk);
+  check(irq, "irq_o low 1100 cycles into a 1000-cycle timer");
+  host.read(REG_IRQ_STATUS, data);
+  check(data[IRQ_COMPLETION], "COMPLETION after the timer");
+  wait_all(20_000);
+  clear_events();
+endtask
+
+// VALIDATION
+task automatic test_validate();
+  int unsigned tag;
+
+  // table unlocked
+  step("table unlocked");
+  load_cases("dv/tests/cases/top_unlocked.cases", RESP_SLVERR);
+  bring_up(0);
+  foreach (cases[i]) post(unsigned'(i));
+  doorbell();
+  wait_all(500_000);
+
+  // descriptor checks with the table locked
+  step("descriptor checks with the table locked");
+  lock_consts();
+  load_cases("dv/tests/cases/top_validate.cases", RESP_SLVERR);
+  foreach (cases[i]) post(unsigned'(i));
+  doorbell();
+  wait_all(1_000_000);
+  expect_no_error("descriptor checks");
+
+  // abort of a tag that matches no job
+  step("abort of a tag that matches no job");
+  host.write(REG_IRQ_ENABLE, 32'h1 << IRQ_ERROR);
+  clear_events();
+  abort(32'h5A);
+  expect_error(EV_ABORT_UNKNOWN_TAG, 32'h5A, "abort while idle");
+  expect_bit(REG_STICKY, EV_ABORT_UNKNOWN_TAG - 1, 1, "abort while idle");
+  expect_bit(REG_IRQ_STATUS, IRQ_ERROR, 1, "abort while idle");
+  check(irq, "irq_o low after an error event with ERROR enabled");
+  clear_events();
+  irq_low("after clearing ERROR");
+
+  tag = cases[find_case("hash_ok")].tag;
+  submit_named("hash_ok");
+  wait_sq_head(sq_tail, 20_000, "hash_ok fetched");
+  abort((tag + 1) % 256);
+  expect_error(EV_ABORT_UNKNOWN_TAG, (tag + 1) % 256, "abort of another tag");
+  wait_all();
+  expect_no_error("validation");
+endtask
+
+// HASH_G2 END TO END
+task automatic test_hash();
+  longint start;
+  longint total;
+  load_cases("dv/tests/cases/top_hash.cases", RESP_DECERR);
+  bring_up();
+  host.write(REG_IRQ_ENABLE, 32'h1 << IRQ_COMPLETION);
+
+  start = cycle;
+  submit_named("hash_one");
+  wait_all(3_000_000, 1);
+  $display("one HASH_G2 job: %0d cycles from doorbell to completion",
+           last_completion_cycle - start);
+
+  foreach (cases[i]) begin
+    if (cases[i].name.substr(
+            0, 8
+        ) == "hash_len_" || cases[i].name.substr(
+            0, 13
+        ) == "hash_dst_slot_") begin
+      post(unsigned'(i));
+    end
+  end
+  doorbell();
+  wait_all(3_000_000, 1);
+
+  start = cycle;
+  for (int unsigned k = 0; k < 16; k++) post(find_case($sformatf("hash_flight_%0d", k)));
+  doorbell();
+  wait_all(6_000_000, 1);
+  $display("16 HASH_G2 jobs: %0d cycles", last_completion_cycle - start);
+
+  host.read64(REG_PERF_COMPLETIONS, total);
+  check(total == 24, $sformatf("PERF_COMPLETIONS reads %0d, expected 24", total));
+  host.expect_reg(REG_STATUS, IDLE_LOCKED, '1, "idle after HASH_G2 jobs");
+  expect_no_error("HASH_G2");
+endtask
+
+// RESULT WRITE SPLIT AT 4 KIB
+task automatic test_split();
+  job_case_t split;
+  load_cases("dv/tests/cases/top_hash.cases", RESP_DECERR);
+  bring_up();
+  split = cases[find_case("hash_split_4k")];
+  submit_named("hash_split_4k");
+  submit_named("hash_msg_read_error");
+  submit_named("hash_one");
+  wait_all();
+  check(aw_cycle_of.exists(split.out_addr) && aw_cycle_of.exists(split.out_addr + 64'd96),
+        "hash_split_4k: both halves of the result were written");
+  expect_no_error("split result");
+endtask
+
+// ABORT IN EVERY PHASE
+task automatic test_abort();
+  job_case_t job;
+  bit        found;
+  longint    read_cycle;
+  longint    work_cycles;
+
+  load_cases("dv/tests/cases/top_hash.cases", RESP_DECERR);
+  bring_up();
+
+  // still in the submission ring: nothing to abort
+  step("still in the submission ring: nothing to abort");
+  host.write(REG_CTRL, 32'h0);
+  job = cases[find_case("hash_abort_queued")];
+  submit_named("hash_abort_queued", ST_OK);
+  wait_cycles(200);
+  abort(job.tag);
+  expect_error(EV_ABORT_UNKNOWN_TAG, job.tag, "abort before fetch");
+  host.write(REG_CTRL, 32'h1 << CTRL_ENABLE);
+  wait_burst(job.msg_addr, job.msg_addr + 64, 0, 0, 100_000, found);
+  read_cycle = cycle;
+  wait_all();
+  wait_burst(job.out_addr, job.out_addr + 64'(RESULT_BYTES), 1, 0, 1, found);
+  work_cycles = aw_cycle_of[job.out_addr] - read_cycle;
+  $display("message read to result write: %0d cycles", work_cycles);
+
+  // message read
+  step("message read");
+  job = cases[find_case("hash_abort_read")];
+  submit_named("hash_abort_read", ST_ABORTED);
+  wait_burst(job.msg_addr, job.msg_addr + 4096, 0, 0, 100_000, found);
+  abort(job.tag);
+  wait_all();
+
+  // early field work
+  step("early field work");
+  job = cases[find_case("hash_abort_field")];
+  submit_named("hash_abort_field", ST_ABORTED);
+  wait_burst(job.msg_addr, job.msg_addr + 64, 0, 0, 100_000, found);
+  wait_cycles(2000);
+  abort(job.tag);
+  wait_all();
+
+  // late field work, well before the result write of a job alone
+  step("late field work, well before the result write of a job alone");
+  job = cases[find_case("hash_abort_late_field")];
+  submit_named("hash_abort_late_field", ST_ABORTED);
+  wait_burst(job.msg_addr, job.msg_addr + 64, 0, 0, 100_000, found);
+  wait_cycles(work_cycles > 4000 ? unsigned'(32'(work_cycles - 3000)) : 1000);
+  abort(job.tag);
+  wait_all();
+
+  // result write started: the job is past its point of no return
+  step("result write started: the job is past its point of no return");
+  job = cases[find_case("hash_abort_write")];
+  submit_named("hash_abort_write", ST_OK);
+  wait_burst(job.out_addr, job.out_addr + 64'(RESULT_BYTES), 1, 0, 3_000_000, found);
+  check(found, "result write of hash_abort_write");
+  abort(job.tag);
+  expect_error(EV_ABORT_UNKNOWN_TAG, job.tag, "abort after the point of no return");
+  wait_all();
+
+  // one job among several
+  step("one job among several");
+  job = cases[find_case("hash_abort_neighbour")];
+  for (int unsigned k = 0; k < 3; k++) post(find_case($sformatf("hash_flight_%0d", k)));
+  post(find_case("hash_abort_neighbour"), ST_ABORTED);
+  doorbell();
+  wait_burst(job.msg_addr, job.msg_addr + 64, 0, 0, 100_000, found);
+  wait_cycles(2000);
+  abort(job.tag);
+  wait_all();
+  expect_no_error("aborts");
+endtask
+
+// PERFORMANCE
+task automatic test_perf();
+  longint      cycles     [2];
+  longint      mul        [2];
+  longint      lin        [2];
+  longint      done       [2];
+  int unsigned posted = 0;
+  int unsigned jobs;
+  longint      start;
+  real         mul_use;
+  real         lin_use;
+  real         per_job;
+
+  load_cases("dv/tests/cases/top_batch.cases", RESP_DECERR);
+  jobs = unsigned'(cases.size());
+  bring_up();
+  host.read64(REG_PERF_CYCLES, cycles[0]);
+  host.read64(REG_PERF_MUL_ISSUES, mul[0]);
+  host.read64(REG_PERF_LIN_ISSUES, lin[0]);
+  host.read64(REG_PERF_COMPLETIONS, done[0]);
+  start = cycle;
+  while (completions_seen < jobs && cycle - start < 20_000_000) begin
+    if (posted < jobs && posted - completions_seen < 48) begin
+      while (posted < jobs && posted - completions_seen < 48) begin
+        post(posted);
+        posted++;
+      end
+      doorbell();
+    end
+    wait_cycles(256);
+    service_completions();
+  end
+  host.read64(REG_PERF_CYCLES, cycles[1]);
+  host.read64(REG_PERF_MUL_ISSUES, mul[1]);
+  host.read64(REG_PERF_LIN_ISSUES, lin[1]);
+  host.read64(REG_PERF_COMPLETIONS, done[1]);
+  wait_all(100_000);
+
+  check(completions_seen == jobs, $sformatf(
+        "perf run finished %0d of %0d jobs", completions_seen, jobs));
+  mul_use = 100.0 * real'(mul[1] - mul[0]) / real'(cycles[1] - cycles[0]);
+  lin_use = 100.0 * real'(lin[1] - lin[0]) / real'(cycles[1] - cycles[0]);
+  per_job = real'(cycles[1] - cycles[0]) / real'(jobs);
+  $display("perf: %0d jobs, %0d cycles, PERF_COMPLETIONS %0d", jobs, cycles[1] - cycles[0],
+           done[1] - done[0]);
+  $display("perf: multiplier issue slots used %.1f%% (target at least 80%%)", mul_use);
+  $display("perf: cycles per completion %.0f (target at most 14000)", per_job);
+  $display("perf: linear lane issue slots used %.1f%% (no target)", lin_use);
+endtask
+
+// BUILD WITHOUT PAIRING
+task automatic test_no_pairing();
+  load_cases("dv/tests/cases/top_no_pairing.cases", RESP_DECERR);
+  read_build();
+  bring_up();
+  foreach (cases[i]) post(unsigned'(i));
+  doorbell();
+  wait_all();
+  expect_no_error("build without pairing");
+endtask
