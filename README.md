@@ -77,10 +77,34 @@ INVALID, and the BUILD register reports neither feature.
 | Product to dependent product | 25 cycles (Fp), 27 (Fp2 multiply) | 28 cycles | `make test-sched` |
 | Rejection of a bad flag, range or length byte | at most 37 cycles after the byte | 1,000 cycles | `make test-parse` |
 | HASH_G2 field operations | 7,853 products, 3,920 linear operations | about 7,620 and 3,530 (plan) | `make test-map` |
+| One HASH_G2 of 32 bytes on an idle block, doorbell to completion | 73,395 cycles | none | `make test-top-hash` |
+| 256 HASH_G2 of 32 bytes, 16 in flight, memory ready at 50% random: multiplier issue slots used | 83.9% | at least 80% | `make perf` |
+| Same run: cycles per completion | 9,356 | at most 14,000 | `make perf` |
+| Same run: linear-lane issue slots used | 41.9% | none | `make perf` |
+| VERIFY_FAST with 64 trusted keys, doorbell to completion | not measured (not built) | at most 300,000 cycles | none yet |
+| NOT_ON_CURVE rejection | not measured at the top level (the checks are not built) | 60,000 cycles | none yet |
+| Good-job throughput with half the jobs malformed | not measured | at most 10% lower | none yet |
+
+`make perf` takes about 8.5 minutes and runs outside CI. The synthesis figures
+are the tool's estimate before layout, and `make pnr` is not scripted yet.
 
 ## Known issues
 
-See the list at the end of this file.
+| Issue | Reason |
+|---|---|
+| CHECK_G1, VERIFY_FAST and VERIFY_AGG complete with INVALID | hbv_g1 and hbv_pair are not built, so every build runs as one without them |
+| CHECK_G2 is not tested at the top level | its microcode passes the map unit test, but no top-level test is written |
+| `test-top-regs`, `test-top-no-pairing` fail (listed, not failing CI) | BUILD reads HAS_PAIRING 0 and HAS_G1 0, because those units are not built |
+| `test-top-validate` fails (listed) | VERIFY with the table unlocked gives INVALID, not NO_CONSTANTS, because VERIFY is not built |
+| `test-top-rings` fails (listed) | with the completion ring full, only 4 finished jobs are held rather than one per context, so fewer descriptors are fetched than the specification implies |
+| VERIFY_AGG records | hbv_parse checks a pair record's length but neither fetches the key it points to nor passes the message address to hbv_xmd |
+| CHECK_G1 key size | the job table sizes a CHECK_G1 key by kfmt, while the specification fixes 48 compressed bytes |
+| Mutant M13 survives `test-parse` | waived: shown equivalent with flush held low only (see `dv/mutants/known_survivors.txt`) |
+| 24 of the 30 mutant rows are drawn | the remaining rows are for hbv_g1, hbv_pair and the top level |
+| Simulation and synthesis may differ in a few functions | the elaboration check warns that some functions read signals that are not their arguments (hbv_sched_ready, hbv_csr) |
+| RAM wrapper read during write with macros | without write-through, a same-cycle read and write of one address returns unknown data in the macro model; units other than the operand store were not checked for it |
+| An SWU output on the isogeny kernel | the map returns (X : 0 : 0), which is not a valid infinity; not reachable from a hash in practice and not tested |
+| Coverage, formal proofs, `make pnr`, gate-level runs and equivalence checks | not set up yet |
 
 ## Conformance
 
