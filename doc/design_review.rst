@@ -30,8 +30,10 @@ First review
        after the last write response of its result, and an error response
        commits BUS_ERROR. The completion tail moves only after the completion's
        own write response.
-     - Top-level HASH_G2 with the result split at a 4 KiB boundary and DECERR
-       on the upper half (not yet written). Unit: ``test-jobs``.
+     - ``test-top-split``: the result split at a 4 KiB boundary with DECERR on
+       the upper half completes BUS_ERROR after the error response. The
+       completion checker requires result bytes before an OK completion.
+       Unit: ``test-jobs``.
    * - R2
      - A flag branch read a flag before the operation writing it had issued,
        so a stale value could accept a forged signature.
@@ -162,7 +164,8 @@ Second review
      - high
      - The start of the result write is a point of no return. A later abort
        has no effect, and the job completes with OK or BUS_ERROR.
-     - ``test-jobs`` (abort after the point of no return).
+     - ``test-jobs`` and ``test-top-abort`` (abort after the result write has
+       started: OK with the result present).
    * - S2
      - A point of small order (order 13 in G2, or the G1 point with x = 0 of
        order 3) reaches infinity inside the subgroup-check ladder. Infinity
