@@ -438,9 +438,11 @@ has finished and the block starts the write of its result (only HASH_G2 writes
 a result). After that the abort
 has no effect, and the job completes with OK or, if a write response is SLVERR
 or DECERR, with BUS_ERROR. An abort of a tag that matches no such job logs
-ABORT_UNKNOWN_TAG and has no other effect. A job is in flight from its
-admission, so an abort does not reach a descriptor that is fetched but still
-waiting for a context. An abort and a completion of the same
+ABORT_UNKNOWN_TAG and has no other effect. An abort also reaches the one
+descriptor that has been fetched and waits in admission for a free context,
+which then completes with ABORTED. It does not reach a descriptor that the ring
+fetcher holds behind that one. The error-log entry of an abort may appear a few
+cycles after the write response of ABORT. An abort and a completion of the same
 job in one cycle resolve in favor of the completion.
 
 Constant table
