@@ -104,6 +104,7 @@ are the tool's estimate before layout, and `make pnr` is not scripted yet.
 | Simulation and synthesis may differ in a few functions | the elaboration check warns that some functions read signals that are not their arguments (hbv_sched_ready, hbv_csr) |
 | RAM wrapper read during write with macros | without write-through, a same-cycle read and write of one address returns unknown data in the macro model; units other than the operand store were not checked for it |
 | An SWU output on the isogeny kernel | the map returns (X : 0 : 0), which is not a valid infinity; not reachable from a hash in practice and not tested |
+| Reset alone with bursts outstanding | DRAIN and BUS_IDLE are in the registers, but no test drives them before a reset yet |
 | Coverage, formal proofs, `make pnr`, gate-level runs and equivalence checks | not set up yet |
 
 ## Conformance
