@@ -99,7 +99,8 @@ are the tool's estimate before layout, and `make pnr` is not scripted yet.
 | `test-top-rings` fails (listed) | with the completion ring full, only 4 finished jobs are held rather than one per context, so fewer descriptors are fetched than the specification implies |
 | VERIFY_AGG records | hbv_parse checks a pair record's length but neither fetches the key it points to nor passes the message address to hbv_xmd |
 | CHECK_G1 key size | the job table sizes a CHECK_G1 key by kfmt, while the specification fixes 48 compressed bytes |
-| Mutant M13 survives `test-parse` | waived: shown equivalent with flush held low only (see `dv/mutants/known_survivors.txt`) |
+| Mutants M13 (`test-parse`) and M22 (`test-jobs`) survive | both waived in `dv/mutants/known_survivors.txt`: M22 proved equivalent with eqy, M13 shown equivalent only with flush held low |
+| CI takes about 22 minutes on 8 cores | above the ten-minute aim, mostly Verilator builds of the whole top (two builds) and of the mutant copies |
 | 24 of the 30 mutant rows are drawn | the remaining rows are for hbv_g1, hbv_pair and the top level |
 | Simulation and synthesis may differ in a few functions | the elaboration check warns that some functions read signals that are not their arguments (hbv_sched_ready, hbv_csr) |
 | RAM wrapper read during write with macros | without write-through, a same-cycle read and write of one address returns unknown data in the macro model; units other than the operand store were not checked for it |
