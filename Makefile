@@ -54,6 +54,7 @@ $(BUILD)/lint/slang-%: rtl/hbv_%.f $(RTL_FILES)
 # TESTS
 test: $(UNIT_TESTS) $(TOP_TESTS)
 	@echo "known issues (failing tests that do not fail this target): $(if $(KNOWN_FAIL_TESTS),$(KNOWN_FAIL_TESTS),none)"
+	@echo "known issues skipped here because they run too long (make known-slow): $(if $(SLOW_KNOWN_FAIL_TESTS),$(SLOW_KNOWN_FAIL_TESTS),none)"
 
 clean:
 	rm -rf $(BUILD)

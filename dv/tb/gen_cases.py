@@ -5,8 +5,13 @@ import sys
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
 
 from hbv_model import cases as cs  # noqa: E402
+from hbv_model import corners as cn  # noqa: E402
+from hbv_model import encoding as enc  # noqa: E402
+from hbv_model import field as fd  # noqa: E402
 from hbv_model import txn  # noqa: E402
+from hbv_model.curve import E2  # noqa: E402
 from hbv_model.encoding import Status  # noqa: E402
+from hbv_model.field import P  # noqa: E402
 
 FILLER_OPCODE = 0x00
 
@@ -78,6 +83,83 @@ def no_pairing_cases(cases):
     cases.close(cases.verify_agg("agg", 1), Status.INVALID)
 
 
+def g2_point_real_y(rng):
+    """A point of E2 with y.c1 = 0. With x = a + bi the c1 part of x^3 + 4(1 + i) is
+    3a^2 b - b^3 + 4, which vanishes for a^2 = (b^3 - 4) / 3b."""
+    while True:
+        b = rng.randrange(1, P)
+        a = fd.fp_sqrt((b * b * b - 4) * pow(3 * b, -1, P) % P)
+        if a is None:
+            continue
+        y = fd.fp_sqrt(E2.rhs((a, b))[0])
+        if y is not None and y != 0:
+            point = ((a, b), (y, 0))
+            assert E2.rhs(point[0]) == fd.f2_sqr(point[1])
+            return point
+
+
+def check_g2_cases(cases):
+    rng = cases.rng
+
+    def check(name, data, expected=None):
+        case = cases.new(name, txn.OPC_CHECK_G2)
+        case.desc.sig_addr = case.put(cs.SIG_OFFSET, data)
+        cases.close(case, expected)
+
+    # valid signatures, both signs
+    for k in range(3):
+        point = enc.decode_g2_signature(cases.valid_signature())
+        check(f"g2_valid_{k}", enc.g2_compress(point), Status.OK)
+        check(f"g2_valid_{k}_negated", enc.g2_compress(E2.neg(point)), Status.OK)
+
+    # y.c1 = 0, so the sign comes from y.c0
+    point = g2_point_real_y(rng)
+    check("g2_y_c1_zero", enc.g2_compress(point))
+    check("g2_y_c1_zero_negated", enc.g2_compress(E2.neg(point)))
+
+    # flags
+    valid = cases.valid_signature()
+    check("g2_infinity", cn.INFINITY_G2, Status.INFINITY)
+    check("g2_infinity_sign_set", cn.with_flags(cn.INFINITY_G2, enc.FLAG_S), Status.BAD_FLAGS)
+    check("g2_infinity_x_c1_bit", cn.with_flags(cn.INFINITY_G2, 0x10), Status.BAD_FLAGS)
+    check("g2_infinity_x_c0_first_bit", cn.INFINITY_G2[:48] + b"\x80" + bytes(47), Status.BAD_FLAGS)
+    check("g2_infinity_last_bit", cn.INFINITY_G2[:95] + b"\x01", Status.BAD_FLAGS)
+    check("g2_infinity_compression_clear", cn.with_flags(cn.INFINITY_G2, 0, enc.FLAG_C), Status.BAD_FLAGS)
+    check("g2_compression_clear", cn.with_flags(valid, 0, enc.FLAG_C), Status.BAD_FLAGS)
+    check("g2_compression_clear_sign_set", cn.with_flags(valid, enc.FLAG_S, enc.FLAG_C), Status.BAD_FLAGS)
+
+    # coordinate range
+    check("g2_x_c1_equal_p", cn.raw_x_encoding([P, 5], enc.FLAG_C), Status.X_OUT_OF_RANGE)
+    check("g2_x_c0_equal_p", cn.raw_x_encoding([5, P], enc.FLAG_C), Status.X_OUT_OF_RANGE)
+    check("g2_x_c1_all_ones", cn.raw_x_encoding([(1 << 381) - 1, 5], enc.FLAG_C | enc.FLAG_S),
+          Status.X_OUT_OF_RANGE)
+    check("g2_x_c0_p_plus_1", cn.raw_x_encoding([5, P + 1], enc.FLAG_C), Status.X_OUT_OF_RANGE)
+    check("g2_x_p_minus_1", cn.raw_x_encoding([P - 1, P - 1], enc.FLAG_C))
+
+    # curve and subgroup
+    for k in range(2):
+        x = cn.g2_x_off_curve(rng)
+        check(f"g2_not_on_curve_{k}", cn.raw_x_encoding([x[1], x[0]], enc.FLAG_C), Status.NOT_ON_CURVE)
+    check("g2_x_zero", cn.raw_x_encoding([0, 0], enc.FLAG_C))
+    point = cn.g2_outside_subgroup(rng)
+    check("g2_outside_subgroup", enc.g2_compress(point), Status.NOT_IN_SUBGROUP)
+    check("g2_outside_subgroup_negated", enc.g2_compress(E2.neg(point)), Status.NOT_IN_SUBGROUP)
+    point = cn.g2_of_order(13, rng)
+    check("g2_order_13", enc.g2_compress(point), Status.NOT_IN_SUBGROUP)
+    check("g2_order_13_negated", enc.g2_compress(E2.neg(point)), Status.NOT_IN_SUBGROUP)
+
+    # jobs for the mix with HASH_G2
+    for k in range(4):
+        check(f"mix_g2_valid_{k}", cases.valid_signature(), Status.OK)
+    check("mix_g2_order_13", enc.g2_compress(cn.g2_of_order(13, rng)), Status.NOT_IN_SUBGROUP)
+    check("mix_g2_outside_subgroup", enc.g2_compress(cn.g2_outside_subgroup(rng)), Status.NOT_IN_SUBGROUP)
+    x = cn.g2_x_off_curve(rng)
+    check("mix_g2_not_on_curve", cn.raw_x_encoding([x[1], x[0]], enc.FLAG_C), Status.NOT_ON_CURVE)
+    check("mix_g2_infinity", cn.INFINITY_G2, Status.INFINITY)
+    for k in range(4):
+        cases.close(*cases.hash_job(f"mix_hash_{k}"))
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(prog="python3 dv/tb/gen_cases.py")
     parser.add_argument("--out", default="dv/tests/cases")
@@ -94,6 +176,7 @@ def main(argv=None):
         ("top_filler.cases", cs.CaseList(args.seed + 3), lambda c: filler_cases(c, 256)),
         ("top_batch.cases", cs.CaseList(args.seed + 4), lambda c: cs.hash_batch_cases(c, 256)),
         ("top_no_pairing.cases", cs.CaseList(args.seed + 5, build="no_pairing"), no_pairing_cases),
+        ("top_check_g2.cases", cs.CaseList(args.seed + 6), check_g2_cases),
     ]
     for name, cases, fill in lists:
         fill(cases)

@@ -577,3 +577,71 @@ task automatic test_no_pairing();
   wait_all();
   expect_no_error("build without pairing");
 endtask
+
+// CHECK_G2 DECODE AND SUBGROUP
+function automatic bit decode_rejection(int unsigned status);
+  string name = status_name(status);
+  return name == "BAD_FLAGS" || name == "X_OUT_OF_RANGE" || name == "INFINITY";
+endfunction
+
+// A job that does not complete is cleared by a reset, so the cases after it still run alone
+task automatic check_alone(int unsigned index, longint limit, inout int unsigned done);
+  longint start = cycle;
+  submit(index);
+  wait_all(limit);
+  if (completions_seen < completions_expected) begin
+    $display("%s: no completion, block reset", cases[index].name);
+    reset_dut();
+    bring_up();
+    done = 0;
+  end else begin
+    $display("%s: %0d cycles", cases[index].name, last_completion_cycle - start);
+    done++;
+  end
+endtask
+
+task automatic test_check_g2();
+  longint start;
+  longint total;
+  int unsigned posted = 0;
+
+  load_cases("dv/tests/cases/top_check_g2.cases", RESP_DECERR);
+  bring_up();
+
+  // Decode rejections are due within 1,000 cycles of the signature read, so they get a short
+  // limit. Field checks follow, one at a time.
+  step("decode rejections one at a time");
+  foreach (cases[i]) begin
+    if (cases[i].name.substr(0, 2) == "g2_" && decode_rejection(cases[i].status)) begin
+      check_alone(unsigned'(i), 20_000, posted);
+    end
+  end
+
+  step("field checks one at a time");
+  foreach (cases[i]) begin
+    if (cases[i].name.substr(0, 2) == "g2_" && !decode_rejection(cases[i].status)) begin
+      check_alone(unsigned'(i), 500_000, posted);
+    end
+  end
+
+  // CHECK_G2 and HASH_G2 in flight together
+  step("CHECK_G2 and HASH_G2 in flight together");
+  start = cycle;
+  for (int unsigned k = 0; k < 4; k++) begin
+    post(find_case($sformatf("mix_hash_%0d", k)));
+    post(find_case($sformatf("mix_g2_valid_%0d", k)));
+  end
+  post(find_case("mix_g2_order_13"));
+  post(find_case("mix_g2_outside_subgroup"));
+  post(find_case("mix_g2_not_on_curve"));
+  post(find_case("mix_g2_infinity"));
+  doorbell();
+  wait_all(6_000_000);
+  $display("12 mixed jobs: %0d cycles", last_completion_cycle - start);
+
+  host.read64(REG_PERF_COMPLETIONS, total);
+  check(total == longint'(posted + 12), $sformatf(
+        "PERF_COMPLETIONS reads %0d, expected %0d", total, posted + 12));
+  host.expect_reg(REG_STATUS, IDLE_LOCKED, '1, "idle after CHECK_G2 jobs");
+  expect_no_error("CHECK_G2");
+endtask

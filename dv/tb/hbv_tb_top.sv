@@ -482,6 +482,7 @@ module hbv_tb_top;
       "abort": test_abort();
       "perf": test_perf();
       "no_pairing": test_no_pairing();
+      "check_g2": test_check_g2();
       default: $fatal(1, "unknown test %s", test);
     endcase
 

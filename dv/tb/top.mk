@@ -15,6 +15,15 @@ TOP_TESTS += test-top-hash test-top-split test-top-abort
 # test-top-no-pairing: BUILD reads HAS_G1 0 in the build without pairing.
 KNOWN_FAIL_TESTS += test-top-regs test-top-rings test-top-validate test-top-no-pairing
 
+# Known failures that make test skips because they take too long: each hung case waits out its
+# cycle limit at about 5,000 cycles a second, about 40 minutes for the whole test.
+# test-top-check-g2: CHECK_G2 jobs of a valid signature or of the infinity encoding never complete.
+SLOW_KNOWN_FAIL_TESTS := test-top-check-g2
+known-slow:
+	@for target in $(SLOW_KNOWN_FAIL_TESTS); do \
+		$(MAKE) --no-print-directory $$target || echo "known issue: $$target fails"; \
+	done
+
 $(BUILD)/tb/%/hbv_tb_top: $(TB_FILES) dv/tb/hbv_tb_tests.svh $(RTL_FILES)
 	@mkdir -p $(BUILD)/tb/$*
 	$(VERILATE) --timescale 1ns/10ps -Idv/tb --top-module hbv_tb_top -Mdir $(BUILD)/tb/$* \
@@ -38,6 +47,9 @@ test-top-split: $(TB_DEFAULT)
 test-top-abort: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +test=abort
 
+test-top-check-g2: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=check_g2
+
 test-top-no-pairing: $(TB_NO_PAIRING)
 	$(TB_NO_PAIRING) $(SIM_ARGS) +test=no_pairing +pairing=0
 
@@ -52,4 +64,4 @@ top-known-fail:
 # Throughput of 256 HASH_G2 jobs with memory ready half of the time
 perf: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +test=perf +ready=random
-.PHONY: $(KNOWN_FAIL_TESTS)
+.PHONY: $(KNOWN_FAIL_TESTS) $(SLOW_KNOWN_FAIL_TESTS) known-slow
