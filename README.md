@@ -93,7 +93,7 @@ are the tool's estimate before layout, and `make pnr` is not scripted yet.
 | Issue | Reason |
 |---|---|
 | CHECK_G1, VERIFY_FAST and VERIFY_AGG complete with INVALID | hbv_g1 and hbv_pair are not built, so every build runs as one without them |
-| CHECK_G2 of a valid or infinity signature never completes | `test-top-check-g2` (listed; flag and range rejections pass). Suspected cause, not confirmed: the job table starts the screen together with a first-pass parse that does not write the load buffer, so the screen waits on slot 8. `make test` skips this test because each hung case waits out its cycle limit (about 40 minutes in all); run it with `make known-slow` |
+| CHECK_G2 of a valid or infinity signature never completes | `test-top-check-g2` (listed; flag and range rejections pass). The phase table of the job table starts the screen together with a first-pass parse that does not write the load buffer, while the screen LOADs the signature from slot 8 and waits for it. This cause was found by reading, and the fix (a parse that writes the load buffer in that row) is not applied or run yet. `make test` skips this test because each hung case waits out its cycle limit (about 40 minutes in all); run it with `make known-slow` |
 | `test-top-regs`, `test-top-no-pairing` fail (listed, not failing CI) | BUILD reads HAS_PAIRING 0 and HAS_G1 0, because those units are not built |
 | `test-top-validate` fails (listed) | VERIFY with the table unlocked gives INVALID, not NO_CONSTANTS, because VERIFY is not built |
 | `test-top-rings` fails (listed) | with the completion ring full, only 4 finished jobs are held rather than one per context, so fewer descriptors are fetched than the specification implies |
