@@ -21,7 +21,8 @@ module hbv_g2
     input  logic   [          MAX_CONTEXTS-1:0] mop_space_i,
     input  logic   [MAX_CONTEXTS*NUM_FLAGS-1:0] flags_i,
     input  logic   [          MAX_CONTEXTS-1:0] flag_busy_i,
-    input  logic   [ MAX_CONTEXTS*LB_SLOTS-1:0] lb_valid_i
+    input  logic   [ MAX_CONTEXTS*LB_SLOTS-1:0] lb_valid_i,
+    input  hbv_page_map_t                       page_map_i
 );
 
   // REGISTERS
@@ -503,7 +504,8 @@ module hbv_g2
       .mop_space_i  (mop_space_i),
       .flags_i      (flags_i),
       .flag_busy_i  (flag_busy_i),
-      .lb_valid_i   (lb_valid_i)
+      .lb_valid_i   (lb_valid_i),
+      .page_map_i   (page_map_i)
   );
 
   // ASSERTIONS

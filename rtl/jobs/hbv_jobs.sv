@@ -479,7 +479,8 @@ module hbv_jobs
               gen: issue_gen,
               routine: issue_phase_q.routine_id,
               count: routine_count,
-              kfmt_affine: affine_q[issue_ctx_q]
+              kfmt_affine: affine_q[issue_ctx_q],
+              pair: PAIR_SLOT_W'(PAIR_SIG)
           };
         end
       end
@@ -495,7 +496,9 @@ module hbv_jobs
       if (issue_port_q == PortW'(PortParse)) begin
         parse_q.ctx   <= issue_ctx_q;
         parse_q.gen   <= issue_gen;
-        parse_q.pass2 <= issue_phase_q.parse_pass2;
+        // A screen reads the first pass from the load buffer, so that pass writes it too.
+        parse_q.pass2 <= issue_phase_q.parse_pass2 ||
+            (issue_phase_q.routine && !(issue_phase_q.screen && affine_q[issue_ctx_q]));
         parse_q.count <= parse_count;
         parse_q.slot  <= FirstPointSlot;
         case (issue_phase_q.parse_source)

@@ -60,6 +60,8 @@ package hbv_pkg;
   localparam int unsigned PAGE_PAIRS = 8;
   localparam int unsigned PAIR_SLOTS = MAX_CONTEXTS * PRIVATE_PAIRS + POOL_PAIRS;
   localparam int unsigned PAIR_SLOT_W = 8;
+  localparam int unsigned PAGE_W = 4;
+  localparam int unsigned PAGE_COUNT_W = 5;  // pages held by one job, 0..16
   localparam int unsigned OPND_INDEX_W = 12;
   localparam int unsigned MOP_QUEUE_DEPTH = 8;
 
@@ -474,15 +476,19 @@ package hbv_pkg;
     RT_G1_AGGREGATE  = 5'd8,
     RT_G1_AFFINE     = 5'd9,
     RT_PAIR_MILLER   = 5'd10,
-    RT_PAIR_FINAL    = 5'd11
+    RT_PAIR_FINAL    = 5'd11,
+    RT_G2_CLEAR_PAIR = 5'd12,  // g2: cofactor clearing, affine, STORE as Q of the pair
+    RT_G1_PAIR_KEY   = 5'd13,  // g1: one key checked, STORE as P of the pair
+    RT_G2_SIG_PAIR   = 5'd14   // g2: signature subgroup check, STORE Q and P = -g1 of the pair
   } hbv_routine_e;
 
   typedef struct packed {
-    logic [CTX_W-1:0]   ctx;
-    logic [GEN_W-1:0]   gen;
-    hbv_routine_e       routine;
-    logic [COUNT_W-1:0] count;  // keys or pairs, 1..128
-    logic               kfmt_affine;
+    logic [CTX_W-1:0]       ctx;
+    logic [GEN_W-1:0]       gen;
+    hbv_routine_e           routine;
+    logic [COUNT_W-1:0]     count;  // keys or pairs, 1..128
+    logic                   kfmt_affine;
+    logic [PAIR_SLOT_W-1:0] pair;  // logical pair number of a STORE to the pair store
   } hbv_start_t;
 
   typedef struct packed {
@@ -594,6 +600,57 @@ package hbv_pkg;
     logic [CTX_W-1:0] ctx;
     logic [GEN_W-1:0] gen;
   } hbv_done_t;  // xmd and parse completion
+
+  // PAIR STORE
+  // A job numbers its pairs from 0. Pairs 0 and 1 are the context's private slots, and pair k
+  // from 2 up is slot (k - 2) mod 8 of the ((k - 2) / 8)-th pool page granted to the job.
+  // VERIFY_FAST and VERIFY_AGG put (-g1, signature) in pair 0 and their data pairs from 1 up.
+  localparam int unsigned PAIR_SIG = 0;
+  localparam int unsigned PAIR_FIRST_DATA = 1;
+  localparam int unsigned POOL_BASE = MAX_CONTEXTS * PRIVATE_PAIRS;  // first pool slot
+
+  // words of one pair slot, Montgomery form, Fp2 values c0 first
+  localparam int unsigned PW_TX = 0;  // T homogeneous projective on the twist
+  localparam int unsigned PW_TY = 2;
+  localparam int unsigned PW_TZ = 4;
+  localparam int unsigned PW_QX = 6;  // Q affine on the twist
+  localparam int unsigned PW_QY = 8;
+  localparam int unsigned PW_PX = 10;  // P affine on G1
+  localparam int unsigned PW_PY = 11;
+
+  // pool pages of each context in grant order
+  typedef logic [MAX_CONTEXTS-1:0][POOL_PAGES-1:0][PAGE_W-1:0] hbv_page_map_t;
+
+  typedef struct packed {
+    logic             valid;
+    logic [CTX_W-1:0] ctx;
+    logic [GEN_W-1:0] gen;
+  } hbv_page_owner_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0]        ctx;
+    logic [GEN_W-1:0]        gen;
+    logic [PAGE_COUNT_W-1:0] pages;  // 1..16, all or nothing
+  } hbv_page_req_t;
+
+  // Physical pair slot of a job's pair number.
+  function automatic logic [PAIR_SLOT_W-1:0] hbv_pair_slot(logic [CTX_W-1:0] ctx,
+                                                           logic [PAIR_SLOT_W-1:0] pair,
+                                                           hbv_page_map_t page_map);
+    logic [PAIR_SLOT_W-2:0] pool;
+    pool = pair[PAIR_SLOT_W-2:0] - (PAIR_SLOT_W - 1)'(PRIVATE_PAIRS);
+    if (pair < PAIR_SLOT_W'(PRIVATE_PAIRS)) return {{(PAIR_SLOT_W - CTX_W - 1) {1'b0}}, ctx, pair[0]};
+    return PAIR_SLOT_W'(POOL_BASE) + {1'b0, page_map[ctx][pool[6:3]], pool[2:0]};
+  endfunction
+
+  // Pool pages that a job of n data pairs needs besides its private slots.
+  function automatic logic [PAGE_COUNT_W-1:0] hbv_pages_for(logic [COUNT_W-1:0] data_pairs);
+    logic [COUNT_W:0] pool_pairs;
+    pool_pairs = {1'b0, data_pairs} + 1'b1;  // with the signature pair
+    if (pool_pairs <= (COUNT_W + 1)'(PRIVATE_PAIRS)) return '0;
+    pool_pairs = pool_pairs - (COUNT_W + 1)'(PRIVATE_PAIRS) + (COUNT_W + 1)'(PAGE_PAIRS - 1);
+    return PAGE_COUNT_W'(pool_pairs >> 3);
+  endfunction
 
   // ERROR LOG CODES
   localparam logic [7:0] LOG_UNLOCK_REFUSED = 8'h01;

@@ -32,7 +32,9 @@ module hbv_seq_core
     input  logic           [          MAX_CONTEXTS-1:0] mop_space_i,
     input  logic           [MAX_CONTEXTS*NUM_FLAGS-1:0] flags_i,
     input  logic           [          MAX_CONTEXTS-1:0] flag_busy_i,
-    input  logic           [ MAX_CONTEXTS*LB_SLOTS-1:0] lb_valid_i
+    input  logic           [ MAX_CONTEXTS*LB_SLOTS-1:0] lb_valid_i,
+    // pool pages of each context, for pair-store operands
+    input  hbv_page_map_t                               page_map_i
 );
 
   localparam int unsigned SpW = $clog2(StackDepth + 1);
@@ -211,13 +213,13 @@ module hbv_seq_core
   assign advance = s2_valid_q && !s2_kill && !stall;
 
   function automatic hbv_opnd_t adjust(hbv_opnd_t opnd, hbv_seq_ofs_e ofs, logic second_map,
-                                       logic [DIGIT_W-1:0] window, logic [PAIR_SLOT_W-1:0] pair);
+                                       logic [DIGIT_W-1:0] window, logic [PAIR_SLOT_W-1:0] slot);
     hbv_opnd_t result;
     result = opnd;
     case (ofs)
       OFS_DIGIT_FP: result.index = opnd.index + OPND_INDEX_W'({window >> 1, 1'b0});
       OFS_DIGIT_FP2: result.index = opnd.index + OPND_INDEX_W'({window >> 1, 2'b00});
-      OFS_PAIR: result.index = opnd.index + {pair, 4'b0000};
+      OFS_PAIR: result.index = opnd.index + {slot, 4'b0000};
       default: result.index = opnd.index;
     endcase
     if (second_map && opnd.space == SPACE_REG) begin
@@ -226,11 +228,16 @@ module hbv_seq_core
     return result;
   endfunction
 
+  // The pair index is the job's pair number, and OFS_PAIR adds its physical slot.
+  logic [PAIR_SLOT_W-1:0] pair_slot;
+
+  assign pair_slot = hbv_pair_slot(ctx, pair_q[ctx], page_map_i);
+
   always_comb begin
     mop = instr.mop;
-    mop.dst = adjust(instr.mop.dst, instr.ofs_dst, second, digit, pair_q[ctx]);
-    mop.src_a = adjust(instr.mop.src_a, instr.ofs_a, second, digit, pair_q[ctx]);
-    mop.src_b = adjust(instr.mop.src_b, instr.ofs_b, second, digit, pair_q[ctx]);
+    mop.dst = adjust(instr.mop.dst, instr.ofs_dst, second, digit, pair_slot);
+    mop.src_a = adjust(instr.mop.src_a, instr.ofs_a, second, digit, pair_slot);
+    mop.src_b = adjust(instr.mop.src_b, instr.ofs_b, second, digit, pair_slot);
     if (second) begin
       mop.flag_dst = instr.mop.flag_dst + FLAG_W'(DualFlagOffset);
       mop.flag_a   = instr.mop.flag_a + FLAG_W'(DualFlagOffset);
@@ -329,7 +336,7 @@ module hbv_seq_core
           sp_q[c]      <= '0;
           pos_q[c]     <= '0;
           digit_q[c]   <= '0;
-          pair_q[c]    <= '0;
+          pair_q[c]    <= start_i.pair;
           count_q[c]   <= start_i.count;
           lb_mask_q[c] <= '0;
           for (int unsigned l = 0; l < NUM_LOOPS; l++) loop_q[c][l] <= '0;

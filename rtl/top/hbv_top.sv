@@ -511,7 +511,8 @@ module hbv_top
       .mop_space_i  (mop_space),
       .flags_i      (flags),
       .flag_busy_i  (flag_busy),
-      .lb_valid_i   (lb_valid)
+      .lb_valid_i   (lb_valid),
+      .page_map_i   ('0)
   );
 
   hbv_g2 #(
@@ -530,7 +531,8 @@ module hbv_top
       .mop_space_i  (mop_space),
       .flags_i      (flags),
       .flag_busy_i  (flag_busy),
-      .lb_valid_i   (lb_valid)
+      .lb_valid_i   (lb_valid),
+      .page_map_i   ('0)
   );
 
   // SCHEDULER

@@ -184,7 +184,7 @@ module tb_hbv_jobs;
                                     int count, bit sig);
     phase.parse = 1;
     phase.enc = enc;
-    phase.pass2 = pass2;
+    phase.pass2 = pass2 || (phase.unit != NoUnit);  // a screen reads the first pass
     phase.parse_count = count;
     phase.parse_sig = sig;
   endfunction

@@ -26,6 +26,7 @@ module tb_field_exec
   logic                            lb_sign       [MAX_CONTEXTS] [LB_SLOTS];
   logic                            lb_inf        [MAX_CONTEXTS] [LB_SLOTS];
   fp_t                             out_words     [MAX_CONTEXTS] [      16];
+  fp_t                             pair_store    [  PAIR_SLOTS] [PAIR_WORDS];  // physical slots
   logic            [NUM_FLAGS-1:0] flags         [MAX_CONTEXTS];
   fp_t                             const_table   [  NUM_CONSTS];
 
@@ -100,6 +101,7 @@ module tb_field_exec
       SPACE_REG: return regs[ctx][index];
       SPACE_CONST: return const_table[index];
       SPACE_LB: return lb[ctx][index];
+      SPACE_PAIR: return pair_store[index/16][index%16];
       default: begin
         $display("ERROR read from operand space %0d", opnd.space);
         errors++;
@@ -196,6 +198,11 @@ module tb_field_exec
       end
       MOP_LOAD, MOP_FP2_LOAD: begin
         for (int unsigned h = 0; h < (two ? 2 : 1); h++) begin
+          if (mop.src_a.space == SPACE_PAIR) begin
+            side[h] = 1'b0;
+            r[h] = a[h];
+            continue;
+          end
           if (!lb_valid[ctx][int'(mop.src_a.index)+h]) begin
             $display("ERROR context %0d loads invalid slot %0d", ctx, int'(mop.src_a.index) + h);
             errors++;
@@ -208,12 +215,23 @@ module tb_field_exec
       end
       MOP_STORE, MOP_FP2_STORE: begin
         wr = 1'b0;
-        if (mop.dst.space != SPACE_OUT) begin
+        if (!(mop.dst.space inside {SPACE_OUT, SPACE_PAIR})) begin
           $display("ERROR store to space %0d", mop.dst.space);
           errors++;
         end
         for (int unsigned h = 0; h < (two ? 2 : 1); h++) begin
-          out_words[ctx][int'(mop.dst.index)+h] = a[h];
+          int unsigned index;
+          index = int'(mop.dst.index) + h;
+          if (mop.dst.space == SPACE_PAIR) begin
+            if (index / 16 >= PAIR_SLOTS || index % 16 >= PAIR_WORDS) begin
+              $display("ERROR store to pair word %0d:%0d", index / 16, index % 16);
+              errors++;
+            end else begin
+              pair_store[index/16][index%16] = a[h];
+            end
+          end else begin
+            out_words[ctx][index] = a[h];
+          end
         end
       end
       MOP_FLAG: begin
@@ -293,7 +311,8 @@ module tb_field_exec
         if (queue[c].size() != 0 && due[c][0] <= cycle && ($urandom % 100) >= StallPct) begin
           hbv_mop_t head;
           head = queue[c][0];
-          if (!(head.op inside {MOP_LOAD, MOP_FP2_LOAD}) || lb_valid[c][head.src_a.index]) begin
+          if (!(head.op inside {MOP_LOAD, MOP_FP2_LOAD}) || head.src_a.space != SPACE_LB ||
+              lb_valid[c][head.src_a.index]) begin
             void'(queue[c].pop_front());
             void'(due[c].pop_front());
             execute(c, head);

@@ -52,7 +52,8 @@ module tb_map;
       .mop_space_i  (mop_space),
       .flags_i      (flags),
       .flag_busy_i  (flag_busy),
-      .lb_valid_i   (lb_valid)
+      .lb_valid_i   (lb_valid),
+      .page_map_i   ('0)
   );
 
   hbv_g2 u_g2 (
@@ -69,7 +70,8 @@ module tb_map;
       .mop_space_i  (mop_space),
       .flags_i      (flags),
       .flag_busy_i  (flag_busy),
-      .lb_valid_i   (lb_valid)
+      .lb_valid_i   (lb_valid),
+      .page_map_i   ('0)
   );
 
   tb_field_exec #(
@@ -163,10 +165,10 @@ module tb_map;
     @(negedge clk);
     if (on_g2) begin
       g2_start_valid = 1'b1;
-      g2_start = '{ctx: CTX_W'(ctx), gen: '0, routine: routine, count: '0, kfmt_affine: 1'b0};
+      g2_start = '{ctx: CTX_W'(ctx), gen: '0, routine: routine, count: '0, kfmt_affine: 1'b0, pair: '0};
     end else begin
       map_start_valid = 1'b1;
-      map_start = '{ctx: CTX_W'(ctx), gen: '0, routine: routine, count: '0, kfmt_affine: 1'b0};
+      map_start = '{ctx: CTX_W'(ctx), gen: '0, routine: routine, count: '0, kfmt_affine: 1'b0, pair: '0};
     end
     do @(posedge clk); while (!(on_g2 ? g2_start_ready : map_start_ready));
     @(negedge clk);

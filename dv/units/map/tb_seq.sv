@@ -78,18 +78,33 @@ module tb_seq;
   endfunction
 
   // INSTRUCTION-LEVEL MODEL
+  // Pool pages of context c in grant order: (c + k) mod 16.
+  function automatic hbv_page_map_t test_page_map();
+    hbv_page_map_t map;
+    for (int unsigned c = 0; c < MAX_CONTEXTS; c++) begin
+      for (int unsigned k = 0; k < POOL_PAGES; k++) map[c][k] = PAGE_W'((c + k) % POOL_PAGES);
+    end
+    return map;
+  endfunction
+
+  localparam hbv_page_map_t PageMap = test_page_map();
+
   function automatic hbv_opnd_t model_opnd(hbv_opnd_t opnd, hbv_seq_ofs_e ofs, logic second,
-                                           int unsigned digit, int unsigned pair);
+                                           int unsigned digit, int unsigned ctx,
+                                           int unsigned pair);
     int unsigned index;
+    int unsigned slot;
     index = int'(opnd.index);
+    if (pair < PRIVATE_PAIRS) slot = PRIVATE_PAIRS * ctx + pair;
+    else slot = POOL_BASE + PAGE_PAIRS * PageMap[ctx][(pair - 2) / 8] + (pair - 2) % 8;
     if (ofs == OFS_DIGIT_FP) index += 2 * (digit / 2);
     if (ofs == OFS_DIGIT_FP2) index += 4 * (digit / 2);
-    if (ofs == OFS_PAIR) index += 16 * pair;
+    if (ofs == OFS_PAIR) index += 16 * slot;
     if (second && opnd.space == SPACE_REG) index += DualRegs;
     return '{space: opnd.space, index: OPND_INDEX_W'(index)};
   endfunction
 
-  task automatic model_run(int unsigned entry, int unsigned count, logic flag,
+  task automatic model_run(int unsigned ctx, int unsigned entry, int unsigned count, logic flag,
                            ref hbv_mop_t stream[$]);
     int unsigned pc;
     int unsigned stack[$];
@@ -117,9 +132,9 @@ module tb_seq;
             for (int unsigned h = 0; h < (i.dual ? 2 : 1); h++) begin
               hbv_mop_t m;
               m = i.mop;
-              m.dst = model_opnd(i.mop.dst, i.ofs_dst, h == 1, digit, pair);
-              m.src_a = model_opnd(i.mop.src_a, i.ofs_a, h == 1, digit, pair);
-              m.src_b = model_opnd(i.mop.src_b, i.ofs_b, h == 1, digit, pair);
+              m.dst = model_opnd(i.mop.dst, i.ofs_dst, h == 1, digit, ctx, pair);
+              m.src_a = model_opnd(i.mop.src_a, i.ofs_a, h == 1, digit, ctx, pair);
+              m.src_b = model_opnd(i.mop.src_b, i.ofs_b, h == 1, digit, ctx, pair);
               if (h == 1) begin
                 m.flag_dst += DualFlags;
                 m.flag_a += DualFlags;
@@ -211,7 +226,8 @@ module tb_seq;
       .mop_space_i  (mop_space),
       .flags_i      (flags),
       .flag_busy_i  (flag_busy),
-      .lb_valid_i   (lb_valid)
+      .lb_valid_i   (lb_valid),
+      .page_map_i   (PageMap)
   );
 
   // SCHEDULER STAND-IN: queues that drain at random, random flag-writer activity
@@ -299,7 +315,8 @@ module tb_seq;
         gen: '0,
         routine: RT_G2_SCREEN,
         count: COUNT_W'(count),
-        kfmt_affine: 1'b0
+        kfmt_affine: 1'b0,
+        pair: '0
     };
     start_pc = PC_W'(L_MAIN);
     do @(posedge clk); while (!start_ready);
@@ -334,7 +351,7 @@ module tb_seq;
     lb_ready[ctx] = 1'b0;
     aborted = (serial % 7) == 3;
     received[ctx].delete();
-    model_run(L_MAIN, count, flag_value[ctx], expected);
+    model_run(ctx, L_MAIN, count, flag_value[ctx], expected);
     drive_start(ctx, count);
     repeat ($urandom_range(300)) @(posedge clk);
     lb_ready[ctx] = 1'b1;
