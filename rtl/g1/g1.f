@@ -1,0 +1,2 @@
+// g1
+rtl/g1/hbv_g1.sv
