@@ -1,0 +1,325 @@
+#!/usr/bin/env python3
+
+import argparse
+import random
+import sys
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(REPO / "dv" / "model"))
+
+from hbv_model import corners  # noqa: E402
+from hbv_model import encoding as enc  # noqa: E402
+from hbv_model import field as fd  # noqa: E402
+from hbv_model.curve import BETA, G1, G1_GEN  # noqa: E402
+from hbv_model.encoding import DecodeError, Status  # noqa: E402
+from hbv_model.field import P, R_ORDER, X_PARAM  # noqa: E402
+
+ROUTINES = {"screen": 5, "decomp": 6, "subgroup": 7, "aggregate": 8, "affine": 9, "pair_key": 13}
+
+# Cycle watchdog of one run on the ideal executor, with room for four contexts sharing the
+# sequencer: a base, and a cost per key by format.
+WATCH_BASE = 60_000
+WATCH_SCREEN_KEY = 6_000
+WATCH_AFFINE_KEY = 12_000
+WATCH_COMPRESSED_KEY = 80_000
+WATCH_FINISH = 60_000
+
+
+def mont(value):
+    return fd.to_mont(value % P)
+
+
+class Run:
+    def __init__(self, routine, count=0, affine=False, pair=0):
+        self.routine = routine
+        self.count = count
+        self.affine = affine
+        self.pair = pair
+        self.words = []  # (value, sign, infinity) in slot order
+        self.status = Status.OK
+        self.screen = None  # (non-residue seen, symbols)
+        self.point = None  # P registers after decompression, Montgomery
+        self.store = None  # P words of the pair slot, Montgomery
+        self.flush_after = 0
+        self.watchdog = WATCH_BASE
+
+    def lines(self):
+        out = [f"run {self.routine} {ROUTINES[self.routine]} {self.count} {int(self.affine)} "
+               f"{self.pair} {self.watchdog} {self.flush_after}"]
+        for value, sign, infinity in self.words:
+            out.append(f"lb {value:x} {int(sign)} {int(infinity)}")
+        out.append(f"status {self.status}")
+        if self.screen is not None:
+            out.append(f"screen {int(self.screen[0])} {self.screen[1]}")
+        if self.point is not None:
+            out.append(f"point {self.point[0]:x} {self.point[1]:x}")
+        if self.store is not None:
+            out.append(f"store {self.store[0]:x} {self.store[1]:x}")
+        return out
+
+
+class Case:
+    def __init__(self, name, known="", solo=False):
+        self.name = name
+        self.known = known
+        self.solo = solo
+        self.runs = []
+
+    def lines(self):
+        out = [f"case {self.name}"]
+        if self.known:
+            out.append(f"known {self.known}")
+        if self.solo:
+            out.append("solo")
+        for run in self.runs:
+            out += run.lines()
+        out.append("end")
+        return out
+
+
+# KEYS
+
+def compressed_words(point):
+    data = enc.g1_compress(point)
+    parsed = enc.parse_g1_compressed(data)
+    if parsed is None:
+        return [(0, False, True)], data
+    x, sign = parsed
+    return [(x, sign, False)], data
+
+
+def raw_compressed(x, sign):
+    """A compressed key of any x below p, on the curve or not."""
+    data = bytearray(x.to_bytes(48, "big"))
+    data[0] |= enc.FLAG_C | (enc.FLAG_S if sign else 0)
+    return [(x, sign, False)], bytes(data)
+
+
+def affine_words(point):
+    data = enc.g1_uncompressed(point)
+    parsed = enc.parse_g1_uncompressed(data)
+    if parsed is None:
+        return [(0, False, True), (0, False, True)], data
+    x, y = parsed
+    return [(x, False, False), (y, False, False)], data
+
+
+def decode(data, affine):
+    try:
+        return Status.OK, enc.decode_g1_key(data, affine)
+    except DecodeError as err:
+        return err.status, None
+
+
+def subgroup_point(rng):
+    return G1.mul(G1_GEN, rng.randrange(1, R_ORDER))
+
+
+# The model tests membership by [r]P. The unit uses sigma(P) = -[x^2]P with sigma(x, y) =
+# (beta x, y), so the relation and the cube root are checked here from the model's primitives.
+def check_sigma(rng):
+    for _ in range(4):
+        point = subgroup_point(rng)
+        assert (BETA * point[0] % P, point[1]) == G1.neg(G1.mul(point, X_PARAM * X_PARAM))
+    assert pow(BETA, 3, P) == 1 and BETA != 1
+    for _ in range(4):
+        point = corners.g1_outside_subgroup(rng)
+        assert (BETA * point[0] % P, point[1]) != G1.neg(G1.mul(point, X_PARAM * X_PARAM))
+    order3 = corners.G1_ORDER3
+    assert (BETA * order3[0] % P, order3[1]) != G1.neg(G1.mul(order3, X_PARAM * X_PARAM))
+
+
+# RUNS
+
+def screen_run(keys):
+    """keys: list of (words, data) of compressed keys."""
+    run = Run("screen", count=len(keys))
+    nonres = False
+    symbols = 0
+    for words, _ in keys:
+        run.words += words
+        value, _, infinity = words[0]
+        if not infinity:
+            symbols += 1
+            if not fd.fp_is_square(G1.rhs(value)):
+                nonres = True
+    run.screen = (nonres, symbols)
+    run.watchdog = WATCH_BASE + WATCH_SCREEN_KEY * len(keys)
+    return run
+
+
+def decomp_runs(words, data):
+    """Decompression, then the subgroup check when it passes."""
+    runs = []
+    run = Run("decomp", count=1)
+    run.words = list(words)
+    run.watchdog = WATCH_BASE + WATCH_COMPRESSED_KEY // 4
+    parsed = enc.parse_g1_compressed(data)
+    if parsed is None:
+        run.status = Status.INFINITY
+        return [run]
+    try:
+        point = enc.decompress_g1(parsed)
+    except DecodeError as err:
+        run.status = err.status
+        return [run]
+    run.point = (mont(point[0]), mont(point[1]))
+    runs.append(run)
+    sub = Run("subgroup", count=1)
+    sub.watchdog = WATCH_BASE + WATCH_COMPRESSED_KEY
+    sub.status = Status.OK if G1.in_subgroup(point) else Status.NOT_IN_SUBGROUP
+    runs.append(sub)
+    return runs
+
+
+def aggregate_runs(keys, affine, pair=1):
+    run = Run("aggregate", count=len(keys), affine=affine, pair=pair)
+    per_key = WATCH_AFFINE_KEY if affine else WATCH_COMPRESSED_KEY
+    run.watchdog = WATCH_BASE + WATCH_FINISH + per_key * len(keys)
+    points = []
+    status = Status.OK
+    for words, data in keys:
+        run.words += words
+        if status == Status.OK:
+            status, point = decode(data, affine)
+            points.append(point)
+    if status == Status.OK and G1.sum(points) is None:
+        status = Status.INFINITY
+    run.status = status
+    if status != Status.OK:
+        return [run]
+    total = G1.sum(points)
+    out = Run("affine", pair=pair)
+    out.watchdog = WATCH_BASE
+    out.store = (mont(total[0]), mont(total[1]))
+    return [run, out]
+
+
+def pair_key_run(words, data, affine, pair):
+    run = Run("pair_key", count=1, affine=affine, pair=pair)
+    run.words = list(words)
+    run.watchdog = WATCH_BASE + (WATCH_AFFINE_KEY if affine else WATCH_COMPRESSED_KEY)
+    run.status, point = decode(data, affine)
+    if run.status == Status.OK:
+        run.store = (mont(point[0]), mont(point[1]))
+    return run
+
+
+# CASES
+
+def build_cases(rng):
+    cases = []
+
+    # Cases named here run alone first, for the cycle figures.
+    solo = {"screen_one", "check_sign_set", "agg_c_2", "agg_a_128", "pair_key_c_1", "pair_key_a_2"}
+
+    def add(name, runs, known=""):
+        case = Case(name, known, name in solo)
+        case.runs = runs
+        cases.append(case)
+
+    good = [subgroup_point(rng) for _ in range(6)]
+    low = next(p for p in (subgroup_point(rng) for _ in range(64)) if p[1] <= fd.HALF_P)
+    high = next(p for p in (subgroup_point(rng) for _ in range(64)) if p[1] > fd.HALF_P)
+    outside = [corners.g1_outside_subgroup(rng) for _ in range(3)]
+    bad_x = corners.g1_x_off_curve(rng)
+    infinity = compressed_words(None)
+    order3_low = compressed_words(corners.G1_ORDER3)
+    order3_high = compressed_words(G1.neg(corners.G1_ORDER3))
+
+    # screen
+    add("screen_one", [screen_run([compressed_words(good[0])])])
+    add("screen_non_residue", [screen_run([raw_compressed(bad_x, False)])])
+    add("screen_infinity", [screen_run([infinity])])
+    mixed = [compressed_words(subgroup_point(rng)) for _ in range(20)]
+    mixed[6] = infinity
+    mixed[13] = raw_compressed(bad_x, True)
+    add("screen_20_mixed", [screen_run(mixed)])
+
+    # CHECK_G1 order: screen, decompression, subgroup check
+    for name, point in (("check_sign_clear", low), ("check_sign_set", high)):
+        key = compressed_words(point)
+        add(name, [screen_run([key])] + decomp_runs(*key))
+    add("decomp_infinity", decomp_runs(*infinity))
+    add("decomp_non_residue", decomp_runs(*raw_compressed(bad_x, False)))
+    add("decomp_non_residue_sign", decomp_runs(*raw_compressed(bad_x, True)))
+    add("check_order3_sign_set", decomp_runs(*order3_high))
+    add("check_order3_sign_clear", decomp_runs(*order3_low),
+        known="x=0 with the sign clear is taken as infinity, the load gives one side bit")
+    for k, point in enumerate(outside):
+        add(f"check_outside_{k}", decomp_runs(*compressed_words(point)))
+
+    # aggregation of compressed keys
+    comp = [compressed_words(p) for p in good]
+    add("agg_c_1", aggregate_runs(comp[:1], False))
+    add("agg_c_2", aggregate_runs(comp[:2], False))
+    add("agg_c_9", aggregate_runs([compressed_words(subgroup_point(rng)) for _ in range(9)], False))
+    add("agg_c_cancel", aggregate_runs([comp[0], compressed_words(G1.neg(good[0]))], False))
+    add("agg_c_cancel_then_key",
+        aggregate_runs([comp[1], compressed_words(G1.neg(good[1])), comp[2]], False))
+    add("agg_c_double", aggregate_runs([comp[3], comp[3]], False))
+    add("agg_c_infinity", aggregate_runs([comp[0], comp[1], infinity, comp[2]], False))
+    add("agg_c_non_residue", aggregate_runs([comp[0], comp[1], comp[2],
+                                             raw_compressed(bad_x, False)], False))
+    add("agg_c_outside", aggregate_runs([comp[4], compressed_words(outside[0]), comp[5]], False))
+    add("agg_c_order3", aggregate_runs([comp[4], order3_high], False))
+    add("agg_c_repeat_128", aggregate_runs([comp[5]] * 128, False))
+
+    # aggregation of affine keys
+    aff = [affine_words(subgroup_point(rng)) for _ in range(128)]
+    add("agg_a_1", aggregate_runs(aff[:1], True))
+    add("agg_a_2", aggregate_runs(aff[:2], True))
+    add("agg_a_127", aggregate_runs(aff[:127], True))
+    add("agg_a_128", aggregate_runs(aff, True))
+    add("agg_a_repeat_128", aggregate_runs([aff[7]] * 128, True))
+    neg = affine_words(G1.neg(enc.decode_g1_key(aff[3][1], True)))
+    add("agg_a_cancel", aggregate_runs([aff[3], neg], True))
+    add("agg_a_cancel_in_17", aggregate_runs(aff[10:18] + [neg] + aff[18:25] + [aff[3]], True))
+    off = affine_words((good[0][0], (good[0][1] + 1) % P))
+    add("agg_a_off_curve", aggregate_runs(aff[:5] + [off], True))
+    add("agg_a_infinity", aggregate_runs(aff[:3] + [affine_words(None)] + aff[3:4], True))
+    add("agg_a_outside_subgroup", aggregate_runs([aff[0], affine_words(outside[1])], True))
+
+    # keys of pairs
+    add("pair_key_c_1", [pair_key_run(*comp[0], False, 1)])
+    add("pair_key_c_9", [pair_key_run(*comp[1], False, 9)])
+    add("pair_key_c_127", [pair_key_run(*compressed_words(high), False, 127)])
+    add("pair_key_a_2", [pair_key_run(*aff[5], True, 2)])
+    add("pair_key_a_off_curve", [pair_key_run(*off, True, 3)])
+    add("pair_key_a_infinity", [pair_key_run(*affine_words(None), True, 4)])
+    add("pair_key_c_infinity", [pair_key_run(*infinity, False, 5)])
+    add("pair_key_c_outside", [pair_key_run(*compressed_words(outside[2]), False, 6)])
+    add("pair_key_c_non_residue", [pair_key_run(*raw_compressed(bad_x, True), False, 7)])
+
+    # flush in mid-routine, then a clean run in the same context
+    for routine, first, after in (("aggregate", aggregate_runs(comp[:3], False)[0], 2_000),
+                                  ("screen", screen_run(mixed), 300),
+                                  ("decomp", decomp_runs(*comp[2])[0], 1_000)):
+        first.flush_after = after
+        first.status = Status.OK
+        first.point = first.store = first.screen = None
+        add(f"flush_{routine}", [first] + aggregate_runs(comp[1:3], False))
+
+    return cases
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Writes the G1 microcode vectors.")
+    parser.add_argument("--out", type=Path, required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+
+    rng = random.Random(args.seed)
+    check_sigma(rng)
+    cases = build_cases(rng)
+    lines = [f"// written by dv/units/g1/gen_g1_vectors.py --seed {args.seed}",
+             f"beta {mont(BETA):x}"]
+    for case in cases:
+        lines += case.lines()
+    args.out.mkdir(parents=True, exist_ok=True)
+    (args.out / "g1.vectors").write_text("\n".join(lines) + "\n")
+
+
+if __name__ == "__main__":
+    main()
