@@ -26,6 +26,11 @@ module hbv_g1
 );
 
   // REGISTERS
+  // Results kept for later routines of the job:
+  // - DECOMP leaves (x, y, 1) in PX, PY, PZ, and SUBGROUP reads them there unchanged.
+  // - AGGREGATE leaves the sum in AGX, AGY, AGZ, homogeneous projective.
+  // - AFFINE and PAIR_KEY leave the stored affine point in PX, PY.
+
   // complete addition, homogeneous projective, A3 = A1 + A2
   localparam hbv_opnd_t AX1 = reg_opnd(0);
   localparam hbv_opnd_t AY1 = reg_opnd(1);
@@ -116,9 +121,8 @@ module hbv_g1
   // ROUTINE LAYOUT
   localparam int unsigned L_ADD = 0;
   localparam int unsigned L_DBL = L_ADD + 35;
-  localparam int unsigned L_ADDJ = L_DBL + 19;
-  localparam int unsigned L_LADDER = L_ADDJ + 12;
-  localparam int unsigned L_POW = L_LADDER + 14;
+  localparam int unsigned L_LADDER = L_DBL + 19;
+  localparam int unsigned L_POW = L_LADDER + 24;
   localparam int unsigned L_DECOMPRESS = L_POW + 10;
   localparam int unsigned L_CHECK_AFFINE = L_DECOMPRESS + 17;
   localparam int unsigned L_SIGMA = L_CHECK_AFFINE + 11;
@@ -343,22 +347,6 @@ module hbv_g1
       L_DBL + 17: i = mop3(MOP_SUB, JY, JY, DC);
       L_DBL + 18: i = ret();
 
-      // ADD THE BASE TO THE ACCUMULATOR, by way of homogeneous coordinates
-      L_ADDJ + 0: i = mop3(MOP_MUL_SD, S0, JZ, K_ZERO);
-      L_ADDJ + 1: i = mop3(MOP_MUL, AX1, JX, JZ);
-      L_ADDJ + 2: i = mop3(MOP_MUL, AZ1, S0, JZ);
-      L_ADDJ + 3: i = mop2(MOP_MOV, AY1, JY);
-      L_ADDJ + 4: i = call(L_ADD);
-      L_ADDJ + 5: i = mop3(MOP_MUL_SD, S0, AZ3, K_ZERO);
-      L_ADDJ + 6: i = mop3(MOP_MUL, JX, AX3, AZ3);
-      L_ADDJ + 7: i = mop3(MOP_MUL, JY, AY3, S0);
-
-      // A zero Z would give (0, 0, 0), so infinity is rewritten as (1, 1, 0).
-      L_ADDJ + 8:  i = cond(mop2(MOP_MOV, JZ, AZ3), COND_ZERO, F_INF);
-      L_ADDJ + 9:  i = sel(mop3(MOP_SEL, JX, K_ONE, JX), F_INF);
-      L_ADDJ + 10: i = sel(mop3(MOP_SEL, JY, K_ONE, JY), F_INF);
-      L_ADDJ + 11: i = ret();
-
       // LADDER: Jacobian [|x|] of the base (AX2, AY2, AZ2)
       L_LADDER + 0:  i = mop3(MOP_MUL_SD, S0, AZ2, K_ZERO);
       L_LADDER + 1:  i = mop3(MOP_MUL, JX, AX2, AZ2);
@@ -367,13 +355,27 @@ module hbv_g1
       L_LADDER + 4:  i = sel(mop3(MOP_SEL, JX, K_ONE, JX), F_INF);
       L_LADDER + 5:  i = sel(mop3(MOP_SEL, JY, K_ONE, JY), F_INF);
       L_LADDER + 6:  i = exp_init(EXP_X_ABS);
-      L_LADDER + 7:  i = exp_step(L_LADDER + 13);
-      L_LADDER + 8:  i = exp_step(L_LADDER + 13);
+      L_LADDER + 7:  i = exp_step(L_LADDER + 23);
+      L_LADDER + 8:  i = exp_step(L_LADDER + 23);
       L_LADDER + 9:  i = call(L_DBL);
       L_LADDER + 10: i = loop(ctrl(SEQ_NOP, 0, 0), 1'b0, L_LADDER + 9);
-      L_LADDER + 11: i = skip_zero(call(L_ADDJ));
-      L_LADDER + 12: i = jump(L_LADDER + 8);
-      L_LADDER + 13: i = ret();
+
+      // Add the base by way of homogeneous coordinates, kept inline to save a stack entry.
+      L_LADDER + 11: i = skip_zero(mop3(MOP_MUL_SD, S0, JZ, K_ZERO));
+      L_LADDER + 12: i = skip_zero(mop3(MOP_MUL, AX1, JX, JZ));
+      L_LADDER + 13: i = skip_zero(mop3(MOP_MUL, AZ1, S0, JZ));
+      L_LADDER + 14: i = skip_zero(mop2(MOP_MOV, AY1, JY));
+      L_LADDER + 15: i = skip_zero(call(L_ADD));
+      L_LADDER + 16: i = skip_zero(mop3(MOP_MUL_SD, S0, AZ3, K_ZERO));
+      L_LADDER + 17: i = skip_zero(mop3(MOP_MUL, JX, AX3, AZ3));
+      L_LADDER + 18: i = skip_zero(mop3(MOP_MUL, JY, AY3, S0));
+
+      // A zero Z would give (0, 0, 0), so infinity is rewritten as (1, 1, 0).
+      L_LADDER + 19: i = skip_zero(cond(mop2(MOP_MOV, JZ, AZ3), COND_ZERO, F_INF));
+      L_LADDER + 20: i = skip_zero(sel(mop3(MOP_SEL, JX, K_ONE, JX), F_INF));
+      L_LADDER + 21: i = skip_zero(sel(mop3(MOP_SEL, JY, K_ONE, JY), F_INF));
+      L_LADDER + 22: i = jump(L_LADDER + 8);
+      L_LADDER + 23: i = ret();
 
       // POWER of W1, exponent position set by the caller, result in ACC
       L_POW + 0: i = mop3(MOP_MUL_SD, WSQ, W1, K_ZERO);
@@ -623,6 +625,8 @@ module hbv_g1
   logic [      PC_W-1:0] rom_addr;
   logic [EXP_ADDR_W-1:0] exp_addr;
 
+  // The deepest path uses eight return entries. A ninth keeps the depth off a power of two,
+  // where the core leaves the top bit of its stack pointer unread and lint fails.
   hbv_seq_core #(
       .Cfg       (Cfg),
       .start_t   (start_t),
