@@ -19,11 +19,11 @@ ROUTINES = {"screen": 5, "decomp": 6, "subgroup": 7, "aggregate": 8, "affine": 9
 
 # Cycle watchdog of one run on the ideal executor, with room for four contexts sharing the
 # sequencer: a base, and a cost per key by format.
-WATCH_BASE = 60_000
-WATCH_SCREEN_KEY = 6_000
-WATCH_AFFINE_KEY = 12_000
-WATCH_COMPRESSED_KEY = 80_000
-WATCH_FINISH = 60_000
+WATCH_BASE = 20_000
+WATCH_SCREEN_KEY = 1_000
+WATCH_AFFINE_KEY = 2_000
+WATCH_COMPRESSED_KEY = 40_000
+WATCH_FINISH = 20_000
 
 
 def mont(value):
@@ -154,7 +154,7 @@ def decomp_runs(words, data):
     runs = []
     run = Run("decomp", count=1)
     run.words = list(words)
-    run.watchdog = WATCH_BASE + WATCH_COMPRESSED_KEY // 4
+    run.watchdog = WATCH_BASE + WATCH_COMPRESSED_KEY // 2
     parsed = enc.parse_g1_compressed(data)
     if parsed is None:
         run.status = Status.INFINITY

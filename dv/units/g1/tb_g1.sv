@@ -5,7 +5,7 @@ module tb_g1;
   localparam int unsigned Workers = 4;
   localparam int unsigned FirstContext = 1;
   localparam int unsigned ContextStride = 4;
-  localparam longint unsigned TotalLimit = 40_000_000;
+  localparam longint unsigned TotalLimit = 8_000_000;
 
   typedef struct {
     string           name;
