@@ -43,10 +43,13 @@ class Run:
         self.store = None  # P words of the pair slot, Montgomery
         self.flush_after = 0
         self.watchdog = WATCH_BASE
+        self.presets = []  # (register, Montgomery value) written before the start
 
     def lines(self):
         out = [f"run {self.routine} {ROUTINES[self.routine]} {self.count} {int(self.affine)} "
                f"{self.pair} {self.watchdog} {self.flush_after}"]
+        for register, value in self.presets:
+            out.append(f"preset {register} {value:x}")
         for value, sign, infinity in self.words:
             out.append(f"lb {value:x} {int(sign)} {int(infinity)}")
         out.append(f"status {self.status}")
@@ -247,6 +250,12 @@ def build_cases(rng):
     add("check_order3_sign_set", decomp_runs(*order3_high))
     add("check_order3_sign_clear", decomp_runs(*order3_low),
         known="x=0 with the sign clear is taken as infinity, the load gives one side bit")
+    # the point at infinity given straight to the subgroup check, (0 : 1 : 0) in PX, PY, PZ
+    sub = Run("subgroup", count=1)
+    sub.presets = [(48, 0), (49, mont(1)), (50, 0)]
+    sub.watchdog = WATCH_BASE + WATCH_COMPRESSED_KEY
+    sub.status = Status.NOT_IN_SUBGROUP
+    add("subgroup_infinity", [sub])
     for k, point in enumerate(outside):
         add(f"check_outside_{k}", decomp_runs(*compressed_words(point)))
 

@@ -106,6 +106,9 @@ module tb_g1;
   logic            word_sign   [$];
   logic            word_inf    [$];
   fp_t             beta;
+  int unsigned     preset_run     [$];  // registers written before a run
+  int unsigned     preset_register[$];
+  fp_t             preset_value   [$];
 
   int unsigned     passed;
   int unsigned     failed;
@@ -157,6 +160,14 @@ module tb_g1;
           run.first_word = 32'(word_value.size());
           runs.push_back(run);
           current.num_runs++;
+        end
+        "preset": begin
+          int unsigned register;
+          fp_t value;
+          void'($sscanf(line, "preset %d %h", register, value));
+          preset_run.push_back(32'(runs.size()) - 1);
+          preset_register.push_back(register);
+          preset_value.push_back(value);
         end
         "lb": begin
           fp_t value;
@@ -299,6 +310,9 @@ module tb_g1;
 
       run = runs[run_index];
       u_exec.clear_context(Ctx);
+      foreach (preset_run[k]) begin
+        if (preset_run[k] == run_index) u_exec.regs[Ctx][preset_register[k]] = preset_value[k];
+      end
       slot = pair_slot(Ctx, run.pair);
       if (run.check_store) begin
         u_exec.pair_store[slot][PW_PX] = '1;
