@@ -20,29 +20,29 @@ module hbv_pair_pages
 
   localparam int unsigned NumContexts = Cfg.num_contexts;
 
-  logic                                                    ready_q;
-  logic            [MAX_CONTEXTS-1:0]                      waiting_q;
-  logic            [MAX_CONTEXTS-1:0][       GEN_W-1:0]    wait_gen_q;
-  logic            [MAX_CONTEXTS-1:0][PAGE_COUNT_W-1:0]    wait_pages_q;
-  logic            [MAX_CONTEXTS-1:0][MAX_CONTEXTS-1:0]    older_q;  // [c][d]: d waited before c
-  hbv_page_owner_t [  POOL_PAGES-1:0]                      owner_q;
-  hbv_page_map_t                                           map_q;
+  logic                                                 ready_q;
+  logic            [MAX_CONTEXTS-1:0]                   waiting_q;
+  logic            [MAX_CONTEXTS-1:0][       GEN_W-1:0] wait_gen_q;
+  logic            [MAX_CONTEXTS-1:0][PAGE_COUNT_W-1:0] wait_pages_q;
+  logic            [MAX_CONTEXTS-1:0][MAX_CONTEXTS-1:0] older_q;  // [c][d]: d waited before c
+  hbv_page_owner_t [  POOL_PAGES-1:0]                   owner_q;
+  hbv_page_map_t                                        map_q;
 
-  logic                                                    accept;
-  logic            [MAX_CONTEXTS-1:0]                      flush_hit;
-  logic            [MAX_CONTEXTS-1:0]                      head;
-  logic                                                    head_valid;
-  logic            [       CTX_W-1:0]                      head_ctx;
-  logic            [       GEN_W-1:0]                      head_gen;
-  logic            [PAGE_COUNT_W-1:0]                      head_pages;
-  logic            [  POOL_PAGES-1:0]                      held;
-  logic            [  POOL_PAGES-1:0][PAGE_COUNT_W-1:0]    rank;  // free pages below this one
-  logic            [PAGE_COUNT_W-1:0]                      free_count;
-  logic            [  POOL_PAGES-1:0][      PAGE_W-1:0]    free_page;  // k-th free page
-  logic                                                    fits;
-  logic                                                    grant;
-  logic            [  POOL_PAGES-1:0]                      take;
-  logic            [  POOL_PAGES-1:0]                      released;
+  logic                                                 accept;
+  logic            [MAX_CONTEXTS-1:0]                   flush_hit;
+  logic            [MAX_CONTEXTS-1:0]                   head;
+  logic                                                 head_valid;
+  logic            [       CTX_W-1:0]                   head_ctx;
+  logic            [       GEN_W-1:0]                   head_gen;
+  logic            [PAGE_COUNT_W-1:0]                   head_pages;
+  logic            [  POOL_PAGES-1:0]                   held;
+  logic            [  POOL_PAGES-1:0][PAGE_COUNT_W-1:0] rank;  // free pages below this one
+  logic            [PAGE_COUNT_W-1:0]                   free_count;
+  logic            [  POOL_PAGES-1:0][      PAGE_W-1:0] free_page;  // k-th free page
+  logic                                                 fits;
+  logic                                                 grant;
+  logic            [  POOL_PAGES-1:0]                   take;
+  logic            [  POOL_PAGES-1:0]                   released;
 
   assign req_ready_o = ready_q;
   assign accept      = req_valid_i && ready_q;
@@ -100,7 +100,7 @@ module hbv_pair_pages
 
   always_comb begin
     for (int unsigned p = 0; p < POOL_PAGES; p++) begin
-      take[p]    = grant && !held[p] && rank[p] < head_pages;
+      take[p]     = grant && !held[p] && rank[p] < head_pages;
       released[p] = held[p] && flush_hit[owner_q[p].ctx];
     end
   end
@@ -174,14 +174,14 @@ module hbv_pair_pages
   // ASSERTIONS
 `ifndef SYNTHESIS
   // Shadow state of the checks: arrival tickets, the pages of each grant and their count.
-  logic [MAX_CONTEXTS-1:0][31:0]           ticket_q;
-  logic [31:0]                             next_ticket_q;
-  logic [MAX_CONTEXTS-1:0][POOL_PAGES-1:0] granted_q;
+  logic [MAX_CONTEXTS-1:0][            31:0] ticket_q;
+  logic [            31:0]                   next_ticket_q;
+  logic [MAX_CONTEXTS-1:0][  POOL_PAGES-1:0] granted_q;
   logic [MAX_CONTEXTS-1:0][PAGE_COUNT_W-1:0] live_pages_q;
-  logic [POOL_PAGES-1:0]                   granted_any;
-  logic                                    granted_overlap;
-  int                                      live_sum;
-  logic                                    oldest_granted;
+  logic [  POOL_PAGES-1:0]                   granted_any;
+  logic                                      granted_overlap;
+  int                                        live_sum;
+  logic                                      oldest_granted;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -227,7 +227,8 @@ module hbv_pair_pages
       accept |-> idle_o[req_i.ctx] || flush_hit[req_i.ctx]);
   a_request_size :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      accept |-> req_i.pages != '0 && 32'(req_i.pages) <= POOL_PAGES && 32'(req_i.ctx) < NumContexts);
+      accept |-> req_i.pages != '0 && 32'(req_i.pages) <= POOL_PAGES
+          && 32'(req_i.ctx) < NumContexts);
   a_flush_beats_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       head_valid && flush_hit[head_ctx] |-> !grant_valid_o && take == '0);

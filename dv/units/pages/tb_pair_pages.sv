@@ -19,15 +19,15 @@ module tb_pair_pages;
   always #5 clk = ~clk;
 
   // DUT PORTS
-  logic                             req_valid;
-  logic                             req_ready;
-  hbv_page_req_t                    req;
-  logic                             grant_valid;
-  hbv_done_t                        grant;
-  logic                             flush_valid;
-  logic            [   CTX_W-1:0]   flush_ctx;
-  hbv_page_map_t                    page_map;
-  hbv_page_owner_t [POOL_PAGES-1:0] owner;
+  logic                               req_valid;
+  logic                               req_ready;
+  hbv_page_req_t                      req;
+  logic                               grant_valid;
+  hbv_done_t                          grant;
+  logic                               flush_valid;
+  logic            [       CTX_W-1:0] flush_ctx;
+  hbv_page_map_t                      page_map;
+  hbv_page_owner_t [  POOL_PAGES-1:0] owner;
   logic            [MAX_CONTEXTS-1:0] idle;
 
   hbv_pair_pages #(
@@ -59,19 +59,19 @@ module tb_pair_pages;
   // MODEL
   // Waiting requests in arrival order, and the owner of every page.
   typedef struct {
-    int         ctx;
+    int             ctx;
     bit [GEN_W-1:0] gen;
-    int         pages;
-    longint     accepted;
-    int         older;  // requests waiting ahead of it when taken
+    int             pages;
+    longint         accepted;
+    int             older;     // requests waiting ahead of it when taken
   } request_t;
 
-  request_t       queue[$];
-  bit             held_model[Pages];
-  int             owner_ctx[Pages];
-  bit [GEN_W-1:0] owner_gen[Pages];
-  bit             grant_pending;
-  request_t       pending;
+  request_t             queue         [    $];
+  bit                   held_model    [Pages];
+  int                   owner_ctx     [Pages];
+  bit       [GEN_W-1:0] owner_gen     [Pages];
+  bit                   grant_pending;
+  request_t             pending;
 
   // Job state of each context, as the job table would see it.
   typedef enum {
@@ -80,29 +80,29 @@ module tb_pair_pages;
     JOB_HOLDING
   } job_e;
 
-  job_e           job_state[MAX_CONTEXTS];
+  job_e job_state[MAX_CONTEXTS];
   bit [GEN_W-1:0] job_gen[MAX_CONTEXTS];
-  longint         hold_until[MAX_CONTEXTS];
-  longint         granted_at[MAX_CONTEXTS];
-  int             hold_max;  // cycles a random job keeps its pages
+  longint hold_until[MAX_CONTEXTS];
+  longint granted_at[MAX_CONTEXTS];
+  int hold_max;  // cycles a random job keeps its pages
 
   // Grant log and figures of the closing summary.
-  int     grant_log[$];
-  int     grants;
-  int     dropped_requests;
-  int     withdrawn;
-  int     idle_flushes;
-  int     flush_beats_grant;
-  int     blocked_younger;  // cycles a younger request would have fit behind a waiting head
+  int grant_log[$];
+  int grants;
+  int dropped_requests;
+  int withdrawn;
+  int idle_flushes;
+  int flush_beats_grant;
+  int blocked_younger;  // cycles a younger request would have fit behind a waiting head
   longint longest_hold;
   longint longest_wait;
   longint wait_of[$];
-  int     older_of[$];
+  int older_of[$];
 
   // Cycle limit of the running test.
   longint test_start;
   longint test_limit;
-  string  test_name;
+  string test_name;
 
   function automatic int free_pages();
     int count = 0;
@@ -136,9 +136,8 @@ module tb_pair_pages;
       `TB_CHECK(taken.size() == 0, $sformatf("%0d pages taken without a grant", taken.size()))
       return;
     end
-    `TB_CHECK(taken.size() == pending.pages,
-              $sformatf("ctx %0d granted %0d pages, asked %0d", pending.ctx, taken.size(),
-                        pending.pages))
+    `TB_CHECK(taken.size() == pending.pages, $sformatf("ctx %0d granted %0d pages, asked %0d",
+                                                       pending.ctx, taken.size(), pending.pages))
     foreach (taken[i]) begin
       held_model[taken[i]] = 1'b1;
       owner_ctx[taken[i]]  = pending.ctx;
@@ -150,8 +149,8 @@ module tb_pair_pages;
   // OUTPUTS AGAINST THE MODEL
   task automatic check_state();
     for (int p = 0; p < Pages; p++) begin
-      `TB_CHECK(owner[p].valid == held_model[p], $sformatf("page %0d held %0b, expected %0b", p,
-                                                           owner[p].valid, held_model[p]))
+      `TB_CHECK(owner[p].valid == held_model[p], $sformatf(
+                "page %0d held %0b, expected %0b", p, owner[p].valid, held_model[p]))
       if (owner[p].valid && held_model[p]) begin
         `TB_CHECK(int'(owner[p].ctx) == owner_ctx[p] && owner[p].gen == owner_gen[p],
                   $sformatf("page %0d owner %0d.%0d, expected %0d.%0d", p, owner[p].ctx,
@@ -160,15 +159,15 @@ module tb_pair_pages;
     end
 
     for (int ctx = 0; ctx < MAX_CONTEXTS; ctx++) begin
-      int  expected[$];
-      int  mapped  [$];
-      bit  idle_expected;
-      for (int p = 0; p < Pages; p++) if (held_model[p] && owner_ctx[p] == ctx) expected.push_back(p);
+      int expected[$];
+      int mapped[$];
+      bit idle_expected;
+      for (int p = 0; p < Pages; p++)
+      if (held_model[p] && owner_ctx[p] == ctx) expected.push_back(p);
       for (int k = 0; k < expected.size(); k++) mapped.push_back(int'(page_map[ctx][k]));
       mapped.sort();
       `TB_CHECK(same(mapped, expected), $sformatf("page map of ctx %0d", ctx))
-      idle_expected = expected.size() == 0 && !waits(ctx)
-          && !(grant_pending && pending.ctx == ctx);
+      idle_expected = expected.size() == 0 && !waits(ctx) && !(grant_pending && pending.ctx == ctx);
       `TB_CHECK(idle[ctx] == idle_expected, $sformatf("idle of ctx %0d is %0b", ctx, idle[ctx]))
     end
     `TB_CHECK(req_ready, "request port not ready")
@@ -210,7 +209,7 @@ module tb_pair_pages;
       wait_of.push_back(cycle - pending.accepted);
       older_of.push_back(pending.older);
       if (cycle - pending.accepted > longest_wait) longest_wait = cycle - pending.accepted;
-      job_state[pending.ctx] = JOB_HOLDING;
+      job_state[pending.ctx]  = JOB_HOLDING;
       granted_at[pending.ctx] = cycle;
       hold_until[pending.ctx] = cycle + $urandom_range(1, hold_max);
     end
@@ -312,8 +311,8 @@ module tb_pair_pages;
   // Every job ended and every page back in the pool.
   task automatic end_test(int expected_order[$]);
     step();
-    `TB_CHECK(same(grant_log, expected_order), $sformatf("%s: grant order %p, expected %p", test_name,
-                                                     grant_log, expected_order))
+    `TB_CHECK(same(grant_log, expected_order), $sformatf("%s: grant order %p, expected %p",
+                                                         test_name, grant_log, expected_order))
     for (int ctx = 0; ctx < NumContexts; ctx++) begin
       if (!idle[ctx]) begin
         flush(ctx);
@@ -323,7 +322,8 @@ module tb_pair_pages;
     step();
     `TB_CHECK(idle == '1 && free_pages() == Pages, $sformatf("%s: pool not empty at the end",
                                                              test_name))
-    for (int p = 0; p < Pages; p++) `TB_CHECK(!owner[p].valid, $sformatf("%s: page %0d kept", test_name, p))
+    for (int p = 0; p < Pages; p++)
+      `TB_CHECK(!owner[p].valid, $sformatf("%s: page %0d kept", test_name, p))
     $display("%-28s done at cycle %0d", test_name, cycle);
   endtask
 
@@ -332,7 +332,8 @@ module tb_pair_pages;
     begin_test("single request", 40);
     request(0, 3);
     step(3);
-    `TB_CHECK(wait_of[$] == 1 && pages_of(0) == 3, "single: three pages the cycle after the request")
+    `TB_CHECK(wait_of[$] == 1 && pages_of(0) == 3,
+                  "single: three pages the cycle after the request")
     step(2);
     flush(0);
     step();
@@ -355,7 +356,7 @@ module tb_pair_pages;
     flush(0);
     step(4);
     `TB_CHECK(pages_of(1) == 8 && pages_of(2) == 2,
-              "order: old request granted first, the young one next")
+                  "order: old request granted first, the young one next")
     end_test('{0, 1, 2});
   endtask
 
@@ -374,7 +375,8 @@ module tb_pair_pages;
     `TB_CHECK(free_pages() == 0 && queue.size() == last, "exhaustion: all waiting")
     flush(0);
     step(4);
-    `TB_CHECK(pages_of(1) == 16 && queue.size() == last - 1, "exhaustion: the 16-page request took the pool")
+    `TB_CHECK(pages_of(1) == 16 && queue.size() == last - 1,
+                  "exhaustion: the 16-page request took the pool")
     flush(1);
     step(6);
     if (last == 5) end_test('{0, 1, 2, 3, 4, 5});
@@ -399,7 +401,7 @@ module tb_pair_pages;
     flush(0);
     step(4);
     `TB_CHECK(pages_of(1) == 0 && pages_of(3) == 0 && pages_of(2) == 4,
-              "flush while waiting: withdrawn requests never granted")
+                  "flush while waiting: withdrawn requests never granted")
     end_test('{0, 2});
   endtask
 
@@ -449,7 +451,7 @@ module tb_pair_pages;
     flush(spare);
     step(4);
     `TB_CHECK(dropped_requests == dropped + 1 && pages_of(spare) == 0 && idle[spare],
-              "request with a flush of its context is dropped")
+                  "request with a flush of its context is dropped")
     end_test('{1, 3});
   endtask
 
@@ -461,18 +463,20 @@ module tb_pair_pages;
     begin_test($sformatf("random %0d cycles", cycles),
                cycles + 4 * (NumContexts + 1) * (hold_max + NumContexts + 1));
     next_request = -1;
-    for (int n = 0; n < cycles || queue.size() != 0 || grant_pending || free_pages() != Pages;
-         n++) begin
+    for (
+        int n = 0; n < cycles || queue.size() != 0 || grant_pending || free_pages() != Pages; n++
+    ) begin
       int due[$];
       int choice;
 
       if (n < cycles && $urandom_range(0, 2) != 0) begin
         int candidates[$];
-        for (int ctx = 0; ctx < NumContexts; ctx++) if (job_state[ctx] == JOB_IDLE) candidates.push_back(ctx);
+        for (int ctx = 0; ctx < NumContexts; ctx++)
+        if (job_state[ctx] == JOB_IDLE) candidates.push_back(ctx);
         if (candidates.size() != 0) begin
           int pick;
           int size;
-          pick = candidates[$urandom_range(0, candidates.size() - 1)];
+          pick   = candidates[$urandom_range(0, candidates.size()-1)];
           choice = $urandom_range(0, 9);
           if (choice < 5) size = $urandom_range(1, 3);
           else if (choice < 8) size = $urandom_range(4, 8);
@@ -486,9 +490,9 @@ module tb_pair_pages;
       end
       choice = $urandom_range(0, 99);
       if (due.size() != 0) begin
-        flush(due[$urandom_range(0, due.size() - 1)]);
+        flush(due[$urandom_range(0, due.size()-1)]);
       end else if (choice < abort_percent && queue.size() != 0) begin
-        flush(queue[$urandom_range(0, queue.size() - 1)].ctx);
+        flush(queue[$urandom_range(0, queue.size()-1)].ctx);
       end else if (choice < abort_percent + 2) begin
         flush($urandom_range(0, NumContexts - 1));
       end else if (choice < abort_percent + 3 && req_valid) begin
@@ -507,8 +511,8 @@ module tb_pair_pages;
     foreach (wait_of[i]) begin
       longint bound;
       bound = longint'(older_of[i] + 1) * (longest_hold + 1);
-      `TB_CHECK(wait_of[i] <= bound, $sformatf("wait %0d with %0d older, bound %0d", wait_of[i],
-                                               older_of[i], bound))
+      `TB_CHECK(wait_of[i] <= bound, $sformatf(
+                "wait %0d with %0d older, bound %0d", wait_of[i], older_of[i], bound))
       if (older_of[i] > worst) worst = older_of[i];
     end
     $display("longest wait %0d cycles, longest hold %0d, most requests ahead %0d", longest_wait,
@@ -526,7 +530,7 @@ module tb_pair_pages;
 
     for (int ctx = 0; ctx < MAX_CONTEXTS; ctx++) begin
       job_state[ctx] = JOB_IDLE;
-      job_gen[ctx]   = GEN_W'(ctx);
+      job_gen[ctx] = GEN_W'(ctx);
       granted_at[ctx] = 0;
       hold_until[ctx] = 0;
     end
@@ -562,10 +566,13 @@ module tb_pair_pages;
     random_mix(cycles / 2, 10);
     check_wait_bound();
 
-    `TB_CHECK(grants > 0 && withdrawn > 0 && idle_flushes > 0 && flush_beats_grant > 0
-              && dropped_requests > 0 && blocked_younger > 0, "every case was exercised")
-    $display("grants %0d, withdrawn %0d, idle flushes %0d, flush against grant %0d, dropped %0d, younger blocked %0d",
-             grants, withdrawn, idle_flushes, flush_beats_grant, dropped_requests, blocked_younger);
+    `TB_CHECK(
+        grants > 0 && withdrawn > 0 && idle_flushes > 0 && flush_beats_grant > 0
+              && dropped_requests > 0 && blocked_younger > 0,
+        "every case was exercised")
+    $display(
+        "grants %0d, withdrawn %0d, idle flushes %0d, flush against grant %0d, dropped %0d, younger blocked %0d",
+        grants, withdrawn, idle_flushes, flush_beats_grant, dropped_requests, blocked_younger);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "page allocator mismatches");
     $finish;
