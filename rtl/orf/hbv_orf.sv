@@ -39,12 +39,13 @@ module hbv_orf
     // Flag fields of the write-backs go to the scheduler only, and a build without
     // pairing has no pair store.
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic   mul_wb_valid_i,
-    input wb_t    mul_wb_i,
-    input logic   lin_wb_valid_i,
-    input wb_t    lin_wb_i,
-    input logic   store_valid_i,
-    input store_t store_i,
+    input logic                             mul_wb_valid_i,
+    input wb_t                              mul_wb_i,
+    input logic                             lin_wb_valid_i,
+    input wb_t                              lin_wb_i,
+    input logic                             store_valid_i,
+    input store_t                           store_i,
+    input hbv_page_owner_t [POOL_PAGES-1:0] page_owner_i,    // owner of each pool page
     /* verilator lint_on UNUSEDSIGNAL */
 
     // load buffer
@@ -353,6 +354,7 @@ module hbv_orf
         .ctx_gen_i    (ctx_gen_i),
         .store_valid_i(store_valid_i),
         .store_i      (store_i),
+        .page_owner_i (page_owner_i),
         .re_i         (lin_port_re[ORF_PORT_PAIR]),
         .rd_index_i   (lin_port_index[ORF_PORT_PAIR]),
         .rdata_o      (lin_port_rdata[ORF_PORT_PAIR])

@@ -10,8 +10,9 @@ module hbv_orf_pair
 
     input logic [MAX_CONTEXTS*GEN_W-1:0] ctx_gen_i,
 
-    input logic   store_valid_i,
-    input store_t store_i,
+    input logic                             store_valid_i,
+    input store_t                           store_i,
+    input hbv_page_owner_t [POOL_PAGES-1:0] page_owner_i,
 
     input  logic                    re_i,
     input  logic [OPND_INDEX_W-1:0] rd_index_i,
@@ -48,13 +49,30 @@ module hbv_orf_pair
     $error("pair store depth needs a wider address");
   end
 
-  logic store_pair;
-  logic store_current;
-  logic we;
+  logic                              store_pair;
+  logic                              store_current;
+  logic            [PAIR_SLOT_W-1:0] store_slot;
+  logic            [     PAGE_W-1:0] store_page;
+  logic                              store_pool;
+  hbv_page_owner_t                   store_owner;
+  logic                              store_owned;
+  logic                              we;
 
   assign store_pair = store_valid_i && (store_i.dst.space == SPACE_PAIR);
   assign store_current = store_i.gen == ctx_gen_i[store_i.ctx*GEN_W+:GEN_W];
-  assign we = store_pair && store_current;
+
+  // POOL PAGE OWNERSHIP
+  // A pool STORE lands only in a page held by its own job. This catches a STORE still in
+  // flight after its job ended and the page went to another job.
+  assign store_slot = store_i.dst.index[PAIR_WORD_W+:PAIR_SLOT_W];
+  assign store_pool = 32'(store_slot) >= POOL_BASE;
+  assign store_page =
+      PAGE_W'(store_slot[PAIR_SLOT_W-1:3] - (PAIR_SLOT_W - 3)'(POOL_BASE / PAGE_PAIRS));
+  assign store_owner = page_owner_i[store_page];
+  assign store_owned = !store_pool || (store_owner.valid && store_owner.ctx == store_i.ctx
+      && store_owner.gen == store_i.gen);
+
+  assign we = store_pair && store_current && store_owned;
 
   // A LOAD in the cycle of a STORE to the same word returns the stored data.
   hbv_ram_1r1w #(
@@ -73,15 +91,34 @@ module hbv_orf_pair
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic [PAIR_SLOT_W-1:0] store_slot;
+  // Owner of a pool slot found by a scan over the pages, not by the slot's bits.
+  function automatic logic held_by(hbv_page_owner_t [POOL_PAGES-1:0] owners,
+                                   logic [PAIR_SLOT_W-1:0] slot, logic [CTX_W-1:0] ctx,
+                                   logic [GEN_W-1:0] gen);
+    int unsigned first;
+    for (int unsigned page = 0; page < POOL_PAGES; page++) begin
+      first = POOL_BASE + page * PAGE_PAIRS;
+      if (32'(slot) >= first && 32'(slot) < first + PAGE_PAIRS)
+        return owners[page].valid && owners[page].ctx == ctx && owners[page].gen == gen;
+    end
+    return 1'b0;
+  endfunction
 
-  assign store_slot = store_i.dst.index[PAIR_WORD_W+:PAIR_SLOT_W];
+  logic store_held;
+
+  assign store_held = held_by(page_owner_i, store_slot, store_i.ctx, store_i.gen);
 
   a_store_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) we |-> index_in_range(store_i.dst.index));
   a_store_own_private :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       we && (32'(store_slot) < PrivateSlots) |-> store_slot[PAIR_SLOT_W-1:1] == (PAIR_SLOT_W - 1)'(store_i.ctx));
+  a_pool_drop_reason :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      store_pair && store_pool && !we |-> !store_current || !store_held);
+  a_pool_owned_lands :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      store_pair && store_pool && store_current && store_held |-> we);
   a_read_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) re_i |-> index_in_range(rd_index_i));
 `endif

@@ -20,36 +20,37 @@ module tb_orf;
   always #5 clk = ~clk;
 
   // DUT PORTS
-  logic                                       mul_issue_valid;
-  hbv_mul_issue_t                             mul_issue;
-  logic                                       lin_issue_valid;
-  hbv_lin_issue_t                             lin_issue;
-  logic                                       leg_issue_valid;
-  hbv_leg_issue_t                             leg_issue;
-  logic                                       leg_ready;
-  logic                                       mul_valid;
-  hbv_mul_req_t                               mul_req;
-  logic                                       lin_valid;
-  hbv_lin_req_t                               lin_req;
-  logic                                       leg_valid;
-  logic                                       leg_lane_ready;
-  hbv_leg_req_t                               leg_req;
-  logic                                       mul_wb_valid;
-  hbv_wb_t                                    mul_wb;
-  logic                                       lin_wb_valid;
-  hbv_wb_t                                    lin_wb;
-  logic                                       store_valid;
-  hbv_store_t                                 store;
-  logic           [         LB_PRODUCERS-1:0] lb_wr_valid;
-  logic           [         LB_PRODUCERS-1:0] lb_wr_ready;
-  hbv_lb_wr_t     [         LB_PRODUCERS-1:0] lb_wr;
-  logic           [MAX_CONTEXTS*LB_SLOTS-1:0] lb_valid;
-  logic                                       const_wr_valid;
-  hbv_const_wr_t                              const_wr;
-  logic           [   MAX_CONTEXTS*GEN_W-1:0] ctx_gen;
-  logic                                       flush_valid;
-  logic           [                CTX_W-1:0] flush_ctx;
-  logic           [         MAX_CONTEXTS-1:0] idle;
+  logic                                        mul_issue_valid;
+  hbv_mul_issue_t                              mul_issue;
+  logic                                        lin_issue_valid;
+  hbv_lin_issue_t                              lin_issue;
+  logic                                        leg_issue_valid;
+  hbv_leg_issue_t                              leg_issue;
+  logic                                        leg_ready;
+  logic                                        mul_valid;
+  hbv_mul_req_t                                mul_req;
+  logic                                        lin_valid;
+  hbv_lin_req_t                                lin_req;
+  logic                                        leg_valid;
+  logic                                        leg_lane_ready;
+  hbv_leg_req_t                                leg_req;
+  logic                                        mul_wb_valid;
+  hbv_wb_t                                     mul_wb;
+  logic                                        lin_wb_valid;
+  hbv_wb_t                                     lin_wb;
+  logic                                        store_valid;
+  hbv_store_t                                  store;
+  logic            [         LB_PRODUCERS-1:0] lb_wr_valid;
+  logic            [         LB_PRODUCERS-1:0] lb_wr_ready;
+  hbv_lb_wr_t      [         LB_PRODUCERS-1:0] lb_wr;
+  logic            [MAX_CONTEXTS*LB_SLOTS-1:0] lb_valid;
+  logic                                        const_wr_valid;
+  hbv_const_wr_t                               const_wr;
+  logic            [   MAX_CONTEXTS*GEN_W-1:0] ctx_gen;
+  logic                                        flush_valid;
+  logic            [                CTX_W-1:0] flush_ctx;
+  logic            [         MAX_CONTEXTS-1:0] idle;
+  hbv_page_owner_t [           POOL_PAGES-1:0] page_owner;
 
   hbv_orf #(
       .Cfg(Cfg)
@@ -76,6 +77,7 @@ module tb_orf;
       .lin_wb_i         (lin_wb),
       .store_valid_i    (store_valid),
       .store_i          (store),
+      .page_owner_i     (page_owner),
       .lb_wr_valid_i    (lb_wr_valid),
       .lb_wr_ready_o    (lb_wr_ready),
       .lb_wr_i          (lb_wr),
@@ -150,6 +152,8 @@ module tb_orf;
   int unsigned same_cycle_reads;
   int unsigned fair_checks;
   int unsigned resets;
+  int unsigned pool_stores;
+  int unsigned owner_drops;  // current generation, page not held
 
   task automatic fail(string what);
     failed++;
@@ -187,11 +191,33 @@ module tb_orf;
     return opnd;
   endfunction
 
+  // Pool words come mostly from pages the context holds.
   function automatic int unsigned random_pair_word(int ctx);
     int unsigned slot;
+    int          held [$];
+    for (int page = 0; page < POOL_PAGES; page++) begin
+      if (page_owner[page].valid && int'(page_owner[page].ctx) == ctx) held.push_back(page);
+    end
     if ($urandom_range(0, 1) == 0) slot = ctx * PRIVATE_PAIRS + $urandom_range(0, 1);
+    else if (held.size() != 0 && $urandom_range(0, 3) != 0)
+      slot = PrivateSlots + held[$urandom_range(
+          0, held.size()-1
+      )] * PAGE_PAIRS + $urandom_range(
+          0, PAGE_PAIRS - 1
+      );
     else slot = PrivateSlots + $urandom_range(0, POOL_PAIRS - 1);
     return (slot << PAIR_WORD_W) | $urandom_range(0, PAIR_WORDS - 1);
+  endfunction
+
+  // A pool STORE lands only in a page held by its context and generation.
+  function automatic bit store_owned(hbv_store_t write);
+    int slot;
+    int page;
+    slot = int'(write.dst.index[PAIR_WORD_W+:PAIR_SLOT_W]);
+    if (slot < PrivateSlots) return 1'b1;
+    page = (slot - PrivateSlots) / PAGE_PAIRS;
+    return page_owner[page].valid && page_owner[page].ctx == write.ctx
+        && page_owner[page].gen == write.gen;
   endfunction
 
   // A live load-buffer slot of the context, or -1.
@@ -274,8 +300,11 @@ module tb_orf;
     if (mul_wb_valid && mul_wb.wr) reg_model[mul_wb.ctx][mul_wb.dst] = mul_wb.data;
     if (lin_wb_valid && lin_wb.wr) reg_model[lin_wb.ctx][lin_wb.dst] = lin_wb.data;
     if (store_valid && store.dst.space == SPACE_PAIR && store.gen == gen_model[store.ctx]) begin
-      pair_model[store.dst.index[PAIR_WORD_W+:PAIR_SLOT_W]][store.dst.index[PAIR_WORD_W-1:0]]
-          = store.data;
+      if (store_owned(store)) begin
+        pair_model[store.dst.index[PAIR_WORD_W+:PAIR_SLOT_W]][store.dst.index[PAIR_WORD_W-1:0]]
+            = store.data;
+        if (int'(store.dst.index[PAIR_WORD_W+:PAIR_SLOT_W]) >= PrivateSlots) pool_stores++;
+      end else owner_drops++;
     end
   endtask
 
@@ -558,6 +587,12 @@ module tb_orf;
     store.data  = value;
   endtask
 
+  task automatic set_owner(int page, bit valid, int ctx, bit [GEN_W-1:0] gen);
+    page_owner[page].valid = valid;
+    page_owner[page].ctx   = CTX_W'(ctx);
+    page_owner[page].gen   = gen;
+  endtask
+
   task automatic set_gen(int ctx, bit [GEN_W-1:0] value);
     gen_model[ctx] = value;
     ctx_gen[ctx*GEN_W+:GEN_W] = value;
@@ -627,7 +662,8 @@ module tb_orf;
     for (int slot = 0; slot < PAIR_SLOTS; slot++) begin
       int owner;
       if (slot < PrivateSlots && slot / PRIVATE_PAIRS >= NumContexts) continue;
-      owner = (slot < PrivateSlots) ? slot / PRIVATE_PAIRS : $urandom_range(0, NumContexts - 1);
+      owner = (slot < PrivateSlots) ? slot / PRIVATE_PAIRS
+          : int'(page_owner[(slot - PrivateSlots) / PAGE_PAIRS].ctx);
       for (int word = 0; word < PAIR_WORDS; word++) begin
         store_word(owner, (slot << PAIR_WORD_W) | word, random_fp(), 1'b0);
         step();
@@ -708,6 +744,69 @@ module tb_orf;
       lin_issue = lin_slot(ctx, LIN_LOAD, make_opnd(SPACE_PAIR, index), make_opnd(SPACE_REG, 0));
       step();
     end
+  endtask
+
+  task automatic load_pair_word(int ctx, int unsigned index);
+    lin_issue_valid = 1'b1;
+    lin_issue = lin_slot(ctx, LIN_LOAD, make_opnd(SPACE_PAIR, index), make_opnd(SPACE_REG, 0));
+    step();
+  endtask
+
+  // Pool STOREs to an owned page, from a stale generation, to a page of another context, to
+  // a free page and to a page still held by the context's earlier generation.
+  task automatic pool_owner_cases();
+    int          ctx;
+    int          other;
+    int          page;
+    int unsigned slot;
+    int unsigned index;
+    fp_t         value;
+    fp_t         kept;
+    ctx   = 1 % NumContexts;
+    other = 2 % NumContexts;
+    page  = 5;
+    slot  = PrivateSlots + page * PAGE_PAIRS + 3;
+    index = (slot << PAIR_WORD_W) | PW_QX;
+    set_owner(page, 1'b1, ctx, gen_model[ctx]);
+
+    value = random_fp();
+    store_word(ctx, index, value, 1'b0);
+    step();
+    load_pair_word(ctx, index);
+    `TB_CHECK(pair_model[slot][PW_QX] == value, "pool STORE to an owned page lands")
+    kept = value;
+
+    // The page is held by the STORE's own generation, so only the generation rule drops it.
+    set_owner(page, 1'b1, ctx, gen_model[ctx] + 1'b1);
+    store_word(ctx, index, random_fp(), 1'b1);
+    step();
+    load_pair_word(ctx, index);
+    `TB_CHECK(pair_model[slot][PW_QX] == kept, "pool STORE of a stale generation is dropped")
+
+    set_owner(page, 1'b1, other, gen_model[other]);
+    store_word(ctx, index, random_fp(), 1'b0);
+    step();
+    load_pair_word(ctx, index);
+    `TB_CHECK(pair_model[slot][PW_QX] == kept, "pool STORE to another context's page is dropped")
+
+    set_owner(page, 1'b0, ctx, gen_model[ctx]);
+    store_word(ctx, index, random_fp(), 1'b0);
+    step();
+    load_pair_word(ctx, index);
+    `TB_CHECK(pair_model[slot][PW_QX] == kept, "pool STORE to a free page is dropped")
+
+    set_owner(page, 1'b1, ctx, gen_model[ctx] - 1'b1);
+    store_word(ctx, index, random_fp(), 1'b0);
+    step();
+    load_pair_word(ctx, index);
+    `TB_CHECK(pair_model[slot][PW_QX] == kept, "pool STORE to a page of an earlier job is dropped")
+
+    set_owner(page, 1'b1, other, gen_model[other]);
+    value = random_fp();
+    store_word(other, index, value, 1'b0);
+    step();
+    load_pair_word(other, index);
+    `TB_CHECK(pair_model[slot][PW_QX] == value, "pool STORE of the new owner lands")
   endtask
 
   // Fill, LOAD, flush, new generation and stale writes of the load buffer.
@@ -891,6 +990,16 @@ module tb_orf;
         leg_issue = leg_offer;
       end
 
+      // Pages change hands now and then, some to no one or to an earlier generation.
+      if (Cfg.has_pairing && $urandom_range(0, 63) == 0) begin
+        int page;
+        int pick;
+        page = $urandom_range(0, POOL_PAGES - 1);
+        pick = $urandom_range(0, 9);
+        ctx  = $urandom_range(0, NumContexts - 1);
+        set_owner(page, pick != 0, ctx, gen_model[ctx] - GEN_W'(pick == 1));
+      end
+
       if (Cfg.has_pairing && $urandom_range(0, 3) == 0) begin
         ctx = $urandom_range(0, NumContexts - 1);
         store_word(ctx, random_pair_word(ctx), random_fp(), $urandom_range(0, 9) == 0);
@@ -944,6 +1053,9 @@ module tb_orf;
       for (int slot = 0; slot < LB_SLOTS; slot++) lb_set[ctx][slot] = 1'b0;
       for (int register = 0; register < NUM_REGS; register++) reg_locked[ctx][register] = 1'b0;
     end
+    for (int page = 0; page < POOL_PAGES; page++) begin
+      set_owner(page, 1'b1, page % NumContexts, gen_model[page%NumContexts]);
+    end
     for (int producer = 0; producer < LB_PRODUCERS; producer++) begin
       producers[producer].active = 1'b0;
       producers[producer].stale_percent = 5;
@@ -981,14 +1093,18 @@ module tb_orf;
     conflict_timing();
     write_read_turnaround();
     if (Cfg.has_pairing) pair_store_cases();
+    if (Cfg.has_pairing) pool_owner_cases();
     load_buffer_cases();
     legendre_cases();
     random_traffic(20000, 12000);
 
     `TB_CHECK(leg_count > 40 && resets == 1, "Legendre requests and the reset were exercised")
     `TB_CHECK(stale_drops > 0 && fair_checks > 0, "stale writes and contention were exercised")
+    `TB_CHECK(!Cfg.has_pairing || (pool_stores > 0 && owner_drops > 0),
+              "pool STOREs landed and were dropped for ownership")
     $display("multiply conflicts %0d, linear conflicts %0d, Legendre %0d, stale drops %0d",
              mul_conflicts, lin_conflicts, leg_count, stale_drops);
+    $display("pool STOREs landed %0d, dropped for ownership %0d", pool_stores, owner_drops);
     wait (ram_done);
     $display("RAM wrapper: %0d checks passed, %0d failed", ram_passed, ram_failed);
     passed += ram_passed;
