@@ -27,6 +27,8 @@ module hbv_pair_pages
   logic            [MAX_CONTEXTS-1:0][MAX_CONTEXTS-1:0] older_q;  // [c][d]: d waited before c
   hbv_page_owner_t [  POOL_PAGES-1:0]                   owner_q;
   hbv_page_map_t                                        map_q;
+  logic            [MAX_CONTEXTS-1:0][PAGE_COUNT_W-1:0] held_count_q;  // pages of each context
+  logic            [PAGE_COUNT_W-1:0]                   free_count_q;
 
   logic                                                 accept;
   logic            [MAX_CONTEXTS-1:0]                   flush_hit;
@@ -37,9 +39,8 @@ module hbv_pair_pages
   logic            [PAGE_COUNT_W-1:0]                   head_pages;
   logic            [  POOL_PAGES-1:0]                   held;
   logic            [  POOL_PAGES-1:0][PAGE_COUNT_W-1:0] rank;  // free pages below this one
-  logic            [PAGE_COUNT_W-1:0]                   free_count;
   logic            [  POOL_PAGES-1:0][      PAGE_W-1:0] free_page;  // k-th free page
-  logic                                                 fits;
+  logic            [MAX_CONTEXTS-1:0]                   fits;
   logic                                                 grant;
   logic            [  POOL_PAGES-1:0]                   take;
   logic            [  POOL_PAGES-1:0]                   released;
@@ -59,19 +60,21 @@ module hbv_pair_pages
     head_ctx   = '0;
     head_gen   = '0;
     head_pages = '0;
+    fits       = '0;
     for (int unsigned c = 0; c < NumContexts; c++) begin
       head[c] = waiting_q[c] && (older_q[c] & waiting_q) == '0;
-      if (head[c]) begin
-        head_ctx   = CTX_W'(c);
-        head_gen   = wait_gen_q[c];
-        head_pages = wait_pages_q[c];
-      end
+      fits[c] = wait_pages_q[c] <= free_count_q;
+      head_ctx |= head[c] ? CTX_W'(c) : '0;
+      head_gen |= head[c] ? wait_gen_q[c] : '0;
+      head_pages |= head[c] ? wait_pages_q[c] : '0;
     end
   end
 
   assign head_valid = head != '0;
 
   // FREE PAGES
+  // The free count is kept in a register, because counting the owners in the grant cycle
+  // left almost no slack on the grant output.
   always_comb begin
     logic [PAGE_COUNT_W-1:0] count;
     count = '0;
@@ -80,7 +83,6 @@ module hbv_pair_pages
       rank[p] = count;
       count   = count + PAGE_COUNT_W'(!held[p]);
     end
-    free_count = count;
 
     free_page = '0;
     for (int unsigned p = 0; p < POOL_PAGES; p++) begin
@@ -92,8 +94,9 @@ module hbv_pair_pages
 
   // GRANT AND RELEASE
   // A flush of the head's own context withdraws it in this cycle, so it is never granted then.
-  assign fits          = head_pages <= free_count;
-  assign grant         = head_valid && fits && !flush_hit[head_ctx];
+  // Every context's request is compared with the free count beside the head search, which
+  // keeps the comparison off the end of the grant path.
+  assign grant         = (head & fits & ~flush_hit) != '0;
   assign grant_valid_o = grant;
   assign grant_o.ctx   = head_ctx;
   assign grant_o.gen   = head_gen;
@@ -136,9 +139,16 @@ module hbv_pair_pages
   // PAGE STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      owner_q <= '0;
-      map_q   <= '0;
+      owner_q      <= '0;
+      map_q        <= '0;
+      held_count_q <= '0;
+      free_count_q <= PAGE_COUNT_W'(POOL_PAGES);
     end else begin
+      free_count_q <= free_count_q - (grant ? head_pages : '0)
+          + (flush_valid_i ? held_count_q[flush_ctx_i] : '0);
+      if (flush_valid_i) held_count_q[flush_ctx_i] <= '0;
+      if (grant) held_count_q[head_ctx] <= head_pages;
+
       for (int unsigned p = 0; p < POOL_PAGES; p++) begin
         if (take[p]) begin
           owner_q[p].valid <= 1'b1;
@@ -245,7 +255,8 @@ module hbv_pair_pages
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       flush_valid_i |-> released == granted_q[flush_ctx_i] && (released & ~held) == '0);
   a_held_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(held) == live_sum);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $countones(held) == live_sum && int'(free_count_q) + $countones(held) == int'(POOL_PAGES));
 `endif
 
 endmodule

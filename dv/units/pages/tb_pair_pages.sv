@@ -324,7 +324,7 @@ module tb_pair_pages;
                                                              test_name))
     for (int p = 0; p < Pages; p++)
       `TB_CHECK(!owner[p].valid, $sformatf("%s: page %0d kept", test_name, p))
-    $display("%-28s done at cycle %0d", test_name, cycle);
+    $display("%s: done at cycle %0d", test_name, cycle);
   endtask
 
   // DIRECTED TESTS
