@@ -194,18 +194,19 @@ module tb_orf;
   // Pool words come mostly from pages the context holds.
   function automatic int unsigned random_pair_word(int ctx);
     int unsigned slot;
+    int          page;
     int          held [$];
-    for (int page = 0; page < POOL_PAGES; page++) begin
+    for (page = 0; page < POOL_PAGES; page++) begin
       if (page_owner[page].valid && int'(page_owner[page].ctx) == ctx) held.push_back(page);
     end
-    if ($urandom_range(0, 1) == 0) slot = ctx * PRIVATE_PAIRS + $urandom_range(0, 1);
-    else if (held.size() != 0 && $urandom_range(0, 3) != 0)
-      slot = PrivateSlots + held[$urandom_range(
-          0, held.size()-1
-      )] * PAGE_PAIRS + $urandom_range(
-          0, PAGE_PAIRS - 1
-      );
-    else slot = PrivateSlots + $urandom_range(0, POOL_PAIRS - 1);
+    if ($urandom_range(0, 1) == 0) begin
+      slot = ctx * PRIVATE_PAIRS + $urandom_range(0, 1);
+    end else if (held.size() != 0 && $urandom_range(0, 3) != 0) begin
+      page = held[$urandom_range(0, held.size()-1)];
+      slot = PrivateSlots + page * PAGE_PAIRS + $urandom_range(0, PAGE_PAIRS - 1);
+    end else begin
+      slot = PrivateSlots + $urandom_range(0, POOL_PAIRS - 1);
+    end
     return (slot << PAIR_WORD_W) | $urandom_range(0, PAIR_WORDS - 1);
   endfunction
 
