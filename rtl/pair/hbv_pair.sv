@@ -187,8 +187,8 @@ module hbv_pair
   localparam int unsigned L_CONJ = L_PLAIN_PAIR + 6;
   localparam int unsigned L_INFINITY = L_CONJ + 4;
   localparam int unsigned L_SQUARE = L_INFINITY + 1;
-  localparam int unsigned L_DBL = L_SQUARE + 26;
-  localparam int unsigned L_ADD = L_DBL + 30;
+  localparam int unsigned L_DBL = L_SQUARE + 64;
+  localparam int unsigned L_ADD = L_DBL + 61;
   localparam int unsigned L_SPARSE = L_ADD + 27;
   localparam int unsigned L_F6MUL = L_SPARSE + 33;
   localparam int unsigned L_FINAL = L_F6MUL + 24;
@@ -197,15 +197,16 @@ module hbv_pair
   localparam int unsigned L_HARD = L_INV_END + 24;
   localparam int unsigned L_TEST = L_HARD + 46;
   localparam int unsigned L_EXPX = L_TEST + 16;
-  localparam int unsigned L_COPY_XY = L_EXPX + 9;
+  localparam int unsigned L_CYCSQR = L_EXPX + 4;
+  localparam int unsigned L_EXPX_END = L_CYCSQR + 36;
+  localparam int unsigned L_COPY_XY = L_EXPX_END + 1;
   localparam int unsigned L_COPY_YX = L_COPY_XY + 7;
   localparam int unsigned L_STORE_X = L_COPY_YX + 7;
   localparam int unsigned L_LOAD_Y = L_STORE_X + 7;
   localparam int unsigned L_CONJ_X = L_LOAD_Y + 7;
   localparam int unsigned L_CONJ_Y = L_CONJ_X + 4;
   localparam int unsigned L_FP12MUL = L_CONJ_Y + 4;
-  localparam int unsigned L_CYCSQR = L_FP12MUL + 38;
-  localparam int unsigned L_FROB1 = L_CYCSQR + 35;
+  localparam int unsigned L_FROB1 = L_FP12MUL + 38;
   localparam int unsigned L_FROB2 = L_FROB1 + 12;
   localparam int unsigned L_END = L_FROB2 + 6;
 
@@ -283,33 +284,75 @@ module hbv_pair
       L_CONJ + 3: i = done();
       L_INFINITY: i = fail(ST_INFINITY);
 
-      // SQUARE f: (a + bw)^2 = (a + b)(a + vb) - t - vt + 2tw with t = ab
-      L_SQUARE + 0:  i = call(L_F6MUL);
-      L_SQUARE + 1:  i = mop2(MOP_FP2_MOV, ST0, R0);
-      L_SQUARE + 2:  i = mop2(MOP_FP2_MOV, ST1, R1);
-      L_SQUARE + 3:  i = mop2(MOP_FP2_MOV, ST2, R2);
-      L_SQUARE + 4:  i = mop2(MOP_FP2_MUL_XI, SV0, FB2);
-      L_SQUARE + 5:  i = mop3(MOP_FP2_ADD, SV0, FA0, SV0);
-      L_SQUARE + 6:  i = mop3(MOP_FP2_ADD, SV1, FA1, FB0);
-      L_SQUARE + 7:  i = mop3(MOP_FP2_ADD, SV2, FA2, FB1);
-      L_SQUARE + 8:  i = mop3(MOP_FP2_ADD, FA0, FA0, FB0);
-      L_SQUARE + 9:  i = mop3(MOP_FP2_ADD, FA1, FA1, FB1);
-      L_SQUARE + 10: i = mop3(MOP_FP2_ADD, FA2, FA2, FB2);
-      L_SQUARE + 11: i = mop2(MOP_FP2_MOV, FB0, SV0);
-      L_SQUARE + 12: i = mop2(MOP_FP2_MOV, FB1, SV1);
-      L_SQUARE + 13: i = mop2(MOP_FP2_MOV, FB2, SV2);
-      L_SQUARE + 14: i = call(L_F6MUL);
-      L_SQUARE + 15: i = mop2(MOP_FP2_X2, FB0, ST0);
-      L_SQUARE + 16: i = mop2(MOP_FP2_X2, FB1, ST1);
-      L_SQUARE + 17: i = mop2(MOP_FP2_X2, FB2, ST2);
-      L_SQUARE + 18: i = mop3(MOP_FP2_SUB, FA0, R0, ST0);
-      L_SQUARE + 19: i = mop2(MOP_FP2_MUL_XI, SV0, ST2);
-      L_SQUARE + 20: i = mop3(MOP_FP2_SUB, FA0, FA0, SV0);
-      L_SQUARE + 21: i = mop3(MOP_FP2_SUB, FA1, R1, ST1);
-      L_SQUARE + 22: i = mop3(MOP_FP2_SUB, FA1, FA1, ST0);
-      L_SQUARE + 23: i = mop3(MOP_FP2_SUB, FA2, R2, ST2);
-      L_SQUARE + 24: i = mop3(MOP_FP2_SUB, FA2, FA2, ST1);
-      L_SQUARE + 25: i = ret();
+      // SQUARE f: (a + bw)^2 = (a + b)(a + vb) - t - vt + 2tw with t = ab, two Karatsuba products
+      L_SQUARE + 0:  i = mop3(MOP_FP2_MUL, V0, FA0, FB0);
+      L_SQUARE + 1:  i = mop3(MOP_FP2_MUL, V1, FA1, FB1);
+      L_SQUARE + 2:  i = mop3(MOP_FP2_MUL, V2, FA2, FB2);
+      L_SQUARE + 3:  i = mop3(MOP_FP2_ADD, SA, FA1, FA2);
+      L_SQUARE + 4:  i = mop3(MOP_FP2_ADD, SB, FB1, FB2);
+      L_SQUARE + 5:  i = mop3(MOP_FP2_MUL, ST0, SA, SB);
+      L_SQUARE + 6:  i = mop3(MOP_FP2_ADD, SA, FA0, FA1);
+      L_SQUARE + 7:  i = mop3(MOP_FP2_ADD, SB, FB0, FB1);
+      L_SQUARE + 8:  i = mop3(MOP_FP2_MUL, ST1, SA, SB);
+      L_SQUARE + 9:  i = mop3(MOP_FP2_ADD, SA, FA0, FA2);
+      L_SQUARE + 10: i = mop3(MOP_FP2_ADD, SB, FB0, FB2);
+      L_SQUARE + 11: i = mop3(MOP_FP2_MUL, ST2, SA, SB);
+
+      L_SQUARE + 12: i = mop2(MOP_FP2_MUL_XI, SV0, FB2);
+      L_SQUARE + 13: i = mop3(MOP_FP2_ADD, SV0, FA0, SV0);
+      L_SQUARE + 14: i = mop3(MOP_FP2_ADD, SV1, FA1, FB0);
+      L_SQUARE + 15: i = mop3(MOP_FP2_ADD, SV2, FA2, FB1);
+      L_SQUARE + 16: i = mop3(MOP_FP2_ADD, FA0, FA0, FB0);
+      L_SQUARE + 17: i = mop3(MOP_FP2_ADD, FA1, FA1, FB1);
+      L_SQUARE + 18: i = mop3(MOP_FP2_ADD, FA2, FA2, FB2);
+      L_SQUARE + 19: i = mop3(MOP_FP2_MUL, W0, FA0, SV0);
+      L_SQUARE + 20: i = mop3(MOP_FP2_MUL, W1, FA1, SV1);
+      L_SQUARE + 21: i = mop3(MOP_FP2_MUL, W2, FA2, SV2);
+      L_SQUARE + 22: i = mop3(MOP_FP2_ADD, W3, FA1, FA2);
+      L_SQUARE + 23: i = mop3(MOP_FP2_ADD, W4, SV1, SV2);
+      L_SQUARE + 24: i = mop3(MOP_FP2_MUL, R0, W3, W4);
+      L_SQUARE + 25: i = mop3(MOP_FP2_ADD, W3, FA0, FA1);
+      L_SQUARE + 26: i = mop3(MOP_FP2_ADD, W4, SV0, SV1);
+      L_SQUARE + 27: i = mop3(MOP_FP2_MUL, R1, W3, W4);
+      L_SQUARE + 28: i = mop3(MOP_FP2_ADD, W3, FA0, FA2);
+      L_SQUARE + 29: i = mop3(MOP_FP2_ADD, W4, SV0, SV2);
+      L_SQUARE + 30: i = mop3(MOP_FP2_MUL, R2, W3, W4);
+
+      L_SQUARE + 31: i = mop3(MOP_FP2_SUB, ST0, ST0, V1);
+      L_SQUARE + 32: i = mop3(MOP_FP2_SUB, ST0, ST0, V2);
+      L_SQUARE + 33: i = mop2(MOP_FP2_MUL_XI, ST0, ST0);
+      L_SQUARE + 34: i = mop3(MOP_FP2_ADD, ST0, ST0, V0);
+      L_SQUARE + 35: i = mop3(MOP_FP2_SUB, ST1, ST1, V0);
+      L_SQUARE + 36: i = mop3(MOP_FP2_SUB, ST1, ST1, V1);
+      L_SQUARE + 37: i = mop2(MOP_FP2_MUL_XI, SA, V2);
+      L_SQUARE + 38: i = mop3(MOP_FP2_ADD, ST1, ST1, SA);
+      L_SQUARE + 39: i = mop3(MOP_FP2_SUB, ST2, ST2, V0);
+      L_SQUARE + 40: i = mop3(MOP_FP2_SUB, ST2, ST2, V2);
+      L_SQUARE + 41: i = mop3(MOP_FP2_ADD, ST2, ST2, V1);
+
+      L_SQUARE + 42: i = mop3(MOP_FP2_SUB, R0, R0, W1);
+      L_SQUARE + 43: i = mop3(MOP_FP2_SUB, R0, R0, W2);
+      L_SQUARE + 44: i = mop2(MOP_FP2_MUL_XI, R0, R0);
+      L_SQUARE + 45: i = mop3(MOP_FP2_ADD, R0, R0, W0);
+      L_SQUARE + 46: i = mop3(MOP_FP2_SUB, R1, R1, W0);
+      L_SQUARE + 47: i = mop3(MOP_FP2_SUB, R1, R1, W1);
+      L_SQUARE + 48: i = mop2(MOP_FP2_MUL_XI, W3, W2);
+      L_SQUARE + 49: i = mop3(MOP_FP2_ADD, R1, R1, W3);
+      L_SQUARE + 50: i = mop3(MOP_FP2_SUB, R2, R2, W0);
+      L_SQUARE + 51: i = mop3(MOP_FP2_SUB, R2, R2, W2);
+      L_SQUARE + 52: i = mop3(MOP_FP2_ADD, R2, R2, W1);
+
+      L_SQUARE + 53: i = mop2(MOP_FP2_X2, FB0, ST0);
+      L_SQUARE + 54: i = mop2(MOP_FP2_X2, FB1, ST1);
+      L_SQUARE + 55: i = mop2(MOP_FP2_X2, FB2, ST2);
+      L_SQUARE + 56: i = mop3(MOP_FP2_SUB, FA0, R0, ST0);
+      L_SQUARE + 57: i = mop2(MOP_FP2_MUL_XI, SV0, ST2);
+      L_SQUARE + 58: i = mop3(MOP_FP2_SUB, FA0, FA0, SV0);
+      L_SQUARE + 59: i = mop3(MOP_FP2_SUB, FA1, R1, ST1);
+      L_SQUARE + 60: i = mop3(MOP_FP2_SUB, FA1, FA1, ST0);
+      L_SQUARE + 61: i = mop3(MOP_FP2_SUB, FA2, R2, ST2);
+      L_SQUARE + 62: i = mop3(MOP_FP2_SUB, FA2, FA2, ST1);
+      L_SQUARE + 63: i = ret();
 
       // DOUBLING STEP of T with its line at P, homogeneous, T scaled by 4
       L_DBL + 0:  i = pair_load(MOP_FP2_LOAD, TX, PW_TX);
@@ -335,13 +378,48 @@ module hbv_pair
       L_DBL + 20: i = mop3(MOP_FP2_MUL, TZ, DB, DH);
       L_DBL + 21: i = mop2(MOP_FP2_SQR, DS, DS);
       L_DBL + 22: i = mop2(MOP_FP2_SQR, DE, DE);
-      L_DBL + 23: i = call(L_SPARSE);
-      L_DBL + 24: i = mop2(MOP_FP2_X2, TX, TX);
-      L_DBL + 25: i = mop2(MOP_FP2_X4, TZ, TZ);
-      L_DBL + 26: i = mop2(MOP_FP2_X4, DE, DE);
-      L_DBL + 27: i = mop2(MOP_FP2_X3, DE, DE);
-      L_DBL + 28: i = mop3(MOP_FP2_SUB, TY, DS, DE);
-      L_DBL + 29: i = ret();
+
+      // line product, as at L_SPARSE
+      L_DBL + 23: i = mop2(MOP_FP2_MUL_XI, XL2, L2);
+      L_DBL + 24: i = mop2(MOP_FP2_MUL_XI, XL3, L3);
+      L_DBL + 25: i = mop3(MOP_FP2_MUL, N0, L0, FA0);
+      L_DBL + 26: i = mop3(MOP_FP2_MUL, N1, L0, FB0);
+      L_DBL + 27: i = mop3(MOP_FP2_MUL, N2, L0, FA1);
+      L_DBL + 28: i = mop3(MOP_FP2_MUL, N3, L0, FB1);
+      L_DBL + 29: i = mop3(MOP_FP2_MUL, N4, L0, FA2);
+      L_DBL + 30: i = mop3(MOP_FP2_MUL, N5, L0, FB2);
+      L_DBL + 31: i = mop3(MOP_FP2_MUL, M0, XL2, FA2);
+      L_DBL + 32: i = mop3(MOP_FP2_MUL, M1, XL2, FB2);
+      L_DBL + 33: i = mop3(MOP_FP2_MUL, M2, L2, FA0);
+      L_DBL + 34: i = mop3(MOP_FP2_MUL, M3, L2, FB0);
+      L_DBL + 35: i = mop3(MOP_FP2_MUL, M4, L2, FA1);
+      L_DBL + 36: i = mop3(MOP_FP2_MUL, M5, L2, FB1);
+      L_DBL + 37: i = mop3(MOP_FP2_ADD, N0, N0, M0);
+      L_DBL + 38: i = mop3(MOP_FP2_ADD, N1, N1, M1);
+      L_DBL + 39: i = mop3(MOP_FP2_ADD, N2, N2, M2);
+      L_DBL + 40: i = mop3(MOP_FP2_ADD, N3, N3, M3);
+      L_DBL + 41: i = mop3(MOP_FP2_ADD, N4, N4, M4);
+      L_DBL + 42: i = mop3(MOP_FP2_ADD, N5, N5, M5);
+      L_DBL + 43: i = mop3(MOP_FP2_MUL, M0, XL3, FB1);
+      L_DBL + 44: i = mop3(MOP_FP2_MUL, M1, XL3, FA2);
+      L_DBL + 45: i = mop3(MOP_FP2_MUL, M2, XL3, FB2);
+      L_DBL + 46: i = mop3(MOP_FP2_MUL, M3, L3, FA0);
+      L_DBL + 47: i = mop3(MOP_FP2_MUL, M4, L3, FB0);
+      L_DBL + 48: i = mop3(MOP_FP2_MUL, M5, L3, FA1);
+      L_DBL + 49: i = mop3(MOP_FP2_ADD, FA0, N0, M0);
+      L_DBL + 50: i = mop3(MOP_FP2_ADD, FB0, N1, M1);
+      L_DBL + 51: i = mop3(MOP_FP2_ADD, FA1, N2, M2);
+      L_DBL + 52: i = mop3(MOP_FP2_ADD, FB1, N3, M3);
+      L_DBL + 53: i = mop3(MOP_FP2_ADD, FA2, N4, M4);
+      L_DBL + 54: i = mop3(MOP_FP2_ADD, FB2, N5, M5);
+
+      // T
+      L_DBL + 55: i = mop2(MOP_FP2_X2, TX, TX);
+      L_DBL + 56: i = mop2(MOP_FP2_X4, TZ, TZ);
+      L_DBL + 57: i = mop2(MOP_FP2_X4, DE, DE);
+      L_DBL + 58: i = mop2(MOP_FP2_X3, DE, DE);
+      L_DBL + 59: i = mop3(MOP_FP2_SUB, TY, DS, DE);
+      L_DBL + 60: i = ret();
 
       // ADDITION STEP of Q to T with its line at P
       L_ADD + 0:  i = pair_load(MOP_FP2_LOAD, QX, PW_QX);
@@ -571,13 +649,13 @@ module hbv_pair
       L_HARD + 35: i = call(L_LOAD_Y);
       L_HARD + 36: i = call(L_FP12MUL);
 
-      // d g^3
+      // d g^3, with Y = g
       L_HARD + 37: i = set_pair(0);
       L_HARD + 38: i = call(L_LOAD_Y);
       L_HARD + 39: i = set_pair(1);
       L_HARD + 40: i = call(L_STORE_X);
       L_HARD + 41: i = call(L_COPY_YX);
-      L_HARD + 42: i = call(L_CYCSQR);
+      L_HARD + 42: i = call(L_FP12MUL);
       L_HARD + 43: i = call(L_FP12MUL);
       L_HARD + 44: i = call(L_LOAD_Y);
       L_HARD + 45: i = call(L_FP12MUL);
@@ -600,16 +678,48 @@ module hbv_pair
       L_TEST + 14: i = done();
       L_TEST + 15: i = fail(ST_INVALID);
 
-      // X = Y^|x| by cyclotomic squarings
+      // X = Y^|x|, one cyclotomic squaring of X per bit, three Fp4 squarings each
       L_EXPX + 0: i = call(L_COPY_YX);
       L_EXPX + 1: i = exp_init(EXP_X_ABS);
-      L_EXPX + 2: i = exp_step(L_EXPX + 8);
-      L_EXPX + 3: i = exp_step(L_EXPX + 8);
-      L_EXPX + 4: i = call(L_CYCSQR);
-      L_EXPX + 5: i = loop(ctrl(SEQ_NOP, 0, 0), 1'b0, L_EXPX + 4);
-      L_EXPX + 6: i = skip_zero(call(L_FP12MUL));
-      L_EXPX + 7: i = jump(L_EXPX + 3);
-      L_EXPX + 8: i = ret();
+      L_EXPX + 2: i = exp_step(L_EXPX_END);
+      L_EXPX + 3: i = exp_step(L_EXPX_END);
+      L_CYCSQR + 0:  i = mop2(MOP_FP2_SQR, W0, XA0);
+      L_CYCSQR + 1:  i = mop2(MOP_FP2_SQR, W1, XB1);
+      L_CYCSQR + 2:  i = mop3(MOP_FP2_MUL, W2, XA0, XB1);
+      L_CYCSQR + 3:  i = mop2(MOP_FP2_SQR, W3, XB0);
+      L_CYCSQR + 4:  i = mop2(MOP_FP2_SQR, W4, XA2);
+      L_CYCSQR + 5:  i = mop3(MOP_FP2_MUL, W5, XB0, XA2);
+      L_CYCSQR + 6:  i = mop2(MOP_FP2_SQR, V0, XA1);
+      L_CYCSQR + 7:  i = mop2(MOP_FP2_SQR, V1, XB2);
+      L_CYCSQR + 8:  i = mop3(MOP_FP2_MUL, V2, XA1, XB2);
+      L_CYCSQR + 9:  i = mop2(MOP_FP2_MUL_XI, W1, W1);
+      L_CYCSQR + 10: i = mop3(MOP_FP2_ADD, W0, W0, W1);
+      L_CYCSQR + 11: i = mop2(MOP_FP2_MUL_XI, W4, W4);
+      L_CYCSQR + 12: i = mop3(MOP_FP2_ADD, W3, W3, W4);
+      L_CYCSQR + 13: i = mop2(MOP_FP2_MUL_XI, V1, V1);
+      L_CYCSQR + 14: i = mop3(MOP_FP2_ADD, V0, V0, V1);
+      L_CYCSQR + 15: i = mop3(MOP_FP2_SUB, XA0, W0, XA0);
+      L_CYCSQR + 16: i = mop2(MOP_FP2_X2, XA0, XA0);
+      L_CYCSQR + 17: i = mop3(MOP_FP2_ADD, XA0, XA0, W0);
+      L_CYCSQR + 18: i = mop2(MOP_FP2_X3, W2, W2);
+      L_CYCSQR + 19: i = mop3(MOP_FP2_ADD, XB1, XB1, W2);
+      L_CYCSQR + 20: i = mop2(MOP_FP2_X2, XB1, XB1);
+      L_CYCSQR + 21: i = mop3(MOP_FP2_SUB, XA1, W3, XA1);
+      L_CYCSQR + 22: i = mop2(MOP_FP2_X2, XA1, XA1);
+      L_CYCSQR + 23: i = mop3(MOP_FP2_ADD, XA1, XA1, W3);
+      L_CYCSQR + 24: i = mop2(MOP_FP2_X3, W5, W5);
+      L_CYCSQR + 25: i = mop3(MOP_FP2_ADD, XB2, XB2, W5);
+      L_CYCSQR + 26: i = mop2(MOP_FP2_X2, XB2, XB2);
+      L_CYCSQR + 27: i = mop2(MOP_FP2_MUL_XI, V2, V2);
+      L_CYCSQR + 28: i = mop2(MOP_FP2_X3, V2, V2);
+      L_CYCSQR + 29: i = mop3(MOP_FP2_ADD, XB0, XB0, V2);
+      L_CYCSQR + 30: i = mop2(MOP_FP2_X2, XB0, XB0);
+      L_CYCSQR + 31: i = mop3(MOP_FP2_SUB, XA2, V0, XA2);
+      L_CYCSQR + 32: i = mop2(MOP_FP2_X2, XA2, XA2);
+      L_CYCSQR + 33: i = loop(mop3(MOP_FP2_ADD, XA2, XA2, V0), 1'b0, L_CYCSQR);
+      L_CYCSQR + 34: i = skip_zero(call(L_FP12MUL));
+      L_CYCSQR + 35: i = jump(L_EXPX + 3);
+      L_EXPX_END: i = ret();
 
       // MOVES OF X AND Y
       L_COPY_XY + 0: i = mop2(MOP_FP2_MOV, YA0, XA0);
@@ -693,43 +803,6 @@ module hbv_pair
       L_FP12MUL + 35: i = mop3(MOP_FP2_ADD, XA1, W1, W3);
       L_FP12MUL + 36: i = mop3(MOP_FP2_ADD, XA2, W2, W4);
       L_FP12MUL + 37: i = ret();
-
-      // CYCLOTOMIC SQUARING of X, three Fp4 squarings
-      L_CYCSQR + 0:  i = mop2(MOP_FP2_SQR, W0, XA0);
-      L_CYCSQR + 1:  i = mop2(MOP_FP2_SQR, W1, XB1);
-      L_CYCSQR + 2:  i = mop3(MOP_FP2_MUL, W2, XA0, XB1);
-      L_CYCSQR + 3:  i = mop2(MOP_FP2_SQR, W3, XB0);
-      L_CYCSQR + 4:  i = mop2(MOP_FP2_SQR, W4, XA2);
-      L_CYCSQR + 5:  i = mop3(MOP_FP2_MUL, W5, XB0, XA2);
-      L_CYCSQR + 6:  i = mop2(MOP_FP2_SQR, V0, XA1);
-      L_CYCSQR + 7:  i = mop2(MOP_FP2_SQR, V1, XB2);
-      L_CYCSQR + 8:  i = mop3(MOP_FP2_MUL, V2, XA1, XB2);
-      L_CYCSQR + 9:  i = mop2(MOP_FP2_MUL_XI, W1, W1);
-      L_CYCSQR + 10: i = mop3(MOP_FP2_ADD, W0, W0, W1);
-      L_CYCSQR + 11: i = mop2(MOP_FP2_MUL_XI, W4, W4);
-      L_CYCSQR + 12: i = mop3(MOP_FP2_ADD, W3, W3, W4);
-      L_CYCSQR + 13: i = mop2(MOP_FP2_MUL_XI, V1, V1);
-      L_CYCSQR + 14: i = mop3(MOP_FP2_ADD, V0, V0, V1);
-      L_CYCSQR + 15: i = mop3(MOP_FP2_SUB, XA0, W0, XA0);
-      L_CYCSQR + 16: i = mop2(MOP_FP2_X2, XA0, XA0);
-      L_CYCSQR + 17: i = mop3(MOP_FP2_ADD, XA0, XA0, W0);
-      L_CYCSQR + 18: i = mop2(MOP_FP2_X3, W2, W2);
-      L_CYCSQR + 19: i = mop3(MOP_FP2_ADD, XB1, XB1, W2);
-      L_CYCSQR + 20: i = mop2(MOP_FP2_X2, XB1, XB1);
-      L_CYCSQR + 21: i = mop3(MOP_FP2_SUB, XA1, W3, XA1);
-      L_CYCSQR + 22: i = mop2(MOP_FP2_X2, XA1, XA1);
-      L_CYCSQR + 23: i = mop3(MOP_FP2_ADD, XA1, XA1, W3);
-      L_CYCSQR + 24: i = mop2(MOP_FP2_X3, W5, W5);
-      L_CYCSQR + 25: i = mop3(MOP_FP2_ADD, XB2, XB2, W5);
-      L_CYCSQR + 26: i = mop2(MOP_FP2_X2, XB2, XB2);
-      L_CYCSQR + 27: i = mop2(MOP_FP2_MUL_XI, V2, V2);
-      L_CYCSQR + 28: i = mop2(MOP_FP2_X3, V2, V2);
-      L_CYCSQR + 29: i = mop3(MOP_FP2_ADD, XB0, XB0, V2);
-      L_CYCSQR + 30: i = mop2(MOP_FP2_X2, XB0, XB0);
-      L_CYCSQR + 31: i = mop3(MOP_FP2_SUB, XA2, V0, XA2);
-      L_CYCSQR + 32: i = mop2(MOP_FP2_X2, XA2, XA2);
-      L_CYCSQR + 33: i = mop3(MOP_FP2_ADD, XA2, XA2, V0);
-      L_CYCSQR + 34: i = ret();
 
       // FROBENIUS of X: conj^k of every coefficient times gamma(k, j)
       L_FROB1 + 0:  i = mop2(MOP_FP2_CONJ, XA0, XA0);

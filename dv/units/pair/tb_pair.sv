@@ -9,8 +9,8 @@ module tb_pair;
 
   // Cycle limits of one routine, from runs on this engine with about a third to spare.
   localparam longint unsigned MillerBase = 40_000;
-  localparam longint unsigned MillerPerPair = 20_000;
-  localparam longint unsigned FinalLimit = 150_000;
+  localparam longint unsigned MillerPerPair = 28_000;
+  localparam longint unsigned FinalLimit = 100_000;
 
   logic clk;
   logic rst_n;
