@@ -450,7 +450,10 @@ module hbv_pair
       L_ADD + 25: i = call(L_SPARSE);
       L_ADD + 26: i = ret();
 
-      // SPARSE PRODUCT f = f (c0 + c2 w^2 + c3 w^3), the wrapped terms scaled by xi
+      // SPARSE PRODUCT f = f (c0 + c2 w^2 + c3 w^3), the wrapped terms scaled by xi.
+      // Products of the three coefficients one by one take 18 products and 14 linear operations,
+      // against 13 and about 29 for the Karatsuba form, which would bind the sequencer and the
+      // linear lane.
       L_SPARSE + 0:  i = mop2(MOP_FP2_MUL_XI, XL2, L2);
       L_SPARSE + 1:  i = mop2(MOP_FP2_MUL_XI, XL3, L3);
       L_SPARSE + 2:  i = mop3(MOP_FP2_MUL, N0, L0, FA0);

@@ -97,6 +97,13 @@ module tb_pair;
   logic            bus_lock;
   longint unsigned cycles;
 
+  // SEQUENCER STEPS, one context advances at most every third cycle
+  longint unsigned steps      [MAX_CONTEXTS];
+
+  always @(posedge clk) begin
+    if (rst_n && u_pair.u_core.advance) steps[u_pair.u_core.ctx] <= steps[u_pair.u_core.ctx] + 1;
+  end
+
   // WATCHDOG, one deadline per context
   longint unsigned deadline   [MAX_CONTEXTS];
   string           activity   [MAX_CONTEXTS];
@@ -294,6 +301,7 @@ module tb_pair;
   task automatic run_case(int unsigned index, int unsigned ctx, logic report);
     longint unsigned miller_cycles;
     longint unsigned final_cycles;
+    longint unsigned miller_steps;
     int unsigned miller_products;
     int unsigned miller_linear;
     int unsigned miller_mops;
@@ -303,6 +311,7 @@ module tb_pair;
     u_exec.clear_context(ctx);
     request_pages(ctx, count);
     write_pairs(ctx, index);
+    steps[ctx] = 0;
 
     run_routine(ctx, RT_PAIR_MILLER, count, MillerBase + MillerPerPair * count, miller_cycles);
     status = u_exec.barrier_fail[ctx] ? u_exec.barrier_status[ctx] : ST_OK;
@@ -320,17 +329,18 @@ module tb_pair;
     miller_products = u_exec.products[ctx];
     miller_linear = u_exec.linear[ctx];
     miller_mops = u_exec.mops[ctx];
+    miller_steps = steps[ctx];
 
     run_routine(ctx, RT_PAIR_FINAL, count, FinalLimit, final_cycles);
     status = u_exec.barrier_fail[ctx] ? u_exec.barrier_status[ctx] : ST_OK;
     check(status == expected_status(index), $sformatf("final status %s", status.name()), index, ctx);
     check(final_matches(ctx, index), "f after the final exponentiation", index, ctx);
     if (report) begin
-      $display("%0d pairs, context %0d: Miller loop %0d cycles (%0d per bit), %0d macro-operations, %0d products, %0d linear slots",
-               count, ctx, miller_cycles, miller_cycles / 63, miller_mops, miller_products,
-               miller_linear);
-      $display("%0d pairs, context %0d: final exponentiation %0d cycles, %0d macro-operations, %0d products, %0d linear slots",
-               count, ctx, final_cycles, u_exec.mops[ctx] - miller_mops,
+      $display("%0d pairs, context %0d: Miller loop %0d cycles (%0d per bit), %0d sequencer steps, %0d macro-operations, %0d products, %0d linear slots",
+               count, ctx, miller_cycles, miller_cycles / 63, miller_steps, miller_mops,
+               miller_products, miller_linear);
+      $display("%0d pairs, context %0d: final exponentiation %0d cycles, %0d sequencer steps, %0d macro-operations, %0d products, %0d linear slots",
+               count, ctx, final_cycles, steps[ctx] - miller_steps, u_exec.mops[ctx] - miller_mops,
                u_exec.products[ctx] - miller_products, u_exec.linear[ctx] - miller_linear);
     end
     flush_context(ctx);
@@ -397,7 +407,10 @@ module tb_pair;
     flush_ctx = '0;
     page_req_valid = 1'b0;
     page_req = '0;
-    for (int unsigned c = 0; c < MAX_CONTEXTS; c++) deadline[c] = 0;
+    for (int unsigned c = 0; c < MAX_CONTEXTS; c++) begin
+      deadline[c] = 0;
+      steps[c] = 0;
+    end
     rst_n = 1'b0;
 
     for (int unsigned k = 0; k < NUM_CONSTS; k++) begin

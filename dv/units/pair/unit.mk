@@ -5,17 +5,12 @@ PAIR_PAGES_FILE = $(firstword $(wildcard rtl/pair/hbv_pair_pages.sv) dv/units/pa
 PAIR_TB_FILES = rtl/pkg/hbv_pkg.sv $(shell grep -hv '^//' rtl/seq/seq.f) $(PAIR_PAGES_FILE) \
 	rtl/pair/hbv_pair.sv rtl/orf/hbv_const_rom.sv dv/units/map/tb_field_exec.sv dv/units/pair/tb_pair.sv
 
-.PHONY: test-pair-long
-
-$(BUILD)/pair/obj/Vtb_pair: $(PAIR_TB_FILES)
+# The 128-pair cases take the whole pool, so they run after the others on one context.
+test-pair: $(PAIR_TB_FILES) dv/units/pair/gen_pair_vectors.py
 	@mkdir -p $(BUILD)/pair
 	@echo "pool pages from $(PAIR_PAGES_FILE)"
-	$(VERILATE) --top-module tb_pair -Mdir $(BUILD)/pair/obj $(PAIR_TB_FILES)
-
-test-pair: $(BUILD)/pair/obj/Vtb_pair dv/units/pair/gen_pair_vectors.py
 	$(PYTHON) dv/units/pair/gen_pair_vectors.py --out $(BUILD)/pair/short --seed $(SEED)
-	$(BUILD)/pair/obj/Vtb_pair $(SIM_ARGS) +vectors=$(BUILD)/pair/short +flush
-
-test-pair-long: $(BUILD)/pair/obj/Vtb_pair dv/units/pair/gen_pair_vectors.py
 	$(PYTHON) dv/units/pair/gen_pair_vectors.py --out $(BUILD)/pair/long --seed $(SEED) --long
-	$(BUILD)/pair/obj/Vtb_pair $(SIM_ARGS) +vectors=$(BUILD)/pair/long +workers=1 +report
+	$(VERILATE) --top-module tb_pair -Mdir $(BUILD)/pair/obj $(PAIR_TB_FILES)
+	$(BUILD)/pair/obj/Vtb_pair $(SIM_ARGS) +vectors=$(BUILD)/pair/short +flush
+	$(BUILD)/pair/obj/Vtb_pair $(SIM_ARGS) +vectors=$(BUILD)/pair/long +workers=1
