@@ -11,6 +11,7 @@ module tb_pair;
   localparam longint unsigned MillerBase = 40_000;
   localparam longint unsigned MillerPerPair = 28_000;
   localparam longint unsigned FinalLimit = 100_000;
+  localparam longint unsigned PageLimit = 1_000;  // the cases never wait for a released page
 
   logic clk;
   logic rst_n;
@@ -248,6 +249,8 @@ module tb_pair;
     logic [PAGE_COUNT_W-1:0] pages;
     pages = hbv_pages_for(COUNT_W'(pairs - 1));
     if (pages == '0) return;
+    deadline[ctx] = cycles + PageLimit;
+    activity[ctx] = "page request";
     take_bus();
     page_req_valid = 1'b1;
     page_req = '{ctx: CTX_W'(ctx), gen: '0, pages: pages};
@@ -257,6 +260,7 @@ module tb_pair;
     bus_lock = 1'b0;
     while (!(page_grant_valid && page_grant.ctx == CTX_W'(ctx))) @(posedge clk);
     @(negedge clk);
+    deadline[ctx] = 0;
   endtask
 
   task automatic flush_context(int unsigned ctx);
