@@ -32,8 +32,8 @@ module hbv_pair
 );
 
   // REGISTERS
-  // f in tower form, a = (f0, f2, f4) and b = (f1, f3, f5) with w^2 = v, kept for the final
-  // exponentiation; a and b are also the operands of the Fp6 product
+  // f = a + bw with a = (f0, f2, f4) and b = (f1, f3, f5) over v = w^2, left here for the final
+  // exponentiation. The same registers are the operands of the Fp6 product.
   localparam hbv_opnd_t FA0 = reg_opnd(12);
   localparam hbv_opnd_t FA1 = reg_opnd(14);
   localparam hbv_opnd_t FA2 = reg_opnd(16);
@@ -214,14 +214,15 @@ module hbv_pair
   function automatic hbv_seq_instr_t pair_rom(logic [PC_W-1:0] pc);
     hbv_seq_instr_t i;
     case (32'(pc))
-      // MILLER LOOP: pair count less one in counter 1
+      // MILLER LOOP, pair count less one in counter 1
       L_MILLER + 0: i = set_pair(0);
       L_MILLER + 1: i = set_loop_count(1'b1);
       L_MILLER + 2: i = loop(ctrl(SEQ_NOP, 0, 0), 1'b1, L_MILLER + 3);
       L_MILLER + 3: i = mop2(MOP_MOV, ONE2, K_ONE);
       L_MILLER + 4: i = mop2(MOP_MOV, hi(ONE2), K_ZERO);
 
-      // T = (Qx, Qy, 1) and P.y negated in every pair; P or Q at (0, 0) marks infinity
+      // T = (Qx, Qy, 1) and P.y negated in every pair. Earlier phases end a job whose P or Q is
+      // infinity, so P or Q at (0, 0) here fails the job with INFINITY.
       L_INIT + 0:  i = flag_op(F_BAD, F_BAD, F_BAD, 4'b0000);
       L_INIT + 1:  i = cond(pair_load(MOP_FP2_LOAD, QX, PW_QX), COND_ZERO, F_QX);
       L_INIT + 2:  i = cond(pair_load(MOP_FP2_LOAD, QY, PW_QY), COND_ZERO, F_QY);
@@ -251,7 +252,7 @@ module hbv_pair
       L_START + 8: i = exp_step(L_CONJ);
       L_START + 9: i = jump(L_ENTRY);
 
-      // One digit entry: counter 0 plain bits, then the bit with the addition when the digit is set
+      // one digit entry, counter 0 plain bits and then the bit with the addition when the digit is set
       L_ENTRY + 0: i = exp_step(L_CONJ);
       L_CHECK + 0: i = loop(ctrl(SEQ_NOP, 0, 0), 1'b0, L_PLAIN);
       L_CHECK + 1: i = call(L_SQUARE);
@@ -277,7 +278,7 @@ module hbv_pair
       L_PLAIN_PAIR + 4: i = loop(next_pair(), 1'b1, L_PLAIN_PAIR);
       L_PLAIN_PAIR + 5: i = jump(L_CHECK);
 
-      // x is negative: conjugate once at the end
+      // x is negative, so f is conjugated once at the end
       L_CONJ + 0: i = mop2(MOP_FP2_NEG, FB0, FB0);
       L_CONJ + 1: i = mop2(MOP_FP2_NEG, FB1, FB1);
       L_CONJ + 2: i = mop2(MOP_FP2_NEG, FB2, FB2);
@@ -540,7 +541,7 @@ module hbv_pair
       L_FINAL + 22: i = mop3(MOP_FP2_SUB, W1, W1, R0);
       L_FINAL + 23: i = mop3(MOP_FP2_SUB, W2, W2, R1);
 
-      // inverse of d in Fp6: adjugate over its norm to Fp2
+      // inverse of d in Fp6, adjugate over its norm to Fp2
       L_FINAL + 24: i = mop2(MOP_FP2_SQR, R0, W0);
       L_FINAL + 25: i = mop3(MOP_FP2_MUL, R1, W1, W2);
       L_FINAL + 26: i = mop2(MOP_FP2_SQR, R2, W2);
@@ -610,7 +611,7 @@ module hbv_pair
 
       // HARD PART to the power 3 (p^4 - p^2 + 1) / r = (x - 1)^2 (x + p) (x^2 + p^2 - 1) + 3.
       // The factor 3 is prime to r and leaves the test for one unchanged. Pair 0 keeps g and
-      // pair 1 is spill space; every reload is many operations after its store.
+      // pair 1 is spill space.
       L_HARD + 3: i = set_pair(0);
       L_HARD + 4: i = call(L_STORE_X);
 
@@ -807,7 +808,7 @@ module hbv_pair
       L_FP12MUL + 36: i = mop3(MOP_FP2_ADD, XA2, W2, W4);
       L_FP12MUL + 37: i = ret();
 
-      // FROBENIUS of X: conj^k of every coefficient times gamma(k, j)
+      // FROBENIUS of X, conj^k of every coefficient times gamma(k, j)
       L_FROB1 + 0:  i = mop2(MOP_FP2_CONJ, XA0, XA0);
       L_FROB1 + 1:  i = mop2(MOP_FP2_CONJ, XB0, XB0);
       L_FROB1 + 2:  i = mop2(MOP_FP2_CONJ, XA1, XA1);
