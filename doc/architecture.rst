@@ -93,6 +93,26 @@ bubble. Every array above 4,096 bits sits behind ``hbv_ram_1r1w``, which maps it
 onto the platform's register-file macros. The fixed constant table is a
 generated ROM, committed with its generator.
 
+Pair store
+~~~~~~~~~~
+
+A job numbers its pairs from 0. Pairs 0 and 1 sit in the two private slots of
+its context. Pair k from 2 up sits in slot (k − 2) mod 8 of the ((k − 2) / 8)-th
+pool page granted to the job. Both verify commands put (−g1, signature) in pair
+0 and their data pairs from pair 1 up, so VERIFY_FAST never needs the pool and
+VERIFY_AGG with n records needs ⌈(n − 1) / 8⌉ pages.
+
+Microcode addresses a pair word by the pair number held in the sequencer and
+the word offset. The sequencer turns the pair number into the physical slot
+with the context's page list, which hbv_pair keeps, so the routines never see
+physical slots. A pair slot holds T at words 0 to 5 (homogeneous projective on
+the twist), Q at 6 to 9 (affine on the twist) and P at 10 and 11 (affine in
+G1), all in Montgomery form. hbv_g1 stores P, hbv_g2 stores Q, and hbv_pair
+sets T from Q when the Miller loop starts.
+
+A STORE to a pool slot lands only when its page is held by the STORE's context
+and generation. A STORE from an older generation never lands in any slot.
+
 Scheduler
 ---------
 
