@@ -610,6 +610,7 @@ module hbv_top
       .const_wr_valid_i (const_wr_valid),
       .const_wr_i       (const_wr),
       .ctx_gen_i        (ctx_gen),
+      .page_owner_i     ('0),
       .flush_valid_i    (flush_valid),
       .flush_ctx_i      (flush_ctx),
       .idle_o           (orf_idle)

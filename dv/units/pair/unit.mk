@@ -1,14 +1,11 @@
 UNIT_TESTS += test-pair
 
-# The allocator's own file once it is in rtl/pair, else the testbench stand-in.
-PAIR_PAGES_FILE = $(firstword $(wildcard rtl/pair/hbv_pair_pages.sv) dv/units/pair/tb_pages_standin.sv)
-PAIR_TB_FILES = rtl/pkg/hbv_pkg.sv $(shell grep -hv '^//' rtl/seq/seq.f) $(PAIR_PAGES_FILE) \
-	rtl/pair/hbv_pair.sv rtl/orf/hbv_const_rom.sv dv/units/map/tb_field_exec.sv dv/units/pair/tb_pair.sv
+PAIR_TB_FILES = rtl/pkg/hbv_pkg.sv $(shell grep -hv '^//' rtl/seq/seq.f rtl/pair/pair.f) \
+	rtl/orf/hbv_const_rom.sv dv/units/map/tb_field_exec.sv dv/units/pair/tb_pair.sv
 
 # The 128-pair cases take the whole pool, so they run after the others on one context.
 test-pair: $(PAIR_TB_FILES) dv/units/pair/gen_pair_vectors.py
 	@mkdir -p $(BUILD)/pair
-	@echo "pool pages from $(PAIR_PAGES_FILE)"
 	$(PYTHON) dv/units/pair/gen_pair_vectors.py --out $(BUILD)/pair/short --seed $(SEED)
 	$(PYTHON) dv/units/pair/gen_pair_vectors.py --out $(BUILD)/pair/long --seed $(SEED) --long
 	$(VERILATE) --top-module tb_pair -Mdir $(BUILD)/pair/obj $(PAIR_TB_FILES)
