@@ -113,6 +113,30 @@ sets T from Q when the Miller loop starts.
 A STORE to a pool slot lands only when its page is held by the STORE's context
 and generation. A STORE from an older generation never lands in any slot.
 
+Pool pages
+~~~~~~~~~~
+
+``hbv_pair_pages`` in hbv_pair grants the 16 pool pages. A job asks once, for 1
+to 16 pages, after every key of the job has been checked, and only while it
+holds no page and has no request waiting. A job that needs no page does not ask.
+
+* Requests are granted whole and strictly in the order they were taken, at most
+  one per cycle. A younger request that would fit waits behind an older one
+  that does not, so no request starves.
+* A request taken in cycle t can be granted from cycle t + 1. The owner table
+  and the page list show the new pages from the cycle after the grant. The k-th
+  page of a job is its k-th granted page, in ascending page number.
+* The flush of a context at the end of its job (commit, failure or abort)
+  releases every page it holds and withdraws its waiting request wherever it
+  sits in the queue. Released pages can be granted in the next cycle. A flush of
+  a context that holds nothing has no effect.
+* When the head request would be granted in the cycle its own context is
+  flushed, the flush wins and no page is taken.
+
+A job that holds pages never waits on the pool, so the pool cannot deadlock.
+If H is the longest time a job holds its pages, from grant to flush, a request
+that finds k older requests waiting is granted within (k + 1)(H + 1) cycles.
+
 Scheduler
 ---------
 

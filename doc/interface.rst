@@ -323,7 +323,13 @@ VERIFY_FAST
   e(aggregate key, H(msg)) = e(g1, signature).
 VERIFY_AGG
   For ``count`` pair records, checks that the product of e(key_i, H(msg_i))
-  equals e(g1, signature).
+  equals e(g1, signature). A job of n records with n above 1 needs
+  ⌈(n − 1) / 8⌉ of the 16 pages of the shared pair pool. It takes them only
+  after every key has been checked, and pages are granted in the order jobs ask
+  for them, all or nothing, so a job may wait there for older jobs to finish.
+  A job that asks behind k others is granted its pages within (k + 1)(H + 1)
+  cycles, where H is the longest time a job holds pages (its multi-pairing and
+  final exponentiation).
 
 The map's curve constants, Z and the isogeny coefficients are loaded by the host
 (see Constant table). The block holds no published suite constants.
