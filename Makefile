@@ -15,9 +15,20 @@ RTL_FILES = $(wildcard rtl/*/*.sv rtl/*/*.f)
 
 # SIMULATION
 # Random initial state of every variable, assertions on, fixed seeds.
-VERILATE = $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
-	--x-assign unique --x-initial unique -Werror-USERERROR -Werror-USERFATAL -Irtl/pkg
+VERILATE = $(VERILATOR) --binary --timing --assert --verilate-jobs $(JOBS) -Wno-fatal -Wno-lint \
+	-Wno-style --x-assign unique --x-initial unique -Werror-USERERROR -Werror-USERFATAL -Irtl/pkg \
+	-MAKEFLAGS "$(SIM_CXX_FLAGS)"
 SIM_ARGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# The C++ of a simulator build takes its jobs from this make's job server, so `make -jN` bounds
+# all compiles together; a build under plain `make` compiles one file at a time. The code is built
+# for the generic x86-64 target, never for the build host, and goes through ccache where the
+# machine has one. The cache is shared by every build folder, mutant copies included, so the
+# runtime library and unchanged modules are compiled once.
+SIM_CXX_FLAGS = OPT_FAST=-Os OPT_SLOW= OPT_GLOBAL=-Os CXXFLAGS=-march=x86-64
+OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export OBJCACHE CCACHE_DIR
 
 ELAB_TOPS ?= hbv_top
 

@@ -5,7 +5,10 @@ set -uo pipefail
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 work=${BUILD:-build}/mutants
-parallel=${MUTANT_PARALLEL:-4}
+build_jobs=${MUTANT_JOBS:-2}
+parallel=${MUTANT_PARALLEL:-$(( $(nproc) / build_jobs > 0 ? $(nproc) / build_jobs : 1 ))}
+# Every copy compiles through one cache, so only the C++ of the changed module is built anew.
+export CCACHE_DIR=${CCACHE_DIR:-$(realpath -m "${BUILD:-build}")/ccache}
 mkdir -p "$work"
 units=" $* "
 
@@ -20,7 +23,7 @@ run_one() {
     return 2
   fi
   OLD="$old" NEW="$new" LINE="$line" perl -i -pe 'if ($. == $ENV{LINE}) { $_ = $ENV{NEW} . "\n" }' "$copy/$file"
-  timeout "${MUTANT_TIMEOUT:-900}" make -C "$copy" --no-print-directory BUILD=build JOBS=2 "$target" > "$copy/run.log" 2>&1
+  timeout "${MUTANT_TIMEOUT:-900}" make -C "$copy" --no-print-directory -j"$build_jobs" BUILD=build JOBS="$build_jobs" "$target" > "$copy/run.log" 2>&1
   local status=$?
   if [[ $status -eq 0 ]]; then
     echo "$id SURVIVED: $file:$line ($target)"
@@ -39,7 +42,7 @@ run_one() {
   return 0
 }
 export -f run_one
-export work
+export work build_jobs
 
 rows=$(grep -v -e '^#' -e '^id' "$table" | while IFS=$'\t' read -r id unit file line kind old new target; do
   [[ "$units" == "  " || "$units" == *" $unit "* ]] || continue

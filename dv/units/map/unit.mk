@@ -4,15 +4,19 @@ SEQ_TB_FILES = rtl/pkg/hbv_pkg.sv $(shell grep -hv '^//' rtl/seq/seq.f) dv/units
 MAP_TB_FILES = rtl/pkg/hbv_pkg.sv $(shell grep -hv '^//' rtl/seq/seq.f rtl/map/map.f rtl/g2/g2.f) \
 	rtl/orf/hbv_const_rom.sv dv/units/map/tb_field_exec.sv dv/units/map/tb_map.sv
 
-test-seq: $(SEQ_TB_FILES) rtl/seq/gen_exp_rom.py
+$(BUILD)/seq/obj/Vtb_seq: $(SEQ_TB_FILES)
 	@mkdir -p $(BUILD)/seq
+	$(VERILATE) --top-module tb_seq -Mdir $(BUILD)/seq/obj $(SEQ_TB_FILES)
+
+test-seq: $(BUILD)/seq/obj/Vtb_seq rtl/seq/gen_exp_rom.py
 	$(PYTHON) rtl/seq/gen_exp_rom.py --out $(BUILD)/seq/hbv_exp_rom_pkg.sv
 	cmp $(BUILD)/seq/hbv_exp_rom_pkg.sv rtl/seq/hbv_exp_rom_pkg.sv
-	$(VERILATE) --top-module tb_seq -Mdir $(BUILD)/seq/obj $(SEQ_TB_FILES)
 	$(BUILD)/seq/obj/Vtb_seq $(SIM_ARGS)
 
-test-map: $(MAP_TB_FILES) dv/units/map/gen_map_vectors.py dv/tests/cases/loaded_consts.hex
+$(BUILD)/map/obj/Vtb_map: $(MAP_TB_FILES)
 	@mkdir -p $(BUILD)/map
-	$(PYTHON) dv/units/map/gen_map_vectors.py --out $(BUILD)/map --seed $(SEED)
 	$(VERILATE) --top-module tb_map -Mdir $(BUILD)/map/obj $(MAP_TB_FILES)
+
+test-map: $(BUILD)/map/obj/Vtb_map dv/units/map/gen_map_vectors.py dv/tests/cases/loaded_consts.hex
+	$(PYTHON) dv/units/map/gen_map_vectors.py --out $(BUILD)/map --seed $(SEED)
 	$(BUILD)/map/obj/Vtb_map $(SIM_ARGS) +vectors=$(BUILD)/map

@@ -1,14 +1,5 @@
 SCHED_TB_DIR := dv/units/sched
 SCHED_SOURCES = rtl/pkg/hbv_pkg.sv $(shell grep -v '^//' rtl/sched/sched.f) $(SCHED_TB_DIR)/tb_sched.sv
-SCHED_RUNS = \
-	"+mode=random +seed=$(SEED)" \
-	"+mode=random +flush=300 +seed=$$(( $(SEED) + 1 ))" \
-	"+mode=turn +seed=$(SEED)" \
-	"+mode=chain +kind=fp +ops=300 +seed=$(SEED)" \
-	"+mode=chain +kind=fp2 +ops=300 +seed=$(SEED)" \
-	"+mode=hold +ops=600 +seed=$(SEED)" \
-	"+mode=hold +kind=fp2 +ops=600 +seed=$(SEED)"
-
 UNIT_TESTS += test-sched
 
 # The default build matches the write-through operand store. The second build checks the
@@ -30,9 +21,22 @@ define sched_runs
 	done
 endef
 
-.PHONY: test-sched test-sched-old-read
-test-sched: $(BUILD)/sched/write_through/Vtb_sched
-	$(call sched_runs,$<)
+# Each run of the default build is a target of its own, so the runs can go side by side.
+SCHED_RUN_NAMES = random flush turn chain-fp chain-fp2 hold hold-fp2
+SCHED_ARGS_random = +mode=random +seed=$(SEED)
+SCHED_ARGS_flush = +mode=random +flush=300 +seed=$$(( $(SEED) + 1 ))
+SCHED_ARGS_turn = +mode=turn +seed=$(SEED)
+SCHED_ARGS_chain-fp = +mode=chain +kind=fp +ops=300 +seed=$(SEED)
+SCHED_ARGS_chain-fp2 = +mode=chain +kind=fp2 +ops=300 +seed=$(SEED)
+SCHED_ARGS_hold = +mode=hold +ops=600 +seed=$(SEED)
+SCHED_ARGS_hold-fp2 = +mode=hold +kind=fp2 +ops=600 +seed=$(SEED)
+SCHED_RUNS = $(foreach run,$(SCHED_RUN_NAMES),"$(SCHED_ARGS_$(run))")
+
+.PHONY: test-sched test-sched-old-read $(addprefix test-sched-run-,$(SCHED_RUN_NAMES))
+test-sched: $(addprefix test-sched-run-,$(SCHED_RUN_NAMES))
+
+$(addprefix test-sched-run-,$(SCHED_RUN_NAMES)): test-sched-run-%: $(BUILD)/sched/write_through/Vtb_sched
+	$< $(SIM_ARGS) $(SCHED_ARGS_$*)
 
 test-sched-old-read: $(BUILD)/sched/old_read/Vtb_sched
 	$(call sched_runs,$<)

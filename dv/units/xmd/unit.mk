@@ -1,10 +1,13 @@
 UNIT_TESTS += test-xmd
 
 XMD_BUILD = $(BUILD)/xmd
+XMD_SIM = $(XMD_BUILD)/obj/tb_xmd
 
-test-xmd:
+$(XMD_SIM): dv/units/xmd/tb_xmd.sv $(RTL_FILES)
 	@mkdir -p $(XMD_BUILD)
-	$(PYTHON) dv/units/xmd/xmd_vectors.py --seed $(SEED) --out $(XMD_BUILD)
 	$(VERILATE) --top-module tb_xmd -Mdir $(XMD_BUILD)/obj -o tb_xmd \
 		rtl/pkg/hbv_pkg.sv -f rtl/common/common.f -f rtl/xmd/xmd.f dv/units/xmd/tb_xmd.sv
-	$(XMD_BUILD)/obj/tb_xmd $(SIM_ARGS) +vectors=$(XMD_BUILD)
+
+test-xmd: $(XMD_SIM)
+	$(PYTHON) dv/units/xmd/xmd_vectors.py --seed $(SEED) --out $(XMD_BUILD)
+	$(XMD_SIM) $(SIM_ARGS) +vectors=$(XMD_BUILD)
