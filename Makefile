@@ -17,13 +17,13 @@ RTL_FILES = $(wildcard rtl/*/*.sv rtl/*/*.f)
 # Random initial state of every variable, assertions on, fixed seeds.
 VERILATE = $(VERILATOR) --binary --timing --assert --verilate-jobs $(JOBS) -Wno-fatal -Wno-lint \
 	-Wno-style --x-assign unique --x-initial unique -Werror-USERERROR -Werror-USERFATAL -Irtl/pkg \
-	-MAKEFLAGS "$(SIM_CXX_FLAGS)"
+	-MAKEFLAGS "$(SIM_CXX_FLAGS)" $(if $(filter -j%,$(MAKEFLAGS)),,--build-jobs $(JOBS))
 SIM_ARGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-# The C++ of a simulator build takes its jobs from this make's job server, so `make -jN` bounds
-# all compiles together; a build under plain `make` compiles one file at a time. The code is built
-# for the generic x86-64 target, never for the build host, and goes through ccache where the
-# machine has one. The cache is shared by every build folder, mutant copies included, so the
+# Under `make -jN` the C++ of a simulator build takes its jobs from this make's job server, so N
+# bounds all compiles together; under plain `make` a build compiles JOBS files at once. The code
+# is built for the generic x86-64 target, never for the build host, and goes through ccache where
+# the machine has one. The cache is shared by every build folder, mutant copies included, so the
 # runtime library and unchanged modules are compiled once.
 SIM_CXX_FLAGS = OPT_FAST=-Os OPT_SLOW= OPT_GLOBAL=-Os CXXFLAGS=-march=x86-64
 OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
