@@ -60,6 +60,28 @@ def g2_of_order(order, rng):
         return point
 
 
+def g1_torsion_point(prime, rng):
+    """A point of the highest order prime^k that a random point gives, with that order."""
+    assert G1_COFACTOR % prime == 0
+    cofactor = G1_ORDER
+    while cofactor % prime == 0:
+        cofactor //= prime
+    while True:
+        point = G1.mul(random_g1_point(rng), cofactor)
+        if point is None:
+            continue
+        order = 1
+        probe = point
+        while probe is not None:
+            probe = G1.mul(probe, prime)
+            order *= prime
+        return point, order
+
+
+# Prime factors of the G1 cofactor (x - 1)^2 / 3, with their exponents.
+G1_COFACTOR_FACTORS = {3: 1, 11: 2, 10177: 2, 859267: 2, 52437899: 2}
+
+
 def g1_x_off_curve(rng):
     while True:
         x = rng.randrange(P)

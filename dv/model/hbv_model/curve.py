@@ -229,5 +229,114 @@ def g2_clear_cofactor(point):
     return E2.add(E2.add(t1, t2), t3)
 
 
-# Cube root of unity in Fp used by the G1 endomorphism sigma(x, y) = (beta x, y).
+G2_GEN = (
+    (0x024AA2B2F08F0A91260805272DC51051C6E47AD4FA403B02B4510B647AE3D1770BAC0326A805BBEFD48056C8C121BDB8,
+     0x13E02B6052719F607DACD3A088274F65596BD0D09920B61AB5DA61BBDC7F5049334CF11213945D57E5AC7D055D042B7E),
+    (0x0CE5D527727D6E118CC9CDC6DA2E351AADFD9BAA8CBDD3A76D429A695160D12C923AC9CC3BACA289E193548608B82801,
+     0x0606C4A02EA734CC32ACD2B02BC28B99CB3E287E85A763AF267492AB572E99AB3F370D275CEC1DA1AAA9075FF05F79BE),
+)
+
+# G1 ENDOMORPHISM
+# sigma(x, y) = (beta x, y) with beta = 2^((p-1)/3), one of the two primitive cube roots of
+# unity in Fp. With this beta, sigma acts on G1 as -[x^2]. The other root, beta^2, gives
+# the eigenvalue x^2 - 1 instead.
+
 BETA = pow(2, (P - 1) // 3, P)
+SIGMA_EIGENVALUE = -X_PARAM**2 % R_ORDER
+SUBGROUP_LADDER_SCALAR = X_PARAM**2
+
+
+def sigma(point):
+    if point is None:
+        return None
+    return (BETA * point[0] % P, point[1])
+
+
+def ladder_incomplete(curve, point, k):
+    """[k]P by double-and-add with plain Jacobian formulas and no special cases, k > 0.
+
+    Once the accumulator reaches infinity its Z stays zero, as in a ladder that has no
+    complete formulas.
+    """
+    F = curve.F
+    x2, y2 = point
+    acc = (x2, y2, F.one)
+    for bit in bin(k)[3:]:
+        X, Y, Z = acc
+        yy = F.sqr(Y)
+        s = F.mul(F.small(4), F.mul(X, yy))
+        m = F.mul(F.small(3), F.sqr(X))
+        x3 = F.sub(F.sqr(m), F.add(s, s))
+        acc = (x3, F.sub(F.mul(m, F.sub(s, x3)), F.mul(F.small(8), F.sqr(yy))), F.mul(F.add(Y, Y), Z))
+        if bit == "1":
+            X, Y, Z = acc
+            zz = F.sqr(Z)
+            h = F.sub(F.mul(x2, zz), X)
+            rr = F.sub(F.mul(y2, F.mul(Z, zz)), Y)
+            hh = F.sqr(h)
+            hhh = F.mul(h, hh)
+            v = F.mul(X, hh)
+            x3 = F.sub(F.sub(F.sqr(rr), hhh), F.add(v, v))
+            acc = (x3, F.sub(F.mul(rr, F.sub(v, x3)), F.mul(Y, hhh)), F.mul(Z, h))
+    return acc
+
+
+def g1_subgroup_by_sigma(point):
+    """sigma(P) == -[x^2]P, failing whenever the ladder ends at Z = 0.
+
+    The x = 0 point of order 3 and the other small-order points reach infinity inside the
+    ladder, and a ladder without complete formulas then ends at Z = 0.
+    """
+    ladder = ladder_incomplete(G1, point, SUBGROUP_LADDER_SCALAR)
+    if ladder[2] == 0:
+        return False
+    return sigma(point) == G1.neg(G1.from_jacobian(ladder))
+
+# COMPLETE ADDITION ON G1
+# Homogeneous projective (X : Y : Z), infinity (0 : 1 : 0). The formulas have no exceptional
+# case for a = 0, so a repeated key and keys summing to infinity need no branch.
+
+B3_G1 = 3 * B_G1
+
+
+def g1_to_projective(point):
+    return (0, 1, 0) if point is None else (point[0], point[1], 1)
+
+
+def g1_from_projective(point):
+    X, Y, Z = point
+    if Z == 0:
+        return None
+    z_inv = pow(Z, -1, P)
+    return (X * z_inv % P, Y * z_inv % P)
+
+
+def g1_add_complete(p1, p2):
+    X1, Y1, Z1 = p1
+    X2, Y2, Z2 = p2
+    t0 = X1 * X2 % P
+    t1 = Y1 * Y2 % P
+    t2 = Z1 * Z2 % P
+    t3 = ((X1 + Y1) * (X2 + Y2) - t0 - t1) % P
+    t4 = ((Y1 + Z1) * (Y2 + Z2) - t1 - t2) % P
+    y3 = ((X1 + Z1) * (X2 + Z2) - t0 - t2) % P
+    t0 = 3 * t0 % P
+    t2 = B3_G1 * t2 % P
+    z3 = (t1 + t2) % P
+    t1 = (t1 - t2) % P
+    y3 = B3_G1 * y3 % P
+    x3 = (t3 * t1 - t4 * y3) % P
+    y3 = (y3 * t0 + t1 * z3) % P
+    z3 = (z3 * t4 + t0 * t3) % P
+    return (x3, y3, z3)
+
+
+def g1_aggregate_tree(points):
+    """Sum of affine keys by a balanced tree of complete additions, as affine or None."""
+    level = [g1_to_projective(point) for point in points]
+    while len(level) > 1:
+        pairs = [g1_add_complete(level[k], level[k + 1]) for k in range(0, len(level) - 1, 2)]
+        if len(level) % 2:
+            pairs.append(level[-1])
+        level = pairs
+    return g1_from_projective(level[0]) if level else None

@@ -1,7 +1,7 @@
 import functools
 
 from . import field as fd
-from .curve import E2, G1, g2_subgroup_by_psi
+from .curve import E2, G1, g1_subgroup_by_sigma, g2_subgroup_by_psi
 from .field import P
 
 
@@ -167,7 +167,9 @@ def decode_g1_key(data, trusted_affine):
     if parsed is None:
         raise DecodeError(Status.INFINITY, "key is the point at infinity")
     point = decompress_g1(parsed)
-    if not G1.in_subgroup(point):
+    in_subgroup = g1_subgroup_by_sigma(point)
+    assert in_subgroup == G1.in_subgroup(point)
+    if not in_subgroup:
         raise DecodeError(Status.NOT_IN_SUBGROUP, "key is outside the order-r subgroup")
     return point
 
