@@ -82,3 +82,57 @@ def test_fp12_inverse_and_frobenius(rng):
         assert fd.f12_frobenius(a) == fd.f12_pow(a, P)
         assert fd.f12_frobenius(a, 2) == fd.f12_frobenius(fd.f12_frobenius(a))
         assert fd.f12_conj(a) == fd.f12_frobenius(a, 6)
+
+
+# FP12 AGAINST GALOIS
+# galois cannot build GF(p^12) in reasonable time (its construction did not finish in five
+# minutes), so the cross-check uses galois polynomials over GF(p) modulo the minimal
+# polynomial of w. From w^6 = 1 + i and i^2 = -1 it is x^12 - 2x^6 + 2, and
+# sum (a_k + b_k i) w^k maps to sum (a_k - b_k) w^k + b_k w^(k+6).
+
+MODULUS = galois.Poly([1, 0, 0, 0, 0, 0, P - 2, 0, 0, 0, 0, 0, 2], field=GF)
+
+
+def _to_poly(a):
+    coefficients = [0] * 12
+    for k, (c0, c1) in enumerate(a):
+        coefficients[k] = (c0 - c1) % P
+        coefficients[k + 6] = c1
+    return galois.Poly(coefficients, field=GF, order="asc")
+
+
+def _compose(a, image):
+    """a(image) modulo the modulus, which is a^(p^k) when image is x^(p^k)."""
+    acc = galois.Poly([0], field=GF)
+    for c in a.coeffs:
+        acc = (acc * image + galois.Poly([c], field=GF)) % MODULUS
+    return acc
+
+
+def test_fp12_modulus_is_irreducible(rng):
+    assert MODULUS.is_irreducible()
+    w = _to_poly([fd.F2_ZERO, fd.F2_ONE] + [fd.F2_ZERO] * 4)
+    assert pow(w, 6, MODULUS) == _to_poly(fd.f12_from_fp2(fd.XI))
+    assert _to_poly(fd.f12_from_fp2((0, 1))) ** 2 % MODULUS == _to_poly(fd.f12_from_fp2(fd.f2(-1)))
+
+
+def test_fp12_against_galois(rng):
+    x = galois.Poly([1, 0], field=GF)
+    frobenius = {1: pow(x, P, MODULUS)}
+    frobenius[2] = _compose(frobenius[1], frobenius[1])
+    frobenius[3] = _compose(frobenius[2], frobenius[1])
+    frobenius[6] = _compose(frobenius[3], frobenius[3])
+    assert frobenius[6] == (-x) % MODULUS
+    sparse = [(rng.randrange(P), rng.randrange(P)), fd.F2_ZERO, (rng.randrange(P), 0), (rng.randrange(P), 5),
+              fd.F2_ZERO, fd.F2_ZERO]
+    elements = [_random_f12(rng) for _ in range(6)] + [sparse, fd.f12_one()]
+    for a, b in zip(elements, elements[1:] + elements[:1]):
+        pa, pb = _to_poly(a), _to_poly(b)
+        assert _to_poly(fd.f12_mul(a, b)) == pa * pb % MODULUS
+        assert _to_poly(fd.f12_sqr(a)) == pa * pa % MODULUS
+        gcd, inverse, _ = galois.egcd(pa, MODULUS)
+        assert gcd == galois.Poly([1], field=GF)
+        assert _to_poly(fd.f12_inv(a)) == inverse % MODULUS
+        for power in (1, 2, 3, 6):
+            assert _to_poly(fd.f12_frobenius(a, power)) == _compose(pa, frobenius[power]), power
+        assert _to_poly(fd.f12_conj(a)) == _compose(pa, frobenius[6])
