@@ -252,6 +252,49 @@ def sgn0_mismatch_u_values(count, seed=1, table=None):
     return rows
 
 
+def isogeny_kernel_x(table=None):
+    """Roots in Fp2 of the isogeny's x denominator x^2 + k(2,1) x + k(2,0)."""
+    table = table or cs.derive()
+    k20, k21 = table.xden
+    half = pow(2, -1, P)
+    root = fd.f2_sqrt(fd.f2_sub(fd.f2_sqr(k21), fd.f2_mul_fp(k20, 4)))
+    if root is None:
+        return []
+    return sorted({fd.f2_mul_fp(fd.f2_sub(sign, k21), half) for sign in (root, fd.f2_neg(root))})
+
+
+def kernel_candidate_u_values(table=None):
+    """(u, candidate) for every u whose SWU candidate x1 or x2 is a kernel x.
+
+    With t = Z u^2, x1 = -B/A (1 + 1/(t^2 + t)) and x2 = t x1. Setting either to the kernel
+    x gives a quadratic in t, and u = sqrt(t / Z) where that is a square.
+    """
+    table = table or cs.derive()
+    a, b, z = table.a, table.b, table.z
+    half = pow(2, -1, P)
+    rows = []
+    for kernel_x in isogeny_kernel_x(table):
+        k = fd.f2_neg(fd.f2_div(fd.f2_mul(a, kernel_x), b))  # 1 + 1/tv for x1, (t^2+t+1)/(t+1) for x2
+        one_minus_k = fd.f2_sub(fd.F2_ONE, k)
+        equations = {
+            "x1": (fd.F2_ONE, fd.f2_neg(fd.f2_inv(fd.f2_neg(one_minus_k)))),  # t^2 + t - 1/(k - 1)
+            "x2": (one_minus_k, one_minus_k),  # t^2 + (1 - k) t + (1 - k)
+        }
+        for candidate, (linear, constant) in equations.items():
+            root = fd.f2_sqrt(fd.f2_sub(fd.f2_sqr(linear), fd.f2_mul_fp(constant, 4)))
+            if root is None:
+                continue
+            for sign in (root, fd.f2_neg(root)):
+                t = fd.f2_mul_fp(fd.f2_sub(sign, linear), half)
+                u = fd.f2_sqrt(fd.f2_div(t, z))
+                if u is None:
+                    continue
+                for value in (u, fd.f2_neg(u)):
+                    if (value, candidate) not in rows:
+                        rows.append((value, candidate))
+    return rows
+
+
 # CLI
 
 

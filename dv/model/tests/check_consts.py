@@ -134,16 +134,13 @@ def test_table_layout_and_montgomery_form(rng):
 
 def test_package_indices(rng):
     text = _package_text()
-    if text is None:
-        return
     for name in ("C_SWU_A", "C_SWU_B", "C_SWU_Z", "C_ISO_XNUM", "C_ISO_XDEN", "C_ISO_YNUM", "C_ISO_YDEN", "C_SQRT_C"):
         assert _package_value(text, name) == getattr(cs, name), name
     assert _package_value(text, "CONST_LOADED_BASE") == cs.CONST_LOADED_BASE
 
 
 def _package_text():
-    path = pathlib.Path(__file__).resolve().parents[3] / "rtl" / "pkg" / "hbv_pkg.sv"
-    return path.read_text() if path.exists() else None
+    return (pathlib.Path(__file__).resolve().parents[3] / "rtl" / "pkg" / "hbv_pkg.sv").read_text()
 
 
 def _package_value(text, name):
@@ -191,8 +188,6 @@ def test_checks_catch_corrupted_entries(rng):
 
 def test_package_field_constants(rng):
     text = _package_text()
-    if text is None:
-        return
     values = {name: int(value, 16) for name, value in re.findall(r"localparam fp_t (\w+) = 384'h([0-9a-fA-F]+);", text)}
     assert values["P"] == P
     assert values["MONT_ONE"] == fd.to_mont(1)
@@ -205,3 +200,25 @@ def test_package_field_constants(rng):
             assert fixed[name] == int(index), name
         elif name + ".c0" in fixed:
             assert fixed[name + ".c0"] == int(index), name
+
+
+def test_no_swu_output_in_isogeny_kernel(rng):
+    # The x denominator is (x - xk)^2 with xk in Fp2, but g'(xk) is not a square, so no
+    # point of E2'(Fp2) has x = xk. The map only outputs points of E2'(Fp2), so no u in Fp2
+    # reaches the kernel. E2'(Fp2) has the order of E2(Fp2), which is 1 modulo 3, so it has
+    # no point of order 3 at all.
+    assert h2c.isogeny_kernel_x(TABLE) == [TABLE.kernel_x]
+    assert fd.f2_is_zero(cs.poly_eval(TABLE.xden + [fd.F2_ONE], TABLE.kernel_x))
+    assert fd.f2_is_zero(cs.poly_eval(TABLE.yden + [fd.F2_ONE], TABLE.kernel_x))
+    assert not fd.f2_is_square(TABLE.curve.rhs(TABLE.kernel_x))
+    assert cn.G2_ORDER % 3 == 1
+    assert TABLE.curve.mul(_random_e2prime_point(rng), cn.G2_ORDER) is None
+    # The u values whose x1 or x2 candidate is xk: the map takes the other candidate.
+    rows = h2c.kernel_candidate_u_values(TABLE)
+    assert {candidate for _, candidate in rows} == {"x1", "x2"}
+    for u, _ in rows:
+        trace = {}
+        point = h2c.map_to_curve_sswu(u, TABLE, trace)
+        assert point == h2c.map_to_curve_reference(u, TABLE)
+        assert point[0] != TABLE.kernel_x and TABLE.iso_map(point) is not None
+        assert trace["gx1_square"] == (dict(rows)[u] == "x2")
