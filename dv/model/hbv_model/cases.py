@@ -8,8 +8,9 @@ from . import corners as cn
 from . import encoding as enc
 from . import field as fd
 from . import hash_to_curve as h2c
+from . import pairing as pr
 from . import txn
-from .curve import E2, G1, G1_GEN, g2_clear_cofactor
+from .curve import E2, G1, G1_GEN, G2_GEN, g2_clear_cofactor
 from .encoding import Status
 from .field import P, R_ORDER
 from .txn import Descriptor, HostMemory
@@ -111,28 +112,33 @@ class CaseList:
         return case
 
     def verify_agg(self, name, count, kfmt=txn.KFMT_COMPRESSED, record_override=None, key_override=None,
-                   sig_override=None, swap_messages=False, msg_len=32):
+                   sig_override=None, swap_messages=False, msg_len=32, secrets=None, messages=None, signed=None):
+        """A VERIFY_AGG job. secrets and messages fill the records, and signed, a list of
+        (secret, message), is what the signature covers (the records by default)."""
         case = self.new(name, txn.OPC_VERIFY_AGG, kfmt=kfmt, count=count)
         records = b""
-        signature = None
-        messages = [self.message(msg_len) for _ in range(count)]
+        messages = messages or [self.message(msg_len) for _ in range(count)]
+        secrets = secrets or [self.secret() for _ in range(count)]
+        if signed is None:
+            signed = [(secrets[k], messages[(k + 1) % count] if swap_messages else messages[k]) for k in range(count)]
+        key_size = txn.G1_AFFINE_BYTES if kfmt == txn.KFMT_AFFINE_TRUSTED else txn.G1_COMPRESSED_BYTES
+        stride = max(PAIR_MSG_STRIDE, -(-max(len(m) for m in messages) // 16) * 16)
         for k in range(count):
-            s = self.secret()
-            key_size = txn.G1_AFFINE_BYTES if kfmt == txn.KFMT_AFFINE_TRUSTED else txn.G1_COMPRESSED_BYTES
-            key_data = self.key_bytes(G1.mul(G1_GEN, s), kfmt)
+            key_data = self.key_bytes(G1.mul(G1_GEN, secrets[k]), kfmt)
             if key_override and k in key_override:
                 key_data = key_override[k]
             key_addr = case.put(KEY_OFFSET + key_size * k, key_data)
-            msg_addr = case.put(PAIR_MSG_OFFSET + PAIR_MSG_STRIDE * k, messages[k])
-            length = msg_len
+            msg_addr = case.put(PAIR_MSG_OFFSET + stride * k, messages[k])
+            length = len(messages[k])
             if record_override and k in record_override:
                 length = record_override[k]
             records += txn.pack_pair_record(key_addr, msg_addr, length)
-            signed = messages[(k + 1) % count] if swap_messages else messages[k]
-            hashed = h2c.hash_to_g2(signed, DST_TABLE[DST_MAIN], self.table)
-            signature = E2.add(signature, E2.mul(hashed, s))
         case.desc.key_addr = case.put(RECORD_OFFSET, records)
         if sig_override is None:
+            signature = None
+            for secret, message in signed:
+                hashed = h2c.hash_to_g2(message, DST_TABLE[DST_MAIN], self.table)
+                signature = E2.add(signature, E2.mul(hashed, secret))
             sig_override = enc.g2_compress(signature)
         case.desc.sig_addr = case.put(SIG_OFFSET, sig_override)
         return case
@@ -189,6 +195,9 @@ def directed_cases(cases):
     check_g1("g1_not_on_curve", cn.raw_x_encoding([cn.g1_x_off_curve(rng)], enc.FLAG_C), Status.NOT_ON_CURVE)
     check_g1("g1_x_zero_order_3", enc.g1_compress(cn.G1_ORDER3), Status.NOT_IN_SUBGROUP)
     check_g1("g1_outside_subgroup", enc.g1_compress(cn.g1_outside_subgroup(rng)), Status.NOT_IN_SUBGROUP)
+    order_11, _ = cn.g1_torsion_point(11, rng)
+    check_g1("g1_order_11", enc.g1_compress(order_11), Status.NOT_IN_SUBGROUP)
+    check_g1("g1_order_3_plus_generator", enc.g1_compress(G1.add(cn.G1_ORDER3, G1_GEN)), Status.NOT_IN_SUBGROUP)
 
     # CHECK_G2
     def check_g2(name, data, expected):
@@ -260,6 +269,7 @@ def directed_cases(cases):
     cases.close(case, Status.INVALID)
     case = cases.verify_fast("fast_msg_len_4097", secrets[:1], msg_len=4097)
     cases.close(case, Status.BAD_LENGTH)
+    fast_extra_cases(cases, secrets)
 
     # VERIFY_AGG
     cases.close(cases.verify_agg("agg_1_pair", 1), ok)
@@ -276,6 +286,208 @@ def directed_cases(cases):
     case = cases.verify_agg("agg_count_128", 1)
     case.desc.count = 128
     cases.close(case, Status.INVALID)
+    agg_extra_cases(cases)
+
+
+def _flip_byte(case, addr):
+    case.memory.write(addr, bytes([case.memory.read(addr, 1)[0] ^ 0x01]))
+
+
+def _affine_raw(x, y):
+    return x.to_bytes(48, "big") + y.to_bytes(48, "big")
+
+
+def fast_extra_cases(cases, secrets):
+    rng = cases.rng
+    ok = Status.OK
+    affine = txn.KFMT_AFFINE_TRUSTED
+    key_point = G1.mul(G1_GEN, secrets[3])
+    sig_point = enc.decode_g2_signature(cases.valid_signature())
+    g2_x = cn.g2_x_off_curve(rng)
+
+    # wrong inputs that parse
+    case = cases.verify_fast("fast_wrong_message", secrets[:4])
+    _flip_byte(case, case.desc.msg_addr + 5)
+    cases.close(case, Status.INVALID)
+    case = cases.verify_fast("fast_negated_signature", secrets[:4])
+    good = enc.decode_g2_signature(case.memory.read(case.desc.sig_addr, txn.G2_COMPRESSED_BYTES))
+    case.memory.write(case.desc.sig_addr, enc.g2_compress(E2.neg(good)))
+    cases.close(case, Status.INVALID)
+    cases.close(cases.verify_fast("fast_signature_missing_one_key", secrets[:4],
+                                  sig_secret_delta=R_ORDER - secrets[0]), Status.INVALID)
+
+    # aggregate corners
+    s = secrets[6]
+    cases.close(cases.verify_fast("fast_partial_sum_infinity", [s, R_ORDER - s, secrets[7]]), ok)
+    cases.close(cases.verify_fast("fast_key_and_its_double", [s, 2 * s % R_ORDER]), ok)
+    cases.close(cases.verify_fast("fast_three_keys_sum_to_infinity", [s, secrets[7], (-s - secrets[7]) % R_ORDER]),
+                Status.INFINITY)
+    order3 = enc.g1_uncompressed(cn.G1_ORDER3)
+    cases.close(cases.verify_fast("fast_affine_order_3_keys_sum_to_infinity", secrets[:3], kfmt=affine,
+                                  key_override={0: order3, 1: order3, 2: order3}), Status.INFINITY)
+    cases.close(cases.verify_fast("fast_affine_key_outside_subgroup", secrets[:3], kfmt=affine,
+                                  key_override={1: enc.g1_uncompressed(cn.g1_outside_subgroup(rng))}),
+                Status.INVALID)
+    cases.close(cases.verify_fast("fast_affine_key_order_3", secrets[:3], kfmt=affine, key_override={2: order3}),
+                Status.INVALID)
+
+    # key rejections
+    cases.close(cases.verify_fast("fast_key_not_on_curve", secrets[:4],
+                                  key_override={2: cn.raw_x_encoding([cn.g1_x_off_curve(rng)], enc.FLAG_C)}),
+                Status.NOT_ON_CURVE)
+    cases.close(cases.verify_fast("fast_key_outside_subgroup", secrets[:4],
+                                  key_override={0: enc.g1_compress(cn.g1_outside_subgroup(rng))}),
+                Status.NOT_IN_SUBGROUP)
+    order_11, _ = cn.g1_torsion_point(11, rng)
+    cases.close(cases.verify_fast("fast_key_order_11", secrets[:4], key_override={1: enc.g1_compress(order_11)}),
+                Status.NOT_IN_SUBGROUP)
+    cases.close(cases.verify_fast("fast_key_compression_clear", secrets[:4],
+                                  key_override={3: cn.with_flags(enc.g1_compress(key_point), 0, enc.FLAG_C)}),
+                Status.BAD_FLAGS)
+    cases.close(cases.verify_fast("fast_affine_key_x_equal_p", secrets[:4], kfmt=affine,
+                                  key_override={1: _affine_raw(P, key_point[1])}), Status.X_OUT_OF_RANGE)
+    cases.close(cases.verify_fast("fast_affine_key_y_equal_p", secrets[:4], kfmt=affine,
+                                  key_override={1: _affine_raw(key_point[0], P)}), Status.X_OUT_OF_RANGE)
+    cases.close(cases.verify_fast("fast_affine_key_infinity", secrets[:4], kfmt=affine,
+                                  key_override={3: enc.g1_uncompressed(None)}), Status.INFINITY)
+    cases.close(cases.verify_fast("fast_affine_key_s_set", secrets[:4], kfmt=affine,
+                                  key_override={0: cn.with_flags(enc.g1_uncompressed(key_point), enc.FLAG_S)}),
+                Status.BAD_FLAGS)
+
+    # signature rejections
+    cases.close(cases.verify_fast("fast_signature_compression_clear", secrets[:2],
+                                  sig_override=cn.with_flags(enc.g2_compress(sig_point), 0, enc.FLAG_C)),
+                Status.BAD_FLAGS)
+    cases.close(cases.verify_fast("fast_signature_infinity_sign_set", secrets[:2],
+                                  sig_override=cn.with_flags(cn.INFINITY_G2, enc.FLAG_S)), Status.BAD_FLAGS)
+    cases.close(cases.verify_fast("fast_signature_x_c0_equal_p", secrets[:2],
+                                  sig_override=cn.raw_x_encoding([0, P], enc.FLAG_C)), Status.X_OUT_OF_RANGE)
+    cases.close(cases.verify_fast("fast_signature_not_on_curve", secrets[:2],
+                                  sig_override=cn.raw_x_encoding([g2_x[1], g2_x[0]], enc.FLAG_C)),
+                Status.NOT_ON_CURVE)
+    cases.close(cases.verify_fast("fast_signature_order_13", secrets[:2],
+                                  sig_override=enc.g2_compress(cn.g2_of_order(13, rng))), Status.NOT_IN_SUBGROUP)
+
+    # descriptor and bus
+    for name, slot in (("fast_dst_uncommitted", DST_UNCOMMITTED), ("fast_dst_slot_9", 9)):
+        case = cases.verify_fast(name, secrets[:1])
+        case.desc.dst_slot = slot
+        cases.close(case, Status.BAD_DST)
+    case = cases.verify_fast("fast_msg_read_error", secrets[:2], msg_len=100)
+    case.memory.read_errors.append((case.desc.msg_addr + 80, 4))
+    cases.close(case, Status.BUS_ERROR)
+    case = cases.verify_fast("fast_signature_read_error", secrets[:2])
+    case.memory.read_errors.append((case.desc.sig_addr + 80, 16))
+    cases.close(case, Status.BUS_ERROR)
+
+
+def agg_extra_cases(cases):
+    rng = cases.rng
+    ok = Status.OK
+    affine = txn.KFMT_AFFINE_TRUSTED
+    secret = cases.secret
+    a, b, c = secret(), secret(), secret()
+    m0, m1, m2 = (cases.message(32) for _ in range(3))
+    key_point = G1.mul(G1_GEN, a)
+    sig_point = enc.decode_g2_signature(cases.valid_signature())
+    g2_x = cn.g2_x_off_curve(rng)
+    order3 = enc.g1_uncompressed(cn.G1_ORDER3)
+
+    # wrong inputs that parse
+    case = cases.verify_agg("agg_wrong_message", 3, secrets=[a, b, c], messages=[m0, m1, m2])
+    _flip_byte(case, unpack_record(case, 1)[1] + 7)
+    cases.close(case, Status.INVALID)
+    cases.close(cases.verify_agg("agg_wrong_signature", 3, sig_override=enc.g2_compress(sig_point)), Status.INVALID)
+    cases.close(cases.verify_agg("agg_keys_swapped", 2, secrets=[b, a], messages=[m0, m1],
+                                 signed=[(a, m0), (b, m1)]), Status.INVALID)
+    cases.close(cases.verify_agg("agg_records_reordered", 2, secrets=[b, a], messages=[m1, m0],
+                                 signed=[(a, m0), (b, m1)]), ok)
+    cases.close(cases.verify_agg("agg_pair_left_out_of_signature", 3, secrets=[a, b, c], messages=[m0, m1, m2],
+                                 signed=[(a, m0), (b, m1)]), Status.INVALID)
+
+    # key and message corners
+    cases.close(cases.verify_agg("agg_opposite_keys_same_message_infinity_signature", 2,
+                                 secrets=[a, R_ORDER - a], messages=[m0, m0]), Status.INFINITY)
+    cases.close(cases.verify_agg("agg_opposite_keys_same_message", 2, secrets=[a, R_ORDER - a], messages=[m0, m0],
+                                 sig_override=enc.g2_compress(sig_point)), Status.INVALID)
+    cases.close(cases.verify_agg("agg_keys_sum_to_infinity", 2, secrets=[a, R_ORDER - a], messages=[m0, m1]), ok)
+    cases.close(cases.verify_agg("agg_same_pair_twice", 2, secrets=[a, a], messages=[m0, m0]), ok)
+    cases.close(cases.verify_agg("agg_one_key_127_times", 127, secrets=[b] * 127), ok)
+    cases.close(cases.verify_agg("agg_msg_len_0", 3, msg_len=0), ok)
+    cases.close(cases.verify_agg("agg_msg_len_4096", 2, msg_len=4096), ok)
+    case = cases.verify_agg("agg_desc_msg_len_ignored", 2)
+    case.desc.msg_len = 5000
+    cases.close(case, ok)
+    cases.close(cases.verify_agg("agg_affine_key_outside_subgroup", 3, kfmt=affine,
+                                 key_override={0: enc.g1_uncompressed(cn.g1_outside_subgroup(rng))}),
+                Status.INVALID)
+    cases.close(cases.verify_agg("agg_affine_key_order_3", 3, kfmt=affine, key_override={1: order3}),
+                Status.INVALID)
+
+    # key rejections
+    cases.close(cases.verify_agg("agg_key_compression_clear", 3,
+                                 key_override={1: cn.with_flags(enc.g1_compress(key_point), 0, enc.FLAG_C)}),
+                Status.BAD_FLAGS)
+    cases.close(cases.verify_agg("agg_key_infinity_last_bit", 3, key_override={2: cn.INFINITY_G1[:47] + b"\x01"}),
+                Status.BAD_FLAGS)
+    cases.close(cases.verify_agg("agg_key_x_equal_p", 3, key_override={0: cn.raw_x_encoding([P], enc.FLAG_C)}),
+                Status.X_OUT_OF_RANGE)
+    cases.close(cases.verify_agg("agg_key_not_on_curve", 3,
+                                 key_override={1: cn.raw_x_encoding([cn.g1_x_off_curve(rng)], enc.FLAG_C)}),
+                Status.NOT_ON_CURVE)
+    cases.close(cases.verify_agg("agg_key_order_3", 3, key_override={2: enc.g1_compress(cn.G1_ORDER3)}),
+                Status.NOT_IN_SUBGROUP)
+    cases.close(cases.verify_agg("agg_affine_key_off_curve", 3, kfmt=affine,
+                                 key_override={0: _affine_raw(key_point[0], (key_point[1] + 1) % P)}),
+                Status.NOT_ON_CURVE)
+    cases.close(cases.verify_agg("agg_affine_key_y_equal_p", 3, kfmt=affine,
+                                 key_override={2: _affine_raw(key_point[0], P)}), Status.X_OUT_OF_RANGE)
+    cases.close(cases.verify_agg("agg_affine_key_c_set", 3, kfmt=affine,
+                                 key_override={1: cn.with_flags(enc.g1_uncompressed(key_point), enc.FLAG_C)}),
+                Status.BAD_FLAGS)
+    cases.close(cases.verify_agg("agg_affine_key_infinity", 3, kfmt=affine,
+                                 key_override={1: enc.g1_uncompressed(None)}), Status.INFINITY)
+
+    # signature rejections
+    cases.close(cases.verify_agg("agg_signature_compression_clear", 2,
+                                 sig_override=cn.with_flags(enc.g2_compress(sig_point), 0, enc.FLAG_C)),
+                Status.BAD_FLAGS)
+    cases.close(cases.verify_agg("agg_signature_x_c0_equal_p", 2, sig_override=cn.raw_x_encoding([7, P], enc.FLAG_C)),
+                Status.X_OUT_OF_RANGE)
+    cases.close(cases.verify_agg("agg_signature_x_c1_equal_p", 2, sig_override=cn.raw_x_encoding([P, 7], enc.FLAG_C)),
+                Status.X_OUT_OF_RANGE)
+    cases.close(cases.verify_agg("agg_signature_not_on_curve", 2,
+                                 sig_override=cn.raw_x_encoding([g2_x[1], g2_x[0]], enc.FLAG_C)), Status.NOT_ON_CURVE)
+    cases.close(cases.verify_agg("agg_signature_outside_subgroup", 2,
+                                 sig_override=enc.g2_compress(cn.g2_outside_subgroup(rng))), Status.NOT_IN_SUBGROUP)
+
+    # descriptor and bus
+    for name, slot in (("agg_dst_uncommitted", DST_UNCOMMITTED), ("agg_dst_slot_9", 9)):
+        case = cases.verify_agg(name, 1)
+        case.desc.dst_slot = slot
+        cases.close(case, Status.BAD_DST)
+    for name, field, value in (("agg_count_0", "count", 0), ("agg_kfmt_2", "kfmt", 2), ("agg_kfmt_255", "kfmt", 255)):
+        case = cases.verify_agg(name, 1)
+        setattr(case.desc, field, value)
+        cases.close(case, Status.INVALID)
+    case = cases.verify_agg("agg_record_read_error", 4)
+    case.memory.read_errors.append((case.desc.key_addr + 3 * txn.PAIR_RECORD_BYTES, 16))
+    cases.close(case, Status.BUS_ERROR)
+    case = cases.verify_agg("agg_key_read_error", 4)
+    case.memory.read_errors.append((unpack_record(case, 2)[0] + 32, 16))
+    cases.close(case, Status.BUS_ERROR)
+    case = cases.verify_agg("agg_message_read_error", 4)
+    case.memory.read_errors.append((unpack_record(case, 3)[1], 16))
+    cases.close(case, Status.BUS_ERROR)
+    case = cases.verify_agg("agg_signature_read_error", 4)
+    case.memory.read_errors.append((case.desc.sig_addr, 16))
+    cases.close(case, Status.BUS_ERROR)
+
+
+def unpack_record(case, index):
+    """(key address, message address, length) of one record of a VERIFY_AGG case."""
+    addr = case.desc.key_addr + index * txn.PAIR_RECORD_BYTES
+    return txn.unpack_pair_record(case.memory.read(addr, txn.PAIR_RECORD_BYTES))
 
 
 def unlocked_cases(cases):
@@ -294,12 +506,41 @@ def no_pairing_cases(cases):
     cases.close(*cases.hash_job("hash"))
     cases.close(cases.verify_fast("fast", [cases.secret()]), Status.INVALID)
     cases.close(cases.verify_agg("agg", 1), Status.INVALID)
+    cases.close(cases.verify_agg("agg_affine", 1, kfmt=txn.KFMT_AFFINE_TRUSTED), Status.INVALID)
     case = cases.new("check_g1", txn.OPC_CHECK_G1)
     case.desc.key_addr = case.put(KEY_OFFSET, enc.g1_compress(G1.mul(G1_GEN, cases.secret())))
     cases.close(case, Status.OK)
     case = cases.new("check_g2_infinity", txn.OPC_CHECK_G2)
     case.desc.sig_addr = case.put(SIG_OFFSET, cn.INFINITY_G2)
     cases.close(case, Status.INFINITY)
+
+
+def no_g1_cases(cases):
+    affine = txn.KFMT_AFFINE_TRUSTED
+    cases.close(*cases.hash_job("hash"))
+    case = cases.new("check_g2", txn.OPC_CHECK_G2)
+    case.desc.sig_addr = case.put(SIG_OFFSET, cases.valid_signature())
+    cases.close(case, Status.OK)
+    case = cases.new("check_g1", txn.OPC_CHECK_G1)
+    case.desc.key_addr = case.put(KEY_OFFSET, enc.g1_compress(G1.mul(G1_GEN, cases.secret())))
+    cases.close(case, Status.INVALID)
+    cases.close(cases.verify_fast("fast", [cases.secret()]), Status.INVALID)
+    cases.close(cases.verify_fast("fast_affine", [cases.secret()], kfmt=affine), Status.INVALID)
+    cases.close(cases.verify_agg("agg", 2), Status.INVALID)
+    cases.close(cases.verify_agg("agg_affine", 4, kfmt=affine), Status.OK)
+    cases.close(cases.verify_agg("agg_affine_wrong_signature", 2, kfmt=affine,
+                                 sig_override=cases.valid_signature()), Status.INVALID)
+    key = enc.g1_uncompressed(G1.mul(G1_GEN, cases.secret()))
+    cases.close(cases.verify_agg("agg_affine_key_off_curve", 2, kfmt=affine,
+                                 key_override={1: key[:95] + bytes([key[95] ^ 1])}), Status.NOT_ON_CURVE)
+    cases.close(cases.verify_agg("agg_affine_infinity_signature", 2, kfmt=affine, sig_override=cn.INFINITY_G2),
+                Status.INFINITY)
+    case = cases.verify_agg("agg_dst_uncommitted", 1)
+    case.desc.dst_slot = DST_UNCOMMITTED
+    cases.close(case, Status.INVALID)
+    case = cases.verify_agg("agg_affine_dst_uncommitted", 1, kfmt=affine)
+    case.desc.dst_slot = DST_UNCOMMITTED
+    cases.close(case, Status.BAD_DST)
 
 
 def hash_batch_cases(cases, count):
@@ -382,6 +623,9 @@ def map_vectors(seed, table):
                      h2c.words_for_u(mismatches[k][0]) + h2c.words_for_u(mismatches[k + 1][0])))
     for k in range(16):
         rows.append((f"random_{k}", [rng.randrange(1 << 256) for _ in range(8)]))
+    # One SWU candidate is the kernel x. Its g is a non-square, so the map takes the other.
+    for k, (u, candidate) in enumerate(h2c.kernel_candidate_u_values(table)):
+        rows.append((f"kernel_{candidate}_candidate_{k}", h2c.words_for_u(u) + h2c.words_for_u(rand_u())))
     return rows
 
 
@@ -405,6 +649,64 @@ def write_map_vectors(path, seed, table, command):
             out.write(_point_line("sum", total))
             out.write(_point_line("clear", g2_clear_cofactor(total)))
             out.write("end\n")
+
+def pairing_vectors(seed):
+    """(name, pairs, traced) for the pair unit. Traced vectors carry f and T after every bit."""
+    rng = random.Random(seed)
+    scalar = lambda: rng.randrange(1, R_ORDER)
+    g1 = lambda k: G1.mul(G1_GEN, k)
+    g2 = lambda k: E2.mul(G2_GEN, k)
+    rows = [
+        ("generator_pair", [(G1_GEN, G2_GEN)], True),
+        ("random_2_pairs", [(g1(scalar()), g2(scalar())), (g1(scalar()), g2(scalar()))], True),
+    ]
+    a, b = scalar(), scalar()
+    rows.append(("bilinear_product_one", [(g1(a), g2(b)), (G1.neg(g1(b)), g2(a))], False))
+    hashed = g2(scalar())
+    keys = [scalar() for _ in range(3)]
+    signature = E2.mul(hashed, sum(keys) % R_ORDER)
+    rows.append(("verify_fast_shape_one", [(pr.NEG_G1, signature), (g1(sum(keys) % R_ORDER), hashed)], False))
+    rows.append(("verify_fast_shape_wrong_signature",
+                 [(pr.NEG_G1, E2.add(signature, G2_GEN)), (g1(sum(keys) % R_ORDER), hashed)], False))
+    rows.append(("same_pair_twice", [(g1(a), g2(b))] * 2, False))
+    # A signature pair and 10 data pairs fill both private slots and one pool page.
+    for count, name in ((10, "pool_page_product_one"), (127, "full_product_one")):
+        secrets = [scalar() for _ in range(count)]
+        points = [g2(scalar()) for _ in range(count)]
+        total = None
+        for secret, point in zip(secrets, points):
+            total = E2.add(total, E2.mul(point, secret))
+        rows.append((name, [(pr.NEG_G1, total)] + [(g1(s), q) for s, q in zip(secrets, points)], False))
+    rows.append(("full_product_not_one", rows[-1][1][:-1] + [(g1(scalar()), rows[-1][1][-1][1])], False))
+    return rows
+
+
+def _f12_line(label, f):
+    return f"{label} " + " ".join(_fp2_hex(c) for c in f) + "\n"
+
+
+def write_pairing_vectors(path, seed, command):
+    with open(path, "w") as out:
+        out.write(f"// generated by {command} in dv/model\n")
+        for index, (name, pairs, traced) in enumerate(pairing_vectors(seed)):
+            out.write(f"vector {index} {name}\n")
+            out.write(f"pairs {len(pairs)}\n")
+            for k, (p_point, q_point) in enumerate(pairs):
+                out.write(f"pair {k} {p_point[0]:096x} {p_point[1]:096x} {_fp2_hex(q_point[0])} {_fp2_hex(q_point[1])}\n")
+            trace = [] if traced else None
+            f = pr.miller_loop(pairs, trace)
+            for position, bit, f_bit, points in trace or []:
+                out.write(_f12_line(f"bit {position} {bit}", f_bit))
+                for k, (x, y, z) in enumerate(points):
+                    out.write(f"t {position} {k} {_fp2_hex(x)} {_fp2_hex(y)} {_fp2_hex(z)}\n")
+            easy = pr.final_exponentiation_easy(f)
+            final = pr.final_exponentiation_hard(easy)
+            out.write(_f12_line("miller", f))
+            out.write(_f12_line("easy", easy))
+            out.write(_f12_line("final", final))
+            out.write(f"one {int(fd.f12_is_one(final))}\n")
+            out.write("end\n")
+
 
 def xmd_vectors(seed):
     """(name, msg, dst) around the SHA-256 padding boundaries of msg_prime and of each b_i."""
@@ -457,6 +759,7 @@ def main(argv=None):
         ("directed.cases", CaseList(args.seed), directed_cases),
         ("unlocked.cases", CaseList(args.seed + 1, consts_locked=False), unlocked_cases),
         ("no_pairing.cases", CaseList(args.seed + 2, build="no_pairing"), no_pairing_cases),
+        ("no_g1.cases", CaseList(args.seed + 4, build="no_g1"), no_g1_cases),
         ("hash_batch.cases", CaseList(args.seed + 3), lambda c: hash_batch_cases(c, args.hash_jobs)),
     ]
     for name, cases, fill in lists:
@@ -465,6 +768,7 @@ def main(argv=None):
         print(f"{name}: {len(cases.cases)} cases")
     write_map_vectors(out / "map.vectors", args.seed, cs.derive(), command)
     write_xmd_vectors(out / "xmd.vectors", args.seed, command)
+    write_pairing_vectors(out / "pairing.vectors", args.seed, command)
     cs.write_table_file(out / "loaded_consts.hex", cs.derive())
     return 0
 

@@ -2,7 +2,7 @@ from dataclasses import dataclass, field as dc_field
 
 from . import consts as cs
 from . import encoding as enc
-from .curve import G1
+from .curve import G1, g1_aggregate_tree
 from .encoding import DecodeError, Status
 from .hash_to_curve import hash_to_g2
 from .pairing import verify_pairs
@@ -36,10 +36,17 @@ G2_COMPRESSED_BYTES = 96
 RESULT_BYTES = 192
 BEAT_BYTES = 16
 
+# Opcodes of each build, and the key formats that its VERIFY_AGG takes. The build without
+# G1 cannot decompress or aggregate keys, so it runs VERIFY_AGG on trusted affine keys only.
 BUILDS = {
     "default": {OPC_HASH_G2, OPC_VERIFY_FAST, OPC_VERIFY_AGG, OPC_CHECK_G1, OPC_CHECK_G2},
     "no_pairing": {OPC_HASH_G2, OPC_CHECK_G1, OPC_CHECK_G2},
-    "no_g1": {OPC_HASH_G2, OPC_CHECK_G2},
+    "no_g1": {OPC_HASH_G2, OPC_VERIFY_AGG, OPC_CHECK_G2},
+}
+AGG_KEY_FORMATS = {
+    "default": {KFMT_COMPRESSED, KFMT_AFFINE_TRUSTED},
+    "no_pairing": set(),
+    "no_g1": {KFMT_AFFINE_TRUSTED},
 }
 
 NEEDS_CONSTANTS = {OPC_HASH_G2, OPC_VERIFY_FAST, OPC_VERIFY_AGG}
@@ -195,6 +202,8 @@ def _validate(desc, dst_table, consts_locked, build):
     verify = desc.opcode in (OPC_VERIFY_FAST, OPC_VERIFY_AGG)
     if verify and desc.kfmt not in (KFMT_COMPRESSED, KFMT_AFFINE_TRUSTED):
         raise JobFailed(Status.INVALID, "reserved key format")
+    if desc.opcode == OPC_VERIFY_AGG and desc.kfmt not in AGG_KEY_FORMATS[build]:
+        raise JobFailed(Status.INVALID, "key format not in this build")
     if desc.opcode == OPC_VERIFY_FAST and not 1 <= desc.count <= MAX_KEYS:
         raise JobFailed(Status.INVALID, "key count out of range")
     if desc.opcode == OPC_VERIFY_AGG and not 1 <= desc.count <= MAX_PAIRS:
@@ -247,7 +256,8 @@ def _run(desc, memory, dst_table, table):
     if desc.opcode == OPC_VERIFY_FAST:
         size = _key_bytes(desc.kfmt)
         keys = [_key(memory, desc.key_addr + size * k, desc.kfmt) for k in range(desc.count)]
-        aggregate = G1.sum(keys)
+        aggregate = g1_aggregate_tree(keys)
+        assert aggregate == G1.sum(keys)
         if aggregate is None:
             raise JobFailed(Status.INFINITY, "key aggregate is the point at infinity")
         msg = _read(memory, desc.msg_addr, desc.msg_len)
