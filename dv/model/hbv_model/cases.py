@@ -669,8 +669,10 @@ def pairing_vectors(seed):
     rows.append(("verify_fast_shape_wrong_signature",
                  [(pr.NEG_G1, E2.add(signature, G2_GEN)), (g1(sum(keys) % R_ORDER), hashed)], False))
     rows.append(("same_pair_twice", [(g1(a), g2(b))] * 2, False))
-    # A signature pair and 10 data pairs fill both private slots and one pool page.
-    for count, name in ((10, "pool_page_product_one"), (127, "full_product_one")):
+    # With the signature pair, 9 data pairs fill both private slots and one pool page, and a
+    # tenth takes the first slot of a second page.
+    for count, name in ((9, "one_pool_page_product_one"), (10, "two_pool_pages_product_one"),
+                        (127, "full_product_one")):
         secrets = [scalar() for _ in range(count)]
         points = [g2(scalar()) for _ in range(count)]
         total = None
