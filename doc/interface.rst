@@ -339,7 +339,8 @@ Status
 
 The first error found decides the status. Checks run in the order of the table
 for each input, and inputs are checked in the order signature, keys (or pair
-records), message.
+records), message. Inputs are checked as their bytes arrive, so a job whose
+inputs hold more than one fault may complete with the status of any of them.
 
 .. list-table::
    :header-rows: 1
@@ -390,9 +391,11 @@ records), message.
 
 Descriptor fields are checked at admission, in the order of the table below,
 and only where the opcode uses them. A count or kfmt out of range gives
-INVALID. An opcode that the build lacks also gives INVALID: the build without
-the pairing lacks VERIFY_FAST and VERIFY_AGG, and the build without G1 lacks
-CHECK_G1, VERIFY_FAST and VERIFY_AGG.
+INVALID. An opcode that the build lacks also gives INVALID, ahead of the DST
+and constant checks. The build without the pairing lacks VERIFY_FAST and
+VERIFY_AGG. The build without G1 lacks CHECK_G1 and VERIFY_FAST, and it takes
+VERIFY_AGG only with AFFINE_TRUSTED keys, so a VERIFY_AGG with COMPRESSED keys
+gives INVALID there.
 
 .. list-table::
    :header-rows: 1
@@ -428,11 +431,12 @@ CHECK_G1, VERIFY_FAST and VERIFY_AGG.
      - no
      - no
 
-A failed or aborted job writes no result memory. An infinity signature completes
-with INFINITY in every opcode that takes a signature, decided from its flag bits
-before any field work. BAD_FLAGS, X_OUT_OF_RANGE and
-BAD_LENGTH are reported within 1,000 cycles of the offending byte's arrival,
-plus the completion write.
+A failed or aborted job writes no result memory. An encoding of the point at
+infinity (I set and every other bit clear, with C as the format requires)
+completes the job with INFINITY, whether it is a signature or a key, decided
+from its bytes before any field work and on either reading of it. BAD_FLAGS,
+X_OUT_OF_RANGE and BAD_LENGTH are reported within 1,000 cycles of the offending
+byte's arrival, plus the completion write.
 
 Abort
 -----
