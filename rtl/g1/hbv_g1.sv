@@ -99,7 +99,6 @@ module hbv_g1
   // FLAGS
   localparam logic [FLAG_W-1:0] F_INF = 3'd0;
   localparam logic [FLAG_W-1:0] F_SIGN = 3'd1;
-  localparam logic [FLAG_W-1:0] F_X0 = 3'd2;  // x = 0
   localparam logic [FLAG_W-1:0] F_OK = 3'd3;  // on the curve
   localparam logic [FLAG_W-1:0] F_HIGH = 3'd4;
   localparam logic [FLAG_W-1:0] F_AFF = 3'd5;  // aggregation of affine keys, set at entry
@@ -124,7 +123,7 @@ module hbv_g1
   localparam int unsigned L_LADDER = L_DBL + 19;
   localparam int unsigned L_POW = L_LADDER + 24;
   localparam int unsigned L_DECOMPRESS = L_POW + 10;
-  localparam int unsigned L_CHECK_AFFINE = L_DECOMPRESS + 17;
+  localparam int unsigned L_CHECK_AFFINE = L_DECOMPRESS + 15;
   localparam int unsigned L_SIGMA = L_CHECK_AFFINE + 11;
   localparam int unsigned L_FAIL = L_SIGMA + 24;
   localparam int unsigned L_SCREEN = L_FAIL + 3;
@@ -393,28 +392,28 @@ module hbv_g1
       L_POW + 9: i = ret();
 
       // DECOMPRESSION of the raw x in PX with the sign in F_SIGN, leaves (x, y, 1) in P.
-      // The load gives one side bit, so infinity is taken as x = 0 with the sign clear.
-      L_DECOMPRESS + 0: i = cond(mop3(MOP_MUL, PX, PX, K_R2), COND_ZERO, F_X0);
-      L_DECOMPRESS + 1: i = flag_op(F_INF, F_X0, F_SIGN, TRUTH_AND_NOT);
-      L_DECOMPRESS + 2: i = branch(F_INF, 1'b1, L_FAIL_INF);
-      L_DECOMPRESS + 3: i = mop3(MOP_MUL_SD, TMP, PX, K_ZERO);
-      L_DECOMPRESS + 4: i = mop3(MOP_MUL, TMP, TMP, PX);
-      L_DECOMPRESS + 5: i = mop3(MOP_ADD, W1, TMP, K_B);
-      L_DECOMPRESS + 6: i = exp_init(EXP_SQRT_FP);
-      L_DECOMPRESS + 7: i = call(L_POW);
+      // The second pass loads the sign only. Infinity keys were failed by the screen, so x = 0
+      // here is the point (0, 2) of order 3, which the subgroup check rejects. A key rewritten
+      // to the infinity encoding between the two passes therefore completes NOT_IN_SUBGROUP.
+      L_DECOMPRESS + 0: i = mop3(MOP_MUL, PX, PX, K_R2);
+      L_DECOMPRESS + 1: i = mop3(MOP_MUL_SD, TMP, PX, K_ZERO);
+      L_DECOMPRESS + 2: i = mop3(MOP_MUL, TMP, TMP, PX);
+      L_DECOMPRESS + 3: i = mop3(MOP_ADD, W1, TMP, K_B);
+      L_DECOMPRESS + 4: i = exp_init(EXP_SQRT_FP);
+      L_DECOMPRESS + 5: i = call(L_POW);
 
       // the root must square back to x^3 + 4
-      L_DECOMPRESS + 8: i = mop3(MOP_MUL_SD, TMP, ACC, K_ZERO);
-      L_DECOMPRESS + 9: i = cond(mop3(MOP_SUB, TMP, TMP, W1), COND_ZERO, F_OK);
+      L_DECOMPRESS + 6: i = mop3(MOP_MUL_SD, TMP, ACC, K_ZERO);
+      L_DECOMPRESS + 7: i = cond(mop3(MOP_SUB, TMP, TMP, W1), COND_ZERO, F_OK);
 
       // negate unless the canonical root is above (p-1)/2 exactly when the sign bit is set
-      L_DECOMPRESS + 10: i = cond(mop3(MOP_MUL, CAN, ACC, K_RAW_ONE), COND_HIGH, F_HIGH);
-      L_DECOMPRESS + 11: i = flag_op(F_HIGH, F_HIGH, F_SIGN, TRUTH_XOR);
-      L_DECOMPRESS + 12: i = mop2(MOP_NEG, TMP, ACC);
-      L_DECOMPRESS + 13: i = sel(mop3(MOP_SEL, PY, TMP, ACC), F_HIGH);
-      L_DECOMPRESS + 14: i = mop2(MOP_MOV, PZ, K_ONE);
-      L_DECOMPRESS + 15: i = branch(F_OK, 1'b0, L_FAIL_CURVE);
-      L_DECOMPRESS + 16: i = ret();
+      L_DECOMPRESS + 8:  i = cond(mop3(MOP_MUL, CAN, ACC, K_RAW_ONE), COND_HIGH, F_HIGH);
+      L_DECOMPRESS + 9:  i = flag_op(F_HIGH, F_HIGH, F_SIGN, TRUTH_XOR);
+      L_DECOMPRESS + 10: i = mop2(MOP_NEG, TMP, ACC);
+      L_DECOMPRESS + 11: i = sel(mop3(MOP_SEL, PY, TMP, ACC), F_HIGH);
+      L_DECOMPRESS + 12: i = mop2(MOP_MOV, PZ, K_ONE);
+      L_DECOMPRESS + 13: i = branch(F_OK, 1'b0, L_FAIL_CURVE);
+      L_DECOMPRESS + 14: i = ret();
 
       // CURVE CHECK of a raw affine key in PX, PY with infinity in F_INF
       L_CHECK_AFFINE + 0:  i = branch(F_INF, 1'b1, L_FAIL_INF);
@@ -462,12 +461,12 @@ module hbv_g1
       L_FAIL + 1: i = fail(ST_NOT_ON_CURVE);
       L_FAIL + 2: i = fail(ST_NOT_IN_SUBGROUP);
 
-      // SCREEN: Legendre symbol of x^3 + 4 for each compressed key
+      // SCREEN: infinity check and Legendre symbol of x^3 + 4 for each compressed key
       L_SCREEN + 0: i = set_loop_count(1'b1);
       L_SCREEN + 1: i = loop(ctrl(SEQ_NOP, 0, 0), 1'b1, L_SCREEN_SLOTS);
       L_SCREEN + 2: i = done();
 
-      L_SCREEN_KEY + 0: i = branch(F_INF, 1'b1, L_SCREEN_KEY + 6);
+      L_SCREEN_KEY + 0: i = branch(F_INF, 1'b1, L_FAIL_INF);
       L_SCREEN_KEY + 1: i = mop3(MOP_MUL, SX, SX, K_R2);
       L_SCREEN_KEY + 2: i = mop3(MOP_MUL_SD, SR, SX, K_ZERO);
       L_SCREEN_KEY + 3: i = mop3(MOP_MUL, SR, SR, SX);
@@ -476,6 +475,8 @@ module hbv_g1
       L_SCREEN_KEY + 6: i = ret();
 
       // DECOMPRESSION AND SUBGROUP CHECK OF ONE KEY
+      // A compressed key is screened before DECOMP, PAIR_KEY or AGGREGATE, and only the screen
+      // reads its infinity bit.
       L_DECOMP + 0: i = wait_lb(1 << KeySlot);
       L_DECOMP + 1: i = cond(mop2(MOP_LOAD, PX, lb_opnd(KeySlot)), COND_SIGN, F_SIGN);
       L_DECOMP + 2: i = call(L_DECOMPRESS);

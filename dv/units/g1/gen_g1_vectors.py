@@ -108,9 +108,21 @@ def affine_words(point):
     return [(x, False, False), (y, False, False)], data
 
 
+def pass2_parse(data):
+    """The second pass loads x and the sign only, so the infinity encoding reads as (0, clear)."""
+    parsed = enc.parse_g1_compressed(data)
+    return (0, False) if parsed is None else parsed
+
+
 def decode(data, affine):
+    """A key as the second pass sees it, once the screen has passed it."""
     try:
-        return Status.OK, enc.decode_g1_key(data, affine)
+        if affine:
+            return Status.OK, enc.decode_g1_key(data, True)
+        point = enc.decompress_g1(pass2_parse(data))
+        if not G1.in_subgroup(point):
+            return Status.NOT_IN_SUBGROUP, None
+        return Status.OK, point
     except DecodeError as err:
         return err.status, None
 
@@ -136,17 +148,18 @@ def check_sigma(rng):
 # RUNS
 
 def screen_run(keys):
-    """keys: list of (words, data) of compressed keys."""
+    """keys: list of (words, data) of compressed keys. The first infinity key ends the screen."""
     run = Run("screen", count=len(keys))
     nonres = False
     symbols = 0
-    for words, _ in keys:
+    for words, data in keys:
         run.words += words
-        value, _, infinity = words[0]
-        if not infinity:
-            symbols += 1
-            if not fd.fp_is_square(G1.rhs(value)):
-                nonres = True
+        if enc.parse_g1_compressed(data) is None:
+            run.status = Status.INFINITY
+            break
+        symbols += 1
+        if not fd.fp_is_square(G1.rhs(words[0][0])):
+            nonres = True
     run.screen = (nonres, symbols)
     run.watchdog = WATCH_BASE + WATCH_SCREEN_KEY * len(keys)
     return run
@@ -158,12 +171,8 @@ def decomp_runs(words, data):
     run = Run("decomp", count=1)
     run.words = list(words)
     run.watchdog = WATCH_BASE + WATCH_COMPRESSED_KEY // 2
-    parsed = enc.parse_g1_compressed(data)
-    if parsed is None:
-        run.status = Status.INFINITY
-        return [run]
     try:
-        point = enc.decompress_g1(parsed)
+        point = enc.decompress_g1(pass2_parse(data))
     except DecodeError as err:
         run.status = err.status
         return [run]
@@ -174,6 +183,15 @@ def decomp_runs(words, data):
     sub.status = Status.OK if G1.in_subgroup(point) else Status.NOT_IN_SUBGROUP
     runs.append(sub)
     return runs
+
+
+def check_g1_runs(words, data):
+    """CHECK_G1: screen, decompression, subgroup check. A non-residue fails the job in the
+    screen, from the Legendre lane."""
+    screen = screen_run([(words, data)])
+    if screen.status != Status.OK or screen.screen[0]:
+        return [screen]
+    return [screen] + decomp_runs(words, data)
 
 
 def aggregate_runs(keys, affine, pair=1):
@@ -235,21 +253,26 @@ def build_cases(rng):
     add("screen_one", [screen_run([compressed_words(good[0])])])
     add("screen_non_residue", [screen_run([raw_compressed(bad_x, False)])])
     add("screen_infinity", [screen_run([infinity])])
+    # The screen goes on past a non-residue and stops at infinity. The job would complete
+    # NOT_ON_CURVE, because the Legendre lane fails it before the barrier leaves the queue.
     mixed = [compressed_words(subgroup_point(rng)) for _ in range(20)]
-    mixed[6] = infinity
-    mixed[13] = raw_compressed(bad_x, True)
+    mixed[6] = raw_compressed(bad_x, True)
+    mixed[13] = infinity
     add("screen_20_mixed", [screen_run(mixed)])
+    add("screen_infinity_last", [screen_run(mixed[14:] + [infinity])])
 
     # CHECK_G1 order: screen, decompression, subgroup check
-    for name, point in (("check_sign_clear", low), ("check_sign_set", high)):
-        key = compressed_words(point)
-        add(name, [screen_run([key])] + decomp_runs(*key))
-    add("decomp_infinity", decomp_runs(*infinity))
+    add("check_sign_clear", check_g1_runs(*compressed_words(low)))
+    add("check_sign_set", check_g1_runs(*compressed_words(high)))
+    add("check_infinity", check_g1_runs(*infinity))
+    add("check_non_residue", check_g1_runs(*raw_compressed(bad_x, False)))
     add("decomp_non_residue", decomp_runs(*raw_compressed(bad_x, False)))
     add("decomp_non_residue_sign", decomp_runs(*raw_compressed(bad_x, True)))
-    add("check_order3_sign_set", decomp_runs(*order3_high))
-    add("check_order3_sign_clear", decomp_runs(*order3_low),
-        known="x=0 with the sign clear is taken as infinity, the load gives one side bit")
+    add("check_order3_sign_set", check_g1_runs(*order3_high))
+    add("check_order3_sign_clear", check_g1_runs(*order3_low))
+
+    # an infinity key rewritten after the screen reads as (0, 2) in the second pass
+    add("decomp_infinity_unscreened", decomp_runs(*infinity))
     # the point at infinity given straight to the subgroup check, (0 : 1 : 0) in PX, PY, PZ
     sub = Run("subgroup", count=1)
     sub.presets = [(48, 0), (49, mont(1)), (50, 0)]
@@ -257,7 +280,7 @@ def build_cases(rng):
     sub.status = Status.NOT_IN_SUBGROUP
     add("subgroup_infinity", [sub])
     for k, point in enumerate(outside):
-        add(f"check_outside_{k}", decomp_runs(*compressed_words(point)))
+        add(f"check_outside_{k}", check_g1_runs(*compressed_words(point)))
 
     # aggregation of compressed keys
     comp = [compressed_words(p) for p in good]
@@ -268,7 +291,9 @@ def build_cases(rng):
     add("agg_c_cancel_then_key",
         aggregate_runs([comp[1], compressed_words(G1.neg(good[1])), comp[2]], False))
     add("agg_c_double", aggregate_runs([comp[3], comp[3]], False))
-    add("agg_c_infinity", aggregate_runs([comp[0], comp[1], infinity, comp[2]], False))
+    with_infinity = [comp[0], comp[1], infinity, comp[2]]
+    add("agg_c_infinity", [screen_run(with_infinity)])
+    add("agg_c_infinity_unscreened", aggregate_runs(with_infinity, False))
     add("agg_c_non_residue", aggregate_runs([comp[0], comp[1], comp[2],
                                              raw_compressed(bad_x, False)], False))
     add("agg_c_outside", aggregate_runs([comp[4], compressed_words(outside[0]), comp[5]], False))
@@ -297,13 +322,14 @@ def build_cases(rng):
     add("pair_key_a_2", [pair_key_run(*aff[5], True, 2)])
     add("pair_key_a_off_curve", [pair_key_run(*off, True, 3)])
     add("pair_key_a_infinity", [pair_key_run(*affine_words(None), True, 4)])
-    add("pair_key_c_infinity", [pair_key_run(*infinity, False, 5)])
+    add("pair_key_c_infinity", [screen_run([infinity])])
+    add("pair_key_c_infinity_unscreened", [pair_key_run(*infinity, False, 5)])
     add("pair_key_c_outside", [pair_key_run(*compressed_words(outside[2]), False, 6)])
     add("pair_key_c_non_residue", [pair_key_run(*raw_compressed(bad_x, True), False, 7)])
 
     # flush in mid-routine, then a clean run in the same context
     for routine, first, after in (("aggregate", aggregate_runs(comp[:3], False)[0], 2_000),
-                                  ("screen", screen_run(mixed), 300),
+                                  ("screen", screen_run(mixed[:13]), 300),
                                   ("decomp", decomp_runs(*comp[2])[0], 1_000)):
         first.flush_after = after
         first.status = Status.OK
