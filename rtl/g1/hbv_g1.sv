@@ -101,10 +101,12 @@ module hbv_g1
   localparam logic [FLAG_W-1:0] F_SIGN = 3'd1;
   localparam logic [FLAG_W-1:0] F_OK = 3'd3;  // on the curve
   localparam logic [FLAG_W-1:0] F_HIGH = 3'd4;
-  localparam logic [FLAG_W-1:0] F_AFF = 3'd5;  // aggregation of affine keys, set at entry
+  localparam logic [FLAG_W-1:0] F_REJECTED = 3'd5;  // an affine key of the aggregation failed
+  localparam logic [FLAG_W-1:0] F_FIRST_INF = 3'd6;  // the first such key was infinity
   localparam logic [FLAG_W-1:0] F_EQX = 3'd2;
   localparam logic [FLAG_W-1:0] F_EQY = 3'd3;
   localparam logic [FLAG_W-1:0] F_ZINF = 3'd4;
+  localparam logic [3:0] TruthOrNot = 4'b1101;  // a or not b
 
   // CONSTANTS
   localparam hbv_opnd_t K_ZERO = const_opnd(C_ZERO);
@@ -137,22 +139,21 @@ module hbv_g1
   localparam int unsigned L_AFFINE = L_STORE_P + 3;
   localparam int unsigned L_AGG_A = L_AFFINE + 6;
   localparam int unsigned L_AGG_C = L_AGG_A + 2;
-  localparam int unsigned L_T4 = L_AGG_C + 24;
-  localparam int unsigned L_T5 = L_T4 + 15;
-  localparam int unsigned L_T6 = L_T5 + 7;
-  localparam int unsigned L_T7 = L_T6 + 7;
-  localparam int unsigned L_EXIT = L_T7 + 7;
+  localparam int unsigned L_AGG_INIT = L_AGG_C + 2;
+  localparam int unsigned L_TREE_C = L_AGG_INIT + 25;  // 7 per level, levels 3 to 6
+  localparam int unsigned L_TREE_A = L_TREE_C + 28;
+  localparam int unsigned L_EXIT = L_TREE_A + 28;
   localparam int unsigned L_FINISH = L_EXIT + 3;
   localparam int unsigned L_RESULT = L_FINISH + 7;
-  localparam int unsigned L_ADD_LEVEL = L_RESULT + 5;  // 7 per level
+  localparam int unsigned L_ADD_LEVEL = L_RESULT + 7;  // 7 per level
   localparam int unsigned L_ADD_CARRY = L_ADD_LEVEL + 7 * Levels;
   localparam int unsigned L_BLOCK_C = L_ADD_CARRY + 5;
   localparam int unsigned L_BLOCK_A = L_BLOCK_C + 37;
   localparam int unsigned L_KEY_C = L_BLOCK_A + 37;  // 5 per slot
-  localparam int unsigned L_KEY_A = L_KEY_C + 40;  // 6 per slot pair
-  localparam int unsigned L_TAIL_C = L_KEY_A + 24;
-  localparam int unsigned L_TAIL_A = L_TAIL_C + 3;
-  localparam int unsigned L_END = L_TAIL_A + 5;
+  localparam int unsigned L_KEY_A = L_KEY_C + 40;  // 5 per slot pair
+  localparam int unsigned L_TAIL_C = L_KEY_A + 20;
+  localparam int unsigned L_TAIL_A = L_TAIL_C + 6;
+  localparam int unsigned L_END = L_TAIL_A + 13;
 
   localparam int unsigned L_FAIL_INF = L_FAIL;
   localparam int unsigned L_FAIL_CURVE = L_FAIL + 1;
@@ -261,12 +262,29 @@ module hbv_g1
     int unsigned slot;
     slot = KeySlot + 2 * key;
     case (step)
-      0: return loop(ctrl(SEQ_NOP, 0, 0), 1'b1, L_KEY_A + 6 * key + 2);
+      0: return loop(ctrl(SEQ_NOP, 0, 0), 1'b1, L_KEY_A + 5 * key + 2);
       1: return jump(L_EXIT);
       2: return wait_lb(3 << slot);
-      3: return cond(mop2(MOP_LOAD, PX, lb_opnd(slot)), COND_INF, F_INF);
-      4: return mop2(MOP_LOAD, PY, lb_opnd(slot + 1));
-      default: return jump(L_TAIL_A);
+      3: return cond(mop2(MOP_LOAD, AX2, lb_opnd(slot)), COND_INF, F_INF);
+      default: return then_jump(mop2(MOP_LOAD, AY2, lb_opnd(slot + 1)), L_TAIL_A);
+    endcase
+  endfunction
+
+  // Levels 3 to 6 of the aggregation, each two halves with the first parked in the level.
+  function automatic hbv_seq_instr_t tree(int unsigned base, int unsigned block_base,
+                                          int unsigned step);
+    int unsigned level;
+    int unsigned half;
+    level = 3 + step / 7;
+    half  = (level == 3) ? block_base : base + 7 * (level - 4);
+    case (step % 7)
+      0: return call(half);
+      1: return put_level(level, 0);
+      2: return put_level(level, 1);
+      3: return put_level(level, 2);
+      4: return call(half);
+      5: return call(L_ADD_LEVEL + 7 * level);
+      default: return (level == Levels - 1) ? jump(L_RESULT) : ret();
     endcase
   endfunction
 
@@ -509,64 +527,31 @@ module hbv_g1
       L_AFFINE + 4: i = mop3(MOP_MUL, PY, AGY, ACC);
       L_AFFINE + 5: i = jump(L_STORE_P);
 
-      // AGGREGATION: empty levels, keys counted down in loop counter 1
-      L_AGG_A + 0: i = flag_op(F_AFF, F_AFF, F_AFF, 4'b1111);
-      L_AGG_A + 1: i = jump(L_AGG_C + 1);
-      L_AGG_C + 0: i = flag_op(F_AFF, F_AFF, F_AFF, 4'b0000);
-      L_AGG_C + 1: i = set_loop_count(1'b1);
-      L_AGG_C + 23: i = jump(L_T7);
+      // AGGREGATION: each format has its own tree, so that no branch picks the block
+      L_AGG_A + 0: i = call(L_AGG_INIT);
+      L_AGG_A + 1: i = jump(L_TREE_A + 7 * 3);
+      L_AGG_C + 0: i = call(L_AGG_INIT);
+      L_AGG_C + 1: i = jump(L_TREE_C + 7 * 3);
 
-      // 16, 32, 64 and 128 keys: two halves, the first parked in a level
-      L_T4 + 0:  i = branch(F_AFF, 1'b1, L_T4 + 8);
-      L_T4 + 1:  i = call(L_BLOCK_C);
-      L_T4 + 2:  i = put_level(3, 0);
-      L_T4 + 3:  i = put_level(3, 1);
-      L_T4 + 4:  i = put_level(3, 2);
-      L_T4 + 5:  i = call(L_BLOCK_C);
-      L_T4 + 6:  i = call(L_ADD_LEVEL + 7 * 3);
-      L_T4 + 7:  i = ret();
-      L_T4 + 8:  i = call(L_BLOCK_A);
-      L_T4 + 9:  i = put_level(3, 0);
-      L_T4 + 10: i = put_level(3, 1);
-      L_T4 + 11: i = put_level(3, 2);
-      L_T4 + 12: i = call(L_BLOCK_A);
-      L_T4 + 13: i = call(L_ADD_LEVEL + 7 * 3);
-      L_T4 + 14: i = ret();
-
-      L_T5 + 0: i = call(L_T4);
-      L_T5 + 1: i = put_level(4, 0);
-      L_T5 + 2: i = put_level(4, 1);
-      L_T5 + 3: i = put_level(4, 2);
-      L_T5 + 4: i = call(L_T4);
-      L_T5 + 5: i = call(L_ADD_LEVEL + 7 * 4);
-      L_T5 + 6: i = ret();
-
-      L_T6 + 0: i = call(L_T5);
-      L_T6 + 1: i = put_level(5, 0);
-      L_T6 + 2: i = put_level(5, 1);
-      L_T6 + 3: i = put_level(5, 2);
-      L_T6 + 4: i = call(L_T5);
-      L_T6 + 5: i = call(L_ADD_LEVEL + 7 * 5);
-      L_T6 + 6: i = ret();
-
-      L_T7 + 0: i = call(L_T6);
-      L_T7 + 1: i = put_level(6, 0);
-      L_T7 + 2: i = put_level(6, 1);
-      L_T7 + 3: i = put_level(6, 2);
-      L_T7 + 4: i = call(L_T6);
-      L_T7 + 5: i = call(L_ADD_LEVEL + 7 * 6);
-      L_T7 + 6: i = jump(L_RESULT);
+      // empty levels, keys counted down in loop counter 1
+      L_AGG_INIT + 0:  i = set_loop_count(1'b1);
+      L_AGG_INIT + 1:  i = flag_op(F_REJECTED, F_REJECTED, F_REJECTED, 4'b0000);
+      L_AGG_INIT + 2:  i = flag_op(F_FIRST_INF, F_FIRST_INF, F_FIRST_INF, 4'b0000);
+      L_AGG_INIT + 24: i = ret();
 
       // The keys ran out: the return stack is dropped and every level joins the carry.
       L_EXIT + 0: i = mop2(MOP_MOV, AX2, K_ZERO);
       L_EXIT + 1: i = mop2(MOP_MOV, AY2, K_ONE);
       L_EXIT + 2: i = mop2(MOP_MOV, AZ2, K_ZERO);
 
+      // A rejected key decides the status before an aggregate at infinity.
       L_RESULT + 0: i = mop2(MOP_MOV, AGX, AX2);
       L_RESULT + 1: i = mop2(MOP_MOV, AGY, AY2);
       L_RESULT + 2: i = cond(mop2(MOP_MOV, AGZ, AZ2), COND_ZERO, F_INF);
-      L_RESULT + 3: i = branch(F_INF, 1'b1, L_FAIL_INF);
-      L_RESULT + 4: i = done();
+      L_RESULT + 3: i = branch(F_FIRST_INF, 1'b1, L_FAIL_INF);
+      L_RESULT + 4: i = branch(F_REJECTED, 1'b1, L_FAIL_CURVE);
+      L_RESULT + 5: i = branch(F_INF, 1'b1, L_FAIL_INF);
+      L_RESULT + 6: i = done();
 
       L_ADD_CARRY + 0: i = call(L_ADD);
       L_ADD_CARRY + 1: i = mop2(MOP_MOV, AX2, AX3);
@@ -577,33 +562,52 @@ module hbv_g1
       // KEY CHECKS of the aggregation, the key left in the carry
       L_TAIL_C + 0: i = call(L_DECOMPRESS);
       L_TAIL_C + 1: i = call(L_SIGMA);
-      L_TAIL_C + 2: i = jump(L_TAIL_A + 1);
-      L_TAIL_A + 0: i = call(L_CHECK_AFFINE);
-      L_TAIL_A + 1: i = mop2(MOP_MOV, AX2, PX);
-      L_TAIL_A + 2: i = mop2(MOP_MOV, AY2, PY);
-      L_TAIL_A + 3: i = mop2(MOP_MOV, AZ2, PZ);
-      L_TAIL_A + 4: i = ret();
+      L_TAIL_C + 2: i = mop2(MOP_MOV, AX2, PX);
+      L_TAIL_C + 3: i = mop2(MOP_MOV, AY2, PY);
+      L_TAIL_C + 4: i = mop2(MOP_MOV, AZ2, PZ);
+      L_TAIL_C + 5: i = ret();
+
+      // Affine keys are checked in the carry without a branch. Their rejections gather in
+      // F_REJECTED and F_FIRST_INF and fail the job once the keys are summed, which spares
+      // the context a queue drain per key.
+      L_TAIL_A + 0:  i = mop3(MOP_MUL, AX2, AX2, K_R2);
+      L_TAIL_A + 1:  i = mop3(MOP_MUL, AY2, AY2, K_R2);
+      L_TAIL_A + 2:  i = mop3(MOP_MUL_SD, TMP, AX2, K_ZERO);
+      L_TAIL_A + 3:  i = mop3(MOP_MUL, TMP, TMP, AX2);
+      L_TAIL_A + 4:  i = mop3(MOP_ADD, TMP, TMP, K_B);
+      L_TAIL_A + 5:  i = mop3(MOP_MUL_SD, CAN, AY2, K_ZERO);
+      L_TAIL_A + 6:  i = cond(mop3(MOP_SUB, CAN, CAN, TMP), COND_ZERO, F_OK);
+      L_TAIL_A + 7:  i = mop2(MOP_MOV, AZ2, K_ONE);
+
+      // rejected = infinity or off the curve, kept in F_OK
+      L_TAIL_A + 8:  i = flag_op(F_OK, F_INF, F_OK, TruthOrNot);
+      L_TAIL_A + 9:  i = flag_op(F_INF, F_INF, F_REJECTED, TRUTH_AND_NOT);
+      L_TAIL_A + 10: i = flag_op(F_FIRST_INF, F_FIRST_INF, F_INF, TRUTH_OR);
+      L_TAIL_A + 11: i = flag_op(F_REJECTED, F_REJECTED, F_OK, TRUTH_OR);
+      L_TAIL_A + 12: i = ret();
 
       default: begin
         i = fail(ST_INVALID);
         if (a >= L_SCREEN_SLOTS && a < L_SCREEN_KEY) begin
           i = screen_slot((a - L_SCREEN_SLOTS) / 5, (a - L_SCREEN_SLOTS) % 5);
         end
-        if (a >= L_AGG_C + 2 && a < L_AGG_C + 23) begin
-          case ((a - L_AGG_C - 2) % 3)
-            0: i = mop2(MOP_MOV, level_x((a - L_AGG_C - 2) / 3), K_ZERO);
-            1: i = mop2(MOP_MOV, level_y((a - L_AGG_C - 2) / 3), K_ONE);
-            default: i = mop2(MOP_MOV, level_z((a - L_AGG_C - 2) / 3), K_ZERO);
+        if (a >= L_AGG_INIT + 3 && a < L_AGG_INIT + 24) begin
+          case ((a - L_AGG_INIT - 3) % 3)
+            0: i = mop2(MOP_MOV, level_x((a - L_AGG_INIT - 3) / 3), K_ZERO);
+            1: i = mop2(MOP_MOV, level_y((a - L_AGG_INIT - 3) / 3), K_ONE);
+            default: i = mop2(MOP_MOV, level_z((a - L_AGG_INIT - 3) / 3), K_ZERO);
           endcase
         end
+        if (a >= L_TREE_C && a < L_TREE_A) i = tree(L_TREE_C, L_BLOCK_C, a - L_TREE_C);
+        if (a >= L_TREE_A && a < L_EXIT) i = tree(L_TREE_A, L_BLOCK_A, a - L_TREE_A);
         if (a >= L_FINISH && a < L_RESULT) i = call(L_ADD_LEVEL + 7 * (a - L_FINISH));
         if (a >= L_ADD_LEVEL && a < L_ADD_CARRY) begin
           i = add_level((a - L_ADD_LEVEL) / 7, (a - L_ADD_LEVEL) % 7);
         end
         if (a >= L_BLOCK_C && a < L_BLOCK_A) i = block(a - L_BLOCK_C, L_KEY_C, 5, 8);
-        if (a >= L_BLOCK_A && a < L_KEY_C) i = block(a - L_BLOCK_A, L_KEY_A, 6, 4);
+        if (a >= L_BLOCK_A && a < L_KEY_C) i = block(a - L_BLOCK_A, L_KEY_A, 5, 4);
         if (a >= L_KEY_C && a < L_KEY_A) i = key_compressed((a - L_KEY_C) / 5, (a - L_KEY_C) % 5);
-        if (a >= L_KEY_A && a < L_TAIL_C) i = key_affine((a - L_KEY_A) / 6, (a - L_KEY_A) % 6);
+        if (a >= L_KEY_A && a < L_TAIL_C) i = key_affine((a - L_KEY_A) / 5, (a - L_KEY_A) % 5);
       end
     endcase
     return i;

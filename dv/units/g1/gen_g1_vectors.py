@@ -233,7 +233,8 @@ def build_cases(rng):
     cases = []
 
     # Cases named here run alone first, for the cycle figures.
-    solo = {"screen_one", "check_sign_set", "agg_c_2", "agg_a_128", "pair_key_c_1", "pair_key_a_2"}
+    solo = {"screen_one", "check_sign_set", "agg_c_2", "agg_a_64", "agg_a_128", "pair_key_c_1",
+            "pair_key_a_2"}
 
     def add(name, runs, known=""):
         case = Case(name, known, name in solo)
@@ -304,6 +305,7 @@ def build_cases(rng):
     aff = [affine_words(subgroup_point(rng)) for _ in range(128)]
     add("agg_a_1", aggregate_runs(aff[:1], True))
     add("agg_a_2", aggregate_runs(aff[:2], True))
+    add("agg_a_64", aggregate_runs(aff[:64], True))
     add("agg_a_127", aggregate_runs(aff[:127], True))
     add("agg_a_128", aggregate_runs(aff, True))
     add("agg_a_repeat_128", aggregate_runs([aff[7]] * 128, True))
@@ -314,6 +316,15 @@ def build_cases(rng):
     add("agg_a_off_curve", aggregate_runs(aff[:5] + [off], True))
     add("agg_a_infinity", aggregate_runs(aff[:3] + [affine_words(None)] + aff[3:4], True))
     add("agg_a_outside_subgroup", aggregate_runs([aff[0], affine_words(outside[1])], True))
+
+    # Affine rejections are gathered over every key, and the first rejected key decides.
+    inf_a = affine_words(None)
+    add("agg_a_off_curve_then_infinity", aggregate_runs([aff[0], off, aff[1], inf_a], True))
+    add("agg_a_infinity_then_off_curve", aggregate_runs([aff[0], inf_a, off, aff[1]], True))
+    add("agg_a_off_curve_first", aggregate_runs([off] + aff[:20], True))
+    add("agg_a_128_off_curve_last", aggregate_runs(aff[:127] + [off], True))
+    add("agg_a_64_infinity_at_40", aggregate_runs(aff[:40] + [inf_a] + aff[41:64], True))
+    add("agg_a_cancel_then_off_curve", aggregate_runs([aff[3], neg, off], True))
 
     # keys of pairs
     add("pair_key_c_1", [pair_key_run(*comp[0], False, 1)])
