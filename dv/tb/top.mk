@@ -56,7 +56,7 @@ test-top-no-pairing: $(TB_NO_PAIRING)
 # Known failures run and report, but do not fail the test target
 .PHONY: top-known-fail
 test: top-known-fail
-top-known-fail:
+top-known-fail: $(TB_DEFAULT) $(TB_NO_PAIRING)
 	@for target in $(filter test-top-%,$(KNOWN_FAIL_TESTS)); do \
 		$(MAKE) --no-print-directory $$target || echo "known issue: $$target fails"; \
 	done
