@@ -27,7 +27,7 @@ module hbv_fifo #(
 
   assign in_ready_o  = (count_q != CountW'(Depth));
   assign out_valid_o = (count_q != '0);
-  assign out_data_o  = storage_q[read_ptr_q];
+  assign out_data_o  = (32'(read_ptr_q) < Depth) ? storage_q[read_ptr_q] : '0;
   assign count_o     = count_q;
   assign push        = in_valid_i && in_ready_o;
   assign pop         = out_valid_o && out_ready_i;
@@ -66,6 +66,8 @@ module hbv_fifo #(
 
   a_out_stable : assert property (p_stable_until_taken(out_valid_o, out_ready_i, out_data_o));
   a_count_bound : assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountW'(Depth));
+  a_pointer_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (32'(read_ptr_q) < Depth) && (32'(write_ptr_q) < Depth));
   a_no_push_when_full : assert property (@(posedge clk_i) disable iff (!rst_ni)
       in_valid_i && !in_ready_o |-> !push);
 `endif

@@ -96,7 +96,7 @@ module hbv_ram_1r1w #(
     end
 
     always_ff @(posedge clk_i) begin
-      if (re_i) array_rdata <= storage_q[raddr_i];
+      if (re_i) array_rdata <= (32'(raddr_i) < Depth) ? storage_q[raddr_i] : '0;
     end
   end
 

@@ -196,8 +196,9 @@ module hbv_csr #(
     if (s_axil_wvalid && s_axil_wready) w_data_q <= s_axil_wdata;
   end
 
-  function automatic logic wr_hit(logic [11:0] offset);
-    return write_en && (write_addr == offset);
+  function automatic logic wr_hit(logic enable, logic [AXIL_ADDR_W-1:0] address,
+                                  logic [AXIL_ADDR_W-1:0] offset);
+    return enable && (address == offset);
   endfunction
 
   // CONTROL AND RING REGISTERS
@@ -222,20 +223,20 @@ module hbv_csr #(
       sq_restart    <= 1'b0;
       cq_restart    <= 1'b0;
     end else begin
-      abort_valid_o <= wr_hit(RegAbort);
-      sq_restart    <= wr_hit(RegRestart) && write_data[0];
-      cq_restart    <= wr_hit(RegRestart) && write_data[1];
-      if (wr_hit(RegCtrl)) begin
+      abort_valid_o <= wr_hit(write_en, write_addr, RegAbort);
+      sq_restart    <= wr_hit(write_en, write_addr, RegRestart) && write_data[0];
+      cq_restart    <= wr_hit(write_en, write_addr, RegRestart) && write_data[1];
+      if (wr_hit(write_en, write_addr, RegCtrl)) begin
         enable_q <= write_data[0];
         drain_o  <= write_data[1];
       end
-      if (wr_hit(RegSqBaseLo)) sq_base_q[31:6] <= write_data[31:6];
-      if (wr_hit(RegSqBaseHi)) sq_base_q[63:32] <= write_data;
-      if (wr_hit(RegSqTail)) sq_tail_q <= write_data[RING_IDX_W-1:0];
-      if (wr_hit(RegCqBaseLo)) cq_base_q[31:4] <= write_data[31:4];
-      if (wr_hit(RegCqBaseHi)) cq_base_q[63:32] <= write_data;
-      if (wr_hit(RegCqHead)) cq_head_q <= write_data[RING_IDX_W-1:0];
-      if (wr_hit(RegAbort)) abort_tag_o <= write_data[TAG_W-1:0];
+      if (wr_hit(write_en, write_addr, RegSqBaseLo)) sq_base_q[31:6] <= write_data[31:6];
+      if (wr_hit(write_en, write_addr, RegSqBaseHi)) sq_base_q[63:32] <= write_data;
+      if (wr_hit(write_en, write_addr, RegSqTail)) sq_tail_q <= write_data[RING_IDX_W-1:0];
+      if (wr_hit(write_en, write_addr, RegCqBaseLo)) cq_base_q[31:4] <= write_data[31:4];
+      if (wr_hit(write_en, write_addr, RegCqBaseHi)) cq_base_q[63:32] <= write_data;
+      if (wr_hit(write_en, write_addr, RegCqHead)) cq_head_q <= write_data[RING_IDX_W-1:0];
+      if (wr_hit(write_en, write_addr, RegAbort)) abort_tag_o <= write_data[TAG_W-1:0];
     end
   end
 
@@ -321,10 +322,12 @@ module hbv_csr #(
   logic                        const_refused;
   logic                        const_last;
 
-  assign unlock_refused = wr_hit(RegConstCtrl) && !write_data[0] && lock_q && tables_busy;
+  assign unlock_refused = wr_hit(
+      write_en, write_addr, RegConstCtrl
+  ) && !write_data[0] && lock_q && tables_busy;
   assign const_last = const_word_q == 4'(ConstWords - 1);
   assign const_refused = wr_hit(
-      RegConstData
+      write_en, write_addr, RegConstData
   ) && (lock_q || (const_last && (const_index_q < CONST_W'(CONST_LOADED_BASE))));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -335,15 +338,15 @@ module hbv_csr #(
       const_wr_valid_o <= 1'b0;
     end else begin
       const_wr_valid_o <= 1'b0;
-      if (wr_hit(RegConstCtrl)) begin
+      if (wr_hit(write_en, write_addr, RegConstCtrl)) begin
         if (write_data[0]) lock_q <= 1'b1;
         else if (!tables_busy) lock_q <= 1'b0;
       end
-      if (wr_hit(RegConstIndex)) begin
+      if (wr_hit(write_en, write_addr, RegConstIndex)) begin
         const_index_q <= write_data[CONST_W-1:0];
         const_word_q  <= '0;
       end
-      if (wr_hit(RegConstData) && !lock_q) begin
+      if (wr_hit(write_en, write_addr, RegConstData) && !lock_q) begin
         const_word_q <= const_last ? '0 : const_word_q + 1'b1;
         if (const_last && !const_refused) const_wr_valid_o <= 1'b1;
       end
@@ -351,7 +354,7 @@ module hbv_csr #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (wr_hit(RegConstData) && !lock_q) begin
+    if (wr_hit(write_en, write_addr, RegConstData) && !lock_q) begin
       for (int unsigned i = 0; i < ConstWords - 1; i++) begin
         if (const_word_q == 4'(i)) const_stage_q[i*AXIL_DATA_W+:AXIL_DATA_W] <= write_data;
       end
@@ -368,15 +371,17 @@ module hbv_csr #(
   logic [7:0] dst_stage_len;
   logic       dst_refused;
 
-  assign dst_refused = wr_hit(RegDstCommit) && (tables_busy || (dst_stage_len == '0));
-  assign dst_commit  = wr_hit(RegDstCommit) && !dst_refused;
+  assign dst_refused = wr_hit(
+      write_en, write_addr, RegDstCommit
+  ) && (tables_busy || (dst_stage_len == '0));
+  assign dst_commit = wr_hit(write_en, write_addr, RegDstCommit) && !dst_refused;
 
   hbv_csr_dst u_dst (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .stage_write_i    (wr_hit(RegDstStageData)),
+      .stage_write_i    (wr_hit(write_en, write_addr, RegDstStageData)),
       .stage_data_i     (write_data),
-      .stage_len_write_i(wr_hit(RegDstStageLen)),
+      .stage_len_write_i(wr_hit(write_en, write_addr, RegDstStageLen)),
       .stage_len_i      (write_data[7:0]),
       .stage_len_o      (dst_stage_len),
       .commit_i         (dst_commit),
@@ -453,7 +458,9 @@ module hbv_csr #(
       else if (fetch_error) fetch_event_q <= 1'b1;
       if (take_cpl) cpl_event_q <= 1'b0;
       else if (write_error) cpl_event_q <= 1'b1;
-      sticky_q <= (sticky_q & ~(wr_hit(RegSticky) ? write_data[StickyW-1:0] : '0)) | sticky_set;
+      sticky_q <= (sticky_q & ~(wr_hit(
+          write_en, write_addr, RegSticky
+      ) ? write_data[StickyW-1:0] : '0)) | sticky_set;
     end
   end
 
@@ -511,13 +518,13 @@ module hbv_csr #(
       waited_q         <= '0;
       irq_o            <= 1'b0;
     end else begin
-      if (wr_hit(RegIrqEnable)) irq_enable_q <= write_data[1:0];
-      if (wr_hit(RegIrqCoalesce)) begin
+      if (wr_hit(write_en, write_addr, RegIrqEnable)) irq_enable_q <= write_data[1:0];
+      if (wr_hit(write_en, write_addr, RegIrqCoalesce)) begin
         coalesce_count_q <= write_data[7:0];
         coalesce_timer_q <= write_data[31:16];
       end
       irq_status_q <= (irq_status_q & ~(wr_hit(
-          RegIrqStatus
+          write_en, write_addr, RegIrqStatus
       ) ? write_data[1:0] : 2'b00)) | {|sticky_set || log_push, raise};
       if (raise) begin
         pending_q <= '0;

@@ -254,8 +254,8 @@ module hbv_dma #(
   always_ff @(posedge clk_i) begin
     if (ar_issue) begin
       m_axi_arid   <= AXI_ID_W'(ar_pick);
-      m_axi_araddr <= burst_addr[ar_pick];
-      m_axi_arlen  <= burst_len[ar_pick];
+      m_axi_araddr <= (32'(ar_pick) < NumClients) ? burst_addr[ar_pick] : '0;
+      m_axi_arlen  <= (32'(ar_pick) < NumClients) ? burst_len[ar_pick] : '0;
     end
   end
 
@@ -439,6 +439,8 @@ module hbv_dma #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_rvalid |-> m_axi_rready);
   a_b_never_stalls :
   assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_bvalid |-> m_axi_bready);
+  a_ar_pick_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_pick_valid |-> 32'(ar_pick) < NumClients);
   a_reads_outstanding :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_outstanding_q <= OutW'(AXI_MAX_READS));
   a_r_known_id :

@@ -108,14 +108,19 @@ module hbv_dma_wr #(
     if (act_load) req_ready_o[pick] = 1'b1;
   end
 
-  logic [    12:0] new_len;
-  logic [     3:0] new_offset;
-  logic [RemW-1:0] new_axi_beats;
-  logic [RemW-1:0] new_client_beats;
-  logic [     4:0] new_end;
+  // The client field repeats the port that the request came in on.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wr_req_t            pick_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic    [    12:0] new_len;
+  logic    [     3:0] new_offset;
+  logic    [RemW-1:0] new_axi_beats;
+  logic    [RemW-1:0] new_client_beats;
+  logic    [     4:0] new_end;
 
-  assign new_len          = req_i[pick].len[12:0];
-  assign new_offset       = req_i[pick].addr[3:0];
+  assign pick_req         = (32'(pick) < NumClients) ? req_i[pick] : '0;
+  assign new_len          = pick_req.len[12:0];
+  assign new_offset       = pick_req.addr[3:0];
   assign new_axi_beats    = RemW'((14'(new_offset) + 14'(new_len) + 14'd15) >> 4);
   assign new_client_beats = RemW'((14'(new_len) + 14'd15) >> 4);
   assign new_end          = 5'(((14'(new_offset) + 14'(new_len) - 14'd1) & 14'hf) + 14'd1);
@@ -135,9 +140,9 @@ module hbv_dma_wr #(
   always_ff @(posedge clk_i) begin
     if (act_load) begin
       act_client_q    <= pick;
-      act_ctx_q       <= req_i[pick].ctx;
-      act_gen_q       <= req_i[pick].gen;
-      act_addr_q      <= req_i[pick].addr[AXI_ADDR_W-1:4];
+      act_ctx_q       <= pick_req.ctx;
+      act_gen_q       <= pick_req.gen;
+      act_addr_q      <= pick_req.addr[AXI_ADDR_W-1:4];
       act_rem_q       <= new_axi_beats;
       act_first_q     <= 1'b1;
       act_offset_q    <= new_offset;
@@ -237,14 +242,24 @@ module hbv_dma_wr #(
   logic [           6:0] w_shift;
   logic [AXI_DATA_W-1:0] w_aligned;
   logic [AXI_STRB_W-1:0] w_mask;
+  logic                  head_beat_valid;
+  logic [AXI_DATA_W-1:0] head_beat;
+
+  always_comb begin
+    head_beat_valid = 1'b0;
+    head_beat       = '0;
+    if (32'(wq_head.client) < NumClients) begin
+      head_beat_valid = beat_valid_i[wq_head.client];
+      head_beat       = beat_i[wq_head.client].data;
+    end
+  end
 
   assign w_first = wq_head.first && (w_index_q == '0);
   assign w_last = wq_head.last && (w_index_q == wq_head.beats - 1'b1);
   assign w_take = !(w_last && wq_head.extra);
-  assign w_go      = (wq_count_q != '0) && (!w_take || beat_valid_i[wq_head.client]) &&
-      (!w_valid_o || w_ready_i);
+  assign w_go = (wq_count_q != '0) && (!w_take || head_beat_valid) && (!w_valid_o || w_ready_i);
   assign wq_pop = w_go && (w_index_q == wq_head.beats - 1'b1);
-  assign w_cur = w_take ? beat_i[wq_head.client].data : '0;
+  assign w_cur = w_take ? head_beat : '0;
   assign w_shift = {wq_head.offset, 3'b000};
   assign w_aligned = (wq_head.offset == '0) ? w_cur :
       ((w_cur << w_shift) | (w_carry_q >> (8'd128 - 8'(w_shift))));
@@ -283,19 +298,34 @@ module hbv_dma_wr #(
   end
 
   // RESPONSES
-  bburst_t                             bq_q        [NumClients][Depth];
+  bburst_t                             bq_q         [NumClients][Depth];
   logic    [NumClients-1:0][ PtrW-1:0] bq_wr_ptr_q;
   logic    [NumClients-1:0][ PtrW-1:0] bq_rd_ptr_q;
   logic    [NumClients-1:0][Depth-1:0] bq_used_q;
   logic    [NumClients-1:0]            err_acc_q;
   logic    [   ClientW-1:0]            b_client;
   bburst_t                             b_head;
+  logic    [      PtrW-1:0]            b_rd_ptr;
+  logic                                b_err_acc;
   logic                                b_err;
+  logic    [      PtrW-1:0]            issue_wr_ptr;
 
   assign b_client = ClientW'(b_id_i);
   assign b_pop    = b_valid_i;
-  assign b_head   = bq_q[b_client][bq_rd_ptr_q[b_client]];
   assign b_err    = (b_resp_i == AXI_RESP_SLVERR) || (b_resp_i == AXI_RESP_DECERR);
+
+  always_comb begin
+    b_rd_ptr  = '0;
+    b_head    = '0;
+    b_err_acc = 1'b0;
+    if (32'(b_client) < NumClients) begin
+      b_rd_ptr  = bq_rd_ptr_q[b_client];
+      b_head    = bq_q[b_client][bq_rd_ptr_q[b_client]];
+      b_err_acc = err_acc_q[b_client];
+    end
+  end
+
+  assign issue_wr_ptr = (32'(act_client_q) < NumClients) ? bq_wr_ptr_q[act_client_q] : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -307,13 +337,13 @@ module hbv_dma_wr #(
     end else begin
       rsp_valid_o <= '0;
       if (issue) begin
-        bq_wr_ptr_q[act_client_q] <= bq_wr_ptr_q[act_client_q] + 1'b1;
-        bq_used_q[act_client_q][bq_wr_ptr_q[act_client_q]] <= 1'b1;
+        bq_wr_ptr_q[act_client_q] <= issue_wr_ptr + 1'b1;
+        bq_used_q[act_client_q][issue_wr_ptr] <= 1'b1;
       end
       if (b_pop) begin
-        bq_rd_ptr_q[b_client] <= bq_rd_ptr_q[b_client] + 1'b1;
-        bq_used_q[b_client][bq_rd_ptr_q[b_client]] <= 1'b0;
-        err_acc_q[b_client] <= b_head.last ? 1'b0 : (err_acc_q[b_client] || b_err);
+        bq_rd_ptr_q[b_client] <= b_rd_ptr + 1'b1;
+        bq_used_q[b_client][b_rd_ptr] <= 1'b0;
+        err_acc_q[b_client] <= b_head.last ? 1'b0 : (b_err_acc || b_err);
         rsp_valid_o[b_client] <= b_head.last;
       end
     end
@@ -321,18 +351,14 @@ module hbv_dma_wr #(
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      bq_q[act_client_q][bq_wr_ptr_q[act_client_q]] <= '{
-          ctx: act_ctx_q,
-          gen: act_gen_q,
-          last: burst_ends
-      };
+      bq_q[act_client_q][issue_wr_ptr] <= '{ctx: act_ctx_q, gen: act_gen_q, last: burst_ends};
     end
     if (b_pop) begin
       rsp_o        <= '0;
       rsp_o.ctx    <= b_head.ctx;
       rsp_o.gen    <= b_head.gen;
       rsp_o.client <= hbv_client_e'(b_client);
-      rsp_o.err    <= err_acc_q[b_client] || b_err;
+      rsp_o.err    <= b_err_acc || b_err;
     end
   end
 
@@ -341,7 +367,7 @@ module hbv_dma_wr #(
     if (!rst_ni) begin
       fail_valid_o <= 1'b0;
     end else begin
-      fail_valid_o <= b_pop && b_head.last && (err_acc_q[b_client] || b_err) &&
+      fail_valid_o <= b_pop && b_head.last && (b_err_acc || b_err) &&
           (b_client != ClientW'(CLIENT_RING));
     end
   end
@@ -375,7 +401,15 @@ module hbv_dma_wr #(
       b_valid_i |-> (32'(b_id_i) < NumClients) && bq_used_q[b_client][bq_rd_ptr_q[b_client]]);
   a_req_len :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      act_load |-> (new_len != '0) && (req_i[pick].len <= MSG_LEN_W'(MSG_MAX_BYTES)));
+      act_load |-> (new_len != '0) && (pick_req.len <= MSG_LEN_W'(MSG_MAX_BYTES)));
+  a_pick_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_valid |-> 32'(pick) < NumClients);
+  a_active_client_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      act_valid_q |-> 32'(act_client_q) < NumClients);
+  a_head_client_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (wq_count_q != '0) |-> 32'(wq_head.client) < NumClients);
   a_page_cross :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue |-> 9'(act_addr_q[7:0]) + 9'(burst_beats) <= 9'd256);

@@ -55,10 +55,10 @@ module hbv_sched_ready
     return result;
   endfunction
 
-  function automatic ready_t evaluate(hbv_mop_t mop, logic valid, logic [NUM_REGS-1:0] src_row,
-                                      logic [NUM_REGS-1:0] dst_row,
-                                      logic [NUM_FLAGS-1:0] flag_pending,
-                                      logic [LB_SLOTS-1:0] lb_ok, logic store_pending, logic quiet);
+  function automatic ready_t evaluate(
+      hbv_mop_t mop, logic valid, logic [NUM_REGS-1:0] src_row, logic [NUM_REGS-1:0] dst_row,
+      logic [NUM_FLAGS-1:0] flag_pending, logic [LB_SLOTS-1:0] lb_ok, logic store_pending,
+      logic quiet, logic [NUM_BANKS-1:0] claim, logic [NUM_BANKS-1:0][ResvWindow-1:0] resv);
     hbv_mop_info_t                      info;
     ready_t                             result;
     hbv_sched_slot_t                    low;
@@ -98,13 +98,13 @@ module hbv_sched_ready
     high = lin_slot(mop, 2'd1);
     bank_ok = 1'b1;
     if (info.writes_reg && mop.dst.space == SPACE_REG) begin
-      if (resv_i[mop.dst.index[BANK_W-1:0]][2'(low.conflict)]) bank_ok = 1'b0;
-      if (fp2 && resv_i[upper[BANK_W-1:0]][2'd1+2'(low.conflict)+2'(high.conflict)]) bank_ok = 1'b0;
+      if (resv[mop.dst.index[BANK_W-1:0]][2'(low.conflict)]) bank_ok = 1'b0;
+      if (fp2 && resv[upper[BANK_W-1:0]][2'd1+2'(low.conflict)+2'(high.conflict)]) bank_ok = 1'b0;
     end
 
     result = '0;
     result.mul = valid && info.lane == LANE_MUL && regs_ok && flags_ok &&
-        (dst_banks(mop) & claim_i) == '0;
+        (dst_banks(mop) & claim) == '0;
     result.depend_lin = valid && info.lane == LANE_LIN && regs_ok && flags_ok && load_ok;
     result.lin = result.depend_lin && bank_ok;
     result.leg = valid && info.lane == LANE_LEG && regs_ok;
@@ -138,7 +138,16 @@ module hbv_sched_ready
   // The next entry is checked as if the head had issued this cycle: it also waits on the
   // head's destinations, flag and load-buffer slots, which reach the tables only next cycle.
   assign head_ready = evaluate(
-      head_i, head_valid_i, src_busy, dst_busy, flag_pending_i, lb_ok_i, store_pending_i, quiet_i
+      head_i,
+      head_valid_i,
+      src_busy,
+      dst_busy,
+      flag_pending_i,
+      lb_ok_i,
+      store_pending_i,
+      quiet_i,
+      claim_i,
+      resv_i
   );
   assign next_ready = evaluate(
       next_i,
@@ -148,7 +157,9 @@ module hbv_sched_ready
       flag_pending_i | head_flag_hot,
       head_load_lb ? '0 : lb_ok_i,
       store_pending_i || head_store,
-      1'b0
+      1'b0,
+      claim_i,
+      resv_i
   );
 
   assign ready = flush_i ? '0 : (pop_i ? next_ready : head_ready);

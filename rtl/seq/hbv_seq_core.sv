@@ -261,7 +261,7 @@ module hbv_seq_core
       end
       SEQ_RET: begin
         pop = 1'b1;
-        next_pc = stack_q[ctx][sp_prev[StackW-1:0]];
+        if (32'(sp_prev[StackW-1:0]) < StackDepth) next_pc = stack_q[ctx][sp_prev[StackW-1:0]];
       end
       SEQ_EXP_STEP: begin
         if (s2_entry_q.stop) next_pc = instr.target;
@@ -413,6 +413,8 @@ module hbv_seq_core
   a_stack_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       advance && !first_half && push |-> 32'(sp) < StackDepth);
+  a_stack_pointer_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(sp) <= StackDepth);
   a_stack_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) advance && pop |-> sp != '0);
   a_branch_settled :
