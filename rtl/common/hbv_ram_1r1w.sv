@@ -3,6 +3,7 @@ module hbv_ram_1r1w #(
     parameter int unsigned Width = 384,
     parameter int unsigned Depth = 64,
     parameter bit WriteThrough = 1'b0,  // a read meeting a write of its address gets the new word
+    parameter bit NoCollision = 1'b0,  // the user never reads the address it writes that cycle
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
@@ -22,6 +23,10 @@ module hbv_ram_1r1w #(
 `endif
 
   logic [Width-1:0] array_rdata;
+
+  if (!WriteThrough && !NoCollision) begin : g_collision_unhandled
+    $error("hbv_ram_1r1w: set WriteThrough, or NoCollision where reads never meet writes");
+  end
 
   // STORAGE
   if (UseMacros) begin : g_macro
@@ -102,7 +107,7 @@ module hbv_ram_1r1w #(
 
   // WRITE-THROUGH
   // Without it, a read of the address written in the same cycle returns old data in flops
-  // and undefined data in the macros, so a user must keep the two apart.
+  // and undefined data in the macros, so a user must keep the two apart and set NoCollision.
   if (WriteThrough) begin : g_write_through
     logic             bypass_q;
     logic [Width-1:0] bypass_data_q;
@@ -126,6 +131,10 @@ module hbv_ram_1r1w #(
   assert property (@(posedge clk_i) we_i |-> 32'(waddr_i) < Depth);
   a_raddr_range :
   assert property (@(posedge clk_i) re_i |-> 32'(raddr_i) < Depth);
+  if (NoCollision) begin : g_no_collision
+    a_no_collision :
+    assert property (@(posedge clk_i) we_i && re_i |-> waddr_i != raddr_i);
+  end
 `endif
 
 endmodule

@@ -83,9 +83,11 @@ module hbv_csr_dst (
 
   assign busy_o = copy_read_q || copy_write_q;
 
+  // Staging writes are held off while the copy reads (asserted below).
   hbv_ram_1r1w #(
-      .Width(32),
-      .Depth(SlotWords)
+      .Width      (32),
+      .Depth      (SlotWords),
+      .NoCollision(1'b1)
   ) u_stage (
       .clk_i  (clk_i),
       .we_i   (stage_we),
@@ -96,15 +98,18 @@ module hbv_csr_dst (
       .rdata_o(stage_rdata)
   );
 
+  // The read port pauses while a commit writes. No job is in flight then, so xmd is not copying
+  // and keeps no word read in that time.
   hbv_ram_1r1w #(
-      .Width(32),
-      .Depth(DST_SLOTS * SlotWords)
+      .Width      (32),
+      .Depth      (DST_SLOTS * SlotWords),
+      .NoCollision(1'b1)
   ) u_slots (
       .clk_i  (clk_i),
       .we_i   (copy_write_q),
       .waddr_i({copy_slot_q, copy_windex_q}),
       .wdata_i(stage_rdata),
-      .re_i   (1'b1),
+      .re_i   (!copy_write_q),
       .raddr_i({dst_rd_slot_i, dst_rd_word_i}),
       .rdata_o(dst_rd_data_o)
   );

@@ -143,7 +143,8 @@ module tb_orf_ram_port #(
   hbv_ram_1r1w #(
       .Width       (Width),
       .Depth       (Depth),
-      .WriteThrough(WriteThrough)
+      .WriteThrough(WriteThrough),
+      .NoCollision (!WriteThrough)
   ) u_dut (
       .clk_i  (clk_i),
       .we_i   (we),
