@@ -328,9 +328,11 @@ module hbv_jobs
   logic    [CTX_W-1:0] issue_ctx;
   params_t             params;
 
+  // Only a running context issues and only a free one is admitted, so the addresses differ.
   hbv_ram_1r1w #(
-      .Width($bits(params_t)),
-      .Depth(MAX_CONTEXTS)
+      .Width      ($bits(params_t)),
+      .Depth      (MAX_CONTEXTS),
+      .NoCollision(1'b1)
   ) u_params (
       .clk_i  (clk_i),
       .we_i   (admit),

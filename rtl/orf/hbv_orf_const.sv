@@ -46,9 +46,12 @@ module hbv_orf_const
     end
 
     // LOADED PART, one copy per port
+    // Writes come only while the table is unlocked, and only map microcode reads the loaded
+    // part, for jobs admitted while it was locked. Unlock is refused while any job is in flight.
     hbv_ram_1r1w #(
-        .Width(FP_W),
-        .Depth(LoadedEntries)
+        .Width      (FP_W),
+        .Depth      (LoadedEntries),
+        .NoCollision(1'b1)
     ) u_loaded (
         .clk_i  (clk_i),
         .we_i   (loaded_we),

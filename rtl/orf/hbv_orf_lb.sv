@@ -113,9 +113,11 @@ module hbv_orf_lb
   assign rd_side_sign_o = rd_side_q[1];
   assign rd_side_inf_o  = rd_side_q[0];
 
+  // Writes go only to entries that are not live and reads only to live ones (asserted below).
   hbv_ram_1r1w #(
-      .Width(FP_W),
-      .Depth(UsedEntries)
+      .Width      (FP_W),
+      .Depth      (UsedEntries),
+      .NoCollision(1'b1)
   ) u_data (
       .clk_i  (clk_i),
       .we_i   (keep_write),

@@ -93,9 +93,11 @@ module hbv_parse_out #(
   assign out_ready_o = (state_q == OUT_IDLE) && !done_valid_q;
   assign ram_re = (state_q == OUT_READ);
 
+  // A context's result words are stored before its DONE barrier, and read only after it.
   hbv_ram_1r1w #(
-      .Width(FP_W),
-      .Depth(BufDepth)
+      .Width      (FP_W),
+      .Depth      (BufDepth),
+      .NoCollision(1'b1)
   ) u_words (
       .clk_i  (clk_i),
       .we_i   (store_out),

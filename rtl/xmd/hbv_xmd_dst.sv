@@ -126,9 +126,12 @@ module hbv_xmd_dst #(
   end
 
   // COPIES
+  // A stream reads its copy only after the copy's last write, and the copier serves one stream
+  // at a time.
   hbv_ram_1r1w #(
-      .Width(128),
-      .Depth(DstRamDepth)
+      .Width      (128),
+      .Depth      (DstRamDepth),
+      .NoCollision(1'b1)
   ) u_dst_ram (
       .clk_i  (clk_i),
       .we_i   (dst_ram_we),
