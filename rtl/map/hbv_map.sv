@@ -78,8 +78,10 @@ module hbv_map
   localparam logic [FLAG_W-1:0] F_QR = 3'd1;  // gx1 is square
   localparam logic [FLAG_W-1:0] F_E1 = 3'd2;
   localparam logic [FLAG_W-1:0] F_SGN = 3'd3;  // sgn0(u)
+  localparam logic [FLAG_W-1:0] F_INF = F_EXC;  // image Z is zero, after the map
 
   // CONSTANTS
+  localparam hbv_opnd_t K_ZERO = const_opnd(C_ZERO);
   localparam hbv_opnd_t K_ONE = const_opnd(C_MONT_ONE);
   localparam hbv_opnd_t K_RAW_ONE = const_opnd(C_RAW_ONE);
   localparam hbv_opnd_t K_R2 = const_opnd(C_R2);
@@ -100,7 +102,7 @@ module hbv_map
   localparam int unsigned L_EXP = L_SWU + 32;
   localparam int unsigned L_ROOT = L_SWU + 35;
   localparam int unsigned L_ISO = L_SWU + 79;
-  localparam int unsigned L_SUM = L_ISO + 38;
+  localparam int unsigned L_SUM = L_ISO + 43;
 
   // MICROCODE
   function automatic hbv_seq_instr_t map_rom(logic [PC_W-1:0] pc);
@@ -264,6 +266,14 @@ module hbv_map
       L_ISO + 35: i = dual(mop3(MOP_FP2_MUL, Z1, W, YDEN));
       L_ISO + 36: i = dual(mop3(MOP_FP2_MUL, T1, YM, YNUM));
       L_ISO + 37: i = dual(mop3(MOP_FP2_MUL, Y1, T1, W));
+
+      // A point of the kernel leaves (0 : 0 : 0), which the addition cannot take, so it is
+      // rewritten as (0 : 1 : 0).
+      L_ISO + 38: i = dual(cond(mop2(MOP_FP2_MOV, W, Z1), COND_ZERO, F_INF));
+      L_ISO + 39: i = dual(sel(mop3(MOP_SEL, X1, K_ZERO, X1), F_INF));
+      L_ISO + 40: i = dual(sel(mop3(MOP_SEL, hi(X1), K_ZERO, hi(X1)), F_INF));
+      L_ISO + 41: i = dual(sel(mop3(MOP_SEL, Y1, K_ONE, Y1), F_INF));
+      L_ISO + 42: i = dual(sel(mop3(MOP_SEL, hi(Y1), K_ZERO, hi(Y1)), F_INF));
 
       // COMPLETE ADDITION ON E2, b3 = 12 (1 + i)
       L_SUM + 0:  i = mop3(MOP_FP2_MUL, S0, X1, X2);

@@ -60,6 +60,32 @@ def record(words, table, full_hash):
     return rec + [0] * (RECORD_WORDS - len(rec))
 
 
+# KERNEL OF THE ISOGENY
+# The testbench injects x' = kernel x, x denominator 1 and y' into the first map just before
+# the isogeny. The first image is then infinity, and the sum is the second map's point.
+def kernel_record(words, table, rng):
+    half = pow(2, -1, P)
+    kernel_x = fd.f2_mul_fp(table.xden[1], P - half)
+    assert fd.f2_is_zero(cs.poly_eval(table.xden + [fd.F2_ONE], kernel_x))
+    assert fd.f2_is_zero(cs.poly_eval(table.yden + [fd.F2_ONE], kernel_x))
+    y = (rng.randrange(P), rng.randrange(P))
+    assert table.iso_map((kernel_x, y)) is None
+    _, u1 = h2c.field_elements_from_words(words)
+    q1 = table.iso_map(h2c.map_to_curve_sswu(u1, table))
+    total = E2.add(None, q1)
+    flags = RUN_G2 | 1 << 1
+    body = [0, 0, 0, 0]
+    for bit, point in enumerate((q1, total)):
+        coords, infinity = affine_words(point)
+        flags |= infinity << (bit + 2)
+        body += coords
+    encoded = enc.g2_uncompressed(g2_clear_cofactor(total))
+    out = [int.from_bytes(encoded[48 * k:48 * (k + 1)], "big") for k in range(4)]
+    injected = [fd.to_mont(v) for v in (kernel_x[0], kernel_x[1], y[0], y[1])]
+    rec = list(words) + [flags] + body + out + injected
+    return rec + [0] * (RECORD_WORDS - len(rec))
+
+
 def signature_record(x, sign, infinity=False):
     """Raw x, side bits, then the expected screen, decompression and subgroup results."""
     flags = int(sign) | int(infinity) << 1
@@ -218,6 +244,14 @@ def main():
     with (args.out / "consts.hex").open("w") as handle:
         for index in range(cs.NUM_CONSTS):
             handle.write(f"{loaded.get(index, 0):096x}\n")
+    # Its own generator leaves the other cases as they were.
+    kernel_rng = random.Random(f"kernel {args.seed}")
+    kernel_words = h2c.words_for_u((kernel_rng.randrange(P), kernel_rng.randrange(P)))
+    kernel_words += h2c.words_for_u((kernel_rng.randrange(P), kernel_rng.randrange(P)))
+    with (args.out / "kernel.hex").open("w") as handle:
+        rec = kernel_record(kernel_words, table, kernel_rng)
+        handle.write("\n".join(f"{word:096x}" for word in rec) + "\n")
+
     print(f"{len(records)} hash cases and {len(sig_records)} signature cases written to {args.out}")
 
 

@@ -11,6 +11,7 @@ module tb_map;
   localparam int unsigned RecFlags = 8;
   localparam int unsigned RecPoints = 9;  // Q0, Q1, sum: x0 x1 y0 y1 each
   localparam int unsigned RecOut = 21;
+  localparam int unsigned RecInjected = 25;  // kernel x' then y', isogeny kernel case only
   localparam int unsigned SigWords = 16;
   localparam int unsigned SigSlot = 8;
 
@@ -49,7 +50,7 @@ module tb_map;
       .idle_o       (map_idle),
       .mop_valid_o  (mop_valid[0]),
       .mop_o        (mop[0]),
-      .mop_space_i  (mop_space),
+      .mop_space_i  (mop_space & ~map_hold),
       .flags_i      (flags),
       .flag_busy_i  (flag_busy),
       .lb_valid_i   (lb_valid),
@@ -291,6 +292,70 @@ module tb_map;
     return 1'b1;
   endfunction
 
+  // ISOGENY KERNEL
+  // The first map is held at the isogeny until the executor has drained its context, and then
+  // x', its denominator and y' are overwritten with a point of the kernel. The hold waits for
+  // the last push before the isogeny, which the core made while it still saw space.
+  localparam int unsigned IsoXNum = 2;
+  localparam int unsigned IsoXDen = 4;
+  localparam int unsigned IsoY = 12;
+  localparam longint unsigned KernelWatchdog = 200_000;
+
+  logic [MAX_CONTEXTS-1:0] kernel_armed;
+  logic [MAX_CONTEXTS-1:0] map_hold;
+
+  always_comb begin
+    for (int unsigned c = 0; c < MAX_CONTEXTS; c++) begin
+      map_hold[c] = kernel_armed[c] && (u_map.u_core.pc_q[c] == hbv_seq_pkg::PC_W'(u_map.L_ISO)) &&
+          !(mop_valid[0] && mop[0].ctx == CTX_W'(c));
+    end
+  end
+
+  task automatic run_kernel(int unsigned ctx);
+    int unsigned index;
+    int unsigned barriers;
+    longint unsigned limit;
+    logic drained;
+    logic infinity_form;
+    index = num_cases;
+    u_exec.clear_context(ctx);
+    for (int unsigned s = 0; s < 8; s++) u_exec.write_lb(ctx, s, word(index, s), 1'b0, 1'b0);
+    barriers = u_exec.barriers[ctx];
+    kernel_armed[ctx] = 1'b1;
+    start_routine(ctx, RT_HASH_MAP, 1'b0);
+
+    limit = cycles + KernelWatchdog;
+    do begin
+      @(negedge clk);
+      drained = map_hold[ctx] && u_exec.queue[ctx].size() == 0;
+    end while (!drained && cycles < limit);
+    check(drained, "map did not reach the isogeny", index, ctx);
+    for (int unsigned h = 0; h < 2; h++) begin
+      u_exec.regs[ctx][IsoXNum+h] = word(index, RecInjected + h);
+      u_exec.regs[ctx][IsoXDen+h] = (h == 0) ? MONT_ONE : '0;
+      u_exec.regs[ctx][IsoY+h] = word(index, RecInjected + 2 + h);
+    end
+    kernel_armed[ctx] = 1'b0;
+
+    wait_barrier(ctx, barriers + 1);
+    check(!u_exec.barrier_fail[ctx], "map routine failed", index, ctx);
+    infinity_form = u_exec.regs[ctx][0] == '0 && u_exec.regs[ctx][1] == '0 &&
+        (u_exec.regs[ctx][6] != '0 || u_exec.regs[ctx][7] != '0) &&
+        u_exec.regs[ctx][10] == '0 && u_exec.regs[ctx][11] == '0;
+    check(infinity_form, "Q0 is not (0 : Y : 0)", index, ctx);
+    check(same_point(ctx, 24, 30, 34, index, 1, word(index, RecFlags) [2]), "Q1", index, ctx);
+    check(same_point(ctx, 48, 50, 52, index, 2, word(index, RecFlags) [3]), "Q0 + Q1", index, ctx);
+
+    start_routine(ctx, RT_G2_CLEAR_OUT, 1'b1);
+    wait_barrier(ctx, barriers + 2);
+    check(!u_exec.barrier_fail[ctx], "g2 routine failed", index, ctx);
+    for (int unsigned w = 0; w < 4; w++) begin
+      check(u_exec.out_words[ctx][w] == word(index, RecOut + w), $sformatf("output word %0d", w),
+            index, ctx);
+    end
+    flush_context(ctx);
+  endtask
+
   // The point at infinity given straight to the subgroup check must fail it.
   task automatic run_infinity_subgroup(int unsigned ctx);
     u_exec.clear_context(ctx);
@@ -400,6 +465,12 @@ module tb_map;
     $readmemh({dir, "/sigs.hex"}, sigs);
     num_cases = read_names({dir, "/case_names.txt"}, names);
     num_sigs = read_names({dir, "/sig_names.txt"}, sig_names);
+    begin
+      fp_t kernel[RecordWords];
+      $readmemh({dir, "/kernel.hex"}, kernel);
+      for (int unsigned k = 0; k < RecordWords; k++) cases[num_cases*RecordWords+k] = kernel[k];
+      names[num_cases] = "isogeny kernel";
+    end
 
     passed = 0;
     failed = 0;
@@ -412,6 +483,7 @@ module tb_map;
     g2_start = '0;
     flush_valid = 1'b0;
     flush_ctx = '0;
+    kernel_armed = '0;
     rst_n = 1'b0;
 
     for (int unsigned k = 0; k < NUM_CONSTS; k++) begin
@@ -428,6 +500,7 @@ module tb_map;
 
     run_flush(3);
     run_infinity_subgroup(3);
+    run_kernel(3);
 
     finished = 0;
     for (int unsigned w = 0; w < Workers; w++) begin
