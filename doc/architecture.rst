@@ -90,7 +90,10 @@ An Fp2 value is a register pair (2k, 2k+1), so its halves always lie in
 different banks. A slot whose two sources share a read port (two registers of
 one bank, or two constants) is read over two cycles, and its lane takes a
 bubble. Every array above 4,096 bits sits behind ``hbv_ram_1r1w``, which maps it
-onto the platform's register-file macros. The fixed constant table is a
+onto the platform's register-file macros. The macros return undefined data for
+a word read in the cycle it is written, so each wrapper instance either sets
+write-through (register banks, pair store) or asserts that its user never does
+that. The fixed constant table is a
 generated ROM, committed with its generator.
 
 Pair store
@@ -256,7 +259,12 @@ routine reads it there. Signature decompression leaves (x, y, 1) in the same
 registers for the subgroup check.
 
 Inversion is exponentiation by p−2. Every addition that hostile input can
-drive into an exceptional case uses complete formulas. Both subgroup checks
+drive into an exceptional case uses complete formulas. A map image with Z = 0,
+which only a point of the isogeny's kernel gives, leaves the map as the
+infinity (0 : 1 : 0) that the complete addition expects. With the derived
+constant table no SWU output lies in the kernel, because x³ + A'x + B' is not a
+square in Fp2 at the kernel's x coordinate (−6 + 6i), and a map unit test
+injects such a point to check the path. Both subgroup checks
 fail when the ladder's final Z is zero.
 
 Host side

@@ -228,9 +228,13 @@ free.
 
 The block writes each completion at ``CQ_TAIL`` and advances ``CQ_TAIL`` only
 after the write response of that entry. The completion ring is full when
-``CQ_TAIL + 1 == CQ_HEAD`` (modulo 256). While it is full, finished jobs keep
-their contexts and wait, so admission stops once every context holds a finished
-job.
+``CQ_TAIL + 1 == CQ_HEAD`` (modulo 256). While it is full, the block queues at
+most two completions of its own. Jobs that finish after that keep their
+contexts and wait, so admission stops once every context holds a finished job.
+A descriptor rejected at admission takes no context. It waits in admission until
+its completion can be queued, and admission stops behind it. While the ring is
+full, the block therefore takes at most the number of contexts plus four
+descriptors beyond those whose completions it has written.
 
 Every descriptor that the block has read gets exactly one completion.
 
