@@ -218,7 +218,10 @@ module hbv_dma #(
     ar_pick_valid = 1'b0;
     for (int unsigned k = 1; k <= NumClients; k++) begin
       logic [ClientW-1:0] c;
-      c = ClientW'((32'(ar_rr_q) + k) % NumClients);
+      int unsigned        next;
+      next = 32'(ar_rr_q) + k;
+      if (next >= NumClients) next = next - NumClients;
+      c = ClientW'(next);
       if (burst_valid[c] && !ar_pick_valid) begin
         ar_pick       = c;
         ar_pick_valid = 1'b1;

@@ -93,7 +93,10 @@ module hbv_dma_wr #(
     pick_valid = 1'b0;
     for (int unsigned k = 1; k <= NumClients; k++) begin
       logic [ClientW-1:0] c;
-      c = ClientW'((32'(rr_q) + k) % NumClients);
+      int unsigned        next;
+      next = 32'(rr_q) + k;
+      if (next >= NumClients) next = next - NumClients;
+      c = ClientW'(next);
       if (req_valid_i[c] && !pick_valid) begin
         pick       = c;
         pick_valid = 1'b1;
