@@ -501,6 +501,7 @@ module hbv_jobs
             (issue_phase_q.routine && !(issue_phase_q.screen && affine_q[issue_ctx_q]));
         parse_q.count <= parse_count;
         parse_q.slot  <= FirstPointSlot;
+        parse_q.key_affine <= affine_q[issue_ctx_q];
         case (issue_phase_q.parse_source)
           SOURCE_SIG: begin
             parse_q.enc  <= ENC_G2_COMPRESSED;

@@ -573,7 +573,16 @@ package hbv_pkg;
     logic [AXI_ADDR_W-1:0] addr;
     logic [COUNT_W-1:0]    count;
     logic [LB_SLOT_W-1:0]  slot;   // first load-buffer slot
+    logic                  key_affine;  // format of the keys that pair records point to
   } hbv_parse_cmd_t;
+
+  // Message of a VERIFY_AGG pair record, reported by the parser as the record is read.
+  typedef struct packed {
+    logic [CTX_W-1:0]      ctx;
+    logic [GEN_W-1:0]      gen;
+    logic [AXI_ADDR_W-1:0] msg_addr;
+    logic [MSG_LEN_W-1:0]  msg_len;
+  } hbv_record_t;
 
   // JOB TABLE COMMANDS AND REPORTS
   typedef struct packed {
