@@ -195,6 +195,7 @@ module hbv_parse_engine #(
   logic        bad_flags;
   logic        bad_range;
   logic        bad_length;
+  logic        infinity;
   logic        check_fail;
   logic        enc_end;
   logic        range_eq_q;
@@ -244,12 +245,18 @@ module hbv_parse_engine #(
       && ((!word_lt && !word_eq) || ((part == 2'd2) && word_eq));
   assign bad_length = (enc_q == ENC_PAIR_RECORD) && (word_index_q == 3'd1)
       && (word_q[15:0] > MaxMsgLen);
-  assign check_fail = word_valid_q && !draining_q && (bad_flags || bad_range || bad_length);
   assign enc_end = (word_index_q == enc_words - 3'd1);
+
+  // A canonical infinity fails in either pass once its last byte is known to be zero. The
+  // side bits still go out with any coordinate written before that.
+  assign infinity = (enc_q != ENC_PAIR_RECORD) && inf_now && enc_end;
+  assign check_fail = word_valid_q && !draining_q
+      && (bad_flags || bad_range || bad_length || infinity);
 
   always_comb begin
     if (bad_flags) check_status = ST_BAD_FLAGS;
     else if (bad_range) check_status = ST_X_OUT_OF_RANGE;
+    else if (infinity) check_status = ST_INFINITY;
     else check_status = ST_BAD_LENGTH;
   end
 

@@ -1,12 +1,18 @@
 #!/usr/bin/env python3
 import argparse
 import random
+import sys
 from pathlib import Path
+
+REPO = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(REPO / "dv" / "model"))
+
+from hbv_model import encoding as model  # noqa: E402
 
 P = 0x1A0111EA397FE69A4B1BA7B6434BACD764774B84F38512BF6730D2A0F6B0F6241EABFFFEB153FFFFB9FEFFFFFFFFAAAB
 G1_COMPRESSED, G1_AFFINE, G2_COMPRESSED, PAIR_RECORD = range(4)
 SIZE = {G1_COMPRESSED: 48, G1_AFFINE: 96, G2_COMPRESSED: 96, PAIR_RECORD: 32}
-OK, BAD_FLAGS, X_OUT_OF_RANGE, BAD_LENGTH = 0, 2, 3, 7
+OK, BAD_FLAGS, X_OUT_OF_RANGE, INFINITY, BAD_LENGTH = 0, 2, 3, 6, 7
 FLAG_C, FLAG_I, FLAG_S = 0x80, 0x40, 0x20
 MSG_MAX = 4096
 MEMORY_BYTES = 1 << 18
@@ -17,8 +23,28 @@ def next_slot(slot):
     return 8 if slot == 15 else slot + 1
 
 
+def model_status(enc, data):
+    parse = {G1_COMPRESSED: model.parse_g1_compressed, G1_AFFINE: model.parse_g1_uncompressed,
+             G2_COMPRESSED: model.parse_g2_compressed}[enc]
+    try:
+        return OK if parse(bytes(data)) is not None else model.Status.INFINITY
+    except model.DecodeError as error:
+        return error.status
+
+
 def check(enc, data):
-    # Status, offset of the byte that decides it, and the coordinates accepted before it.
+    # The status comes from the reference model. The byte that decides it and the coordinates
+    # accepted before it are found here, and the status found on the way must agree.
+    if enc == PAIR_RECORD:
+        return check_bytes(enc, data)
+    status, offset, coords = check_bytes(enc, data)
+    expected = model_status(enc, data)
+    if status != expected:
+        raise SystemExit(f"byte walk gives status {status}, model {expected}: {data.hex()}")
+    return expected, offset, coords
+
+
+def check_bytes(enc, data):
     if enc == PAIR_RECORD:
         if int.from_bytes(data[16:18], "little") > MSG_MAX:
             return BAD_LENGTH, 17, []
@@ -33,7 +59,7 @@ def check(enc, data):
         for offset in range(1, len(data)):
             if data[offset]:
                 return BAD_FLAGS, offset, [(0, 0, 1)] * (offset // 48)
-        return OK, None, [(0, 0, 1)] * (len(data) // 48)
+        return INFINITY, len(data) - 1, [(0, 0, 1)] * (len(data) // 48 - 1)
     body = bytearray(data)
     body[0] &= 0x1F
     p_bytes = P.to_bytes(48, "big")
@@ -106,7 +132,12 @@ def main():
     for enc, flags in ((G1_COMPRESSED, FLAG_C | FLAG_I), (G1_AFFINE, FLAG_I),
                        (G2_COMPRESSED, FLAG_C | FLAG_I)):
         size = SIZE[enc]
-        single(enc, bytes([flags]) + bytes(size - 1))
+        infinity = bytes([flags]) + bytes(size - 1)
+        for pass2 in (0, 1):
+            commands.append((enc, pass2, [infinity], MODE_NORMAL, 0))
+            encodings = [good(enc) for _ in range(rng.randrange(2, 20))]
+            encodings.insert(rng.randrange(1, len(encodings)), infinity)
+            commands.append((enc, pass2, encodings, MODE_NORMAL, 0))
         for position in (0, 1, 15, 16, 47, 48, size - 1, rng.randrange(1, size)):
             data = bytearray([flags]) + bytearray(size - 1)
             if position == 0:
