@@ -4,6 +4,7 @@ module hbv_parse #(
     parameter type               parse_cmd_t = hbv_pkg::hbv_parse_cmd_t,
     parameter type               done_t      = hbv_pkg::hbv_done_t,
     parameter type               fail_t      = hbv_pkg::hbv_fail_t,
+    parameter type               record_t    = hbv_pkg::hbv_record_t,
     parameter type               rd_req_t    = hbv_pkg::hbv_rd_req_t,
     parameter type               rd_beat_t   = hbv_pkg::hbv_rd_beat_t,
     parameter type               lb_wr_t     = hbv_pkg::hbv_lb_wr_t,
@@ -25,6 +26,8 @@ module hbv_parse #(
     output done_t                                  parse_done_o,
     output logic                                   parse_fail_valid_o,
     output fail_t                                  parse_fail_o,
+    output logic                                   rec_valid_o,
+    output record_t                                rec_o,
     input  logic                                   out_valid_i,
     output logic                                   out_ready_o,
     input  out_req_t                               out_i,
@@ -110,6 +113,10 @@ module hbv_parse #(
   logic [NumEngines-1:0] report_fail;
   hbv_status_e report_status[NumEngines];
   logic [NumEngines-1:0] report_take;
+  logic [NumEngines-1:0] rec_want;
+  logic [AXI_ADDR_W-1:0] rec_msg_addr[NumEngines];
+  logic [MSG_LEN_W-1:0] rec_msg_len[NumEngines];
+  logic [NumEngines-1:0] rec_take;
   logic [NumEngines-1:0] wr_valid;
   logic [LB_SLOT_W-1:0] wr_slot[NumEngines];
   logic [NumEngines-1:0] wr_sign;
@@ -233,6 +240,10 @@ module hbv_parse #(
         .report_fail_o  (report_fail[e]),
         .report_status_o(report_status[e]),
         .report_take_i  (report_take[e]),
+        .rec_valid_o    (rec_want[e]),
+        .rec_msg_addr_o (rec_msg_addr[e]),
+        .rec_msg_len_o  (rec_msg_len[e]),
+        .rec_take_i     (rec_take[e]),
         .wr_valid_o     (wr_valid[e]),
         .wr_slot_o      (wr_slot[e]),
         .wr_sign_o      (wr_sign[e]),
@@ -370,6 +381,38 @@ module hbv_parse #(
   assign parse_done_valid_o = done_valid_q;
   assign parse_done_o = done_q;
 
+  // RECORD REPORTS
+  // The job table always takes a record, so one engine is picked each cycle.
+  ctx_mask_t rec_last_q;
+  ctx_mask_t rec_onehot;
+  engine_t   rec_engine;
+  logic      rec_valid_q;
+  record_t   rec_q;
+
+  assign rec_onehot = round_robin(engine_mask(rec_want & ~engine_kill), rec_last_q);
+  assign rec_engine = engine_t'(onehot_index(rec_onehot));
+  assign rec_take   = NumEngines'(rec_onehot);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_valid_q <= 1'b0;
+      rec_last_q  <= '0;
+    end else begin
+      rec_valid_q <= (rec_onehot != '0);
+      if (rec_onehot != '0) rec_last_q <= rec_onehot;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rec_q.ctx      <= engine_ctx[rec_engine];
+    rec_q.gen      <= engine_gen[rec_engine];
+    rec_q.msg_addr <= rec_msg_addr[rec_engine];
+    rec_q.msg_len  <= rec_msg_len[rec_engine];
+  end
+
+  assign rec_valid_o = rec_valid_q;
+  assign rec_o = rec_q;
+
   // LOAD-BUFFER WRITES
   logic      [NumEngines-1:0] wr_ready;
   ctx_mask_t                  wr_last_q;
@@ -462,6 +505,7 @@ module hbv_parse #(
       if (lb_wr_valid_q && (lb_wr_q.ctx == CTX_W'(c))) idle_o[c] = 1'b0;
       if (fail_valid_q && (fail_q.ctx == CTX_W'(c))) idle_o[c] = 1'b0;
       if (done_valid_q && (done_q.ctx == CTX_W'(c))) idle_o[c] = 1'b0;
+      if (rec_valid_q && (rec_q.ctx == CTX_W'(c))) idle_o[c] = 1'b0;
       if (out_busy && (out_ctx == CTX_W'(c))) idle_o[c] = 1'b0;
     end
   end

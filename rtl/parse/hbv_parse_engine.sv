@@ -33,6 +33,12 @@ module hbv_parse_engine #(
     output hbv_pkg::hbv_status_e report_status_o,
     input  logic                 report_take_i,
 
+    // Pair records
+    output logic                           rec_valid_o,
+    output logic [hbv_pkg::AXI_ADDR_W-1:0] rec_msg_addr_o,
+    output logic [ hbv_pkg::MSG_LEN_W-1:0] rec_msg_len_o,
+    input  logic                           rec_take_i,
+
     // Load-buffer coordinates
     output logic                                  wr_valid_o,
     output logic         [hbv_pkg::LB_SLOT_W-1:0] wr_slot_o,
@@ -49,6 +55,7 @@ module hbv_parse_engine #(
   localparam int unsigned WriteDepth = 4;
   localparam logic [15:0] MaxMsgLen = 16'(MSG_MAX_BYTES);
   localparam logic [LB_SLOT_W-1:0] PointSlotFirst = 4'd8;
+  localparam logic [TotalW-1:0] RecordBytes = 15'd32;
 
   typedef logic [15:0][7:0] bytes16_t;
 
@@ -63,7 +70,12 @@ module hbv_parse_engine #(
   logic                                   active_q;
   logic        [               CTX_W-1:0] ctx_q;
   logic        [               GEN_W-1:0] gen_q;
-  hbv_enc_e                               enc_q;
+  hbv_enc_e                               enc_q;  // encoding being checked
+  logic                                   records_q;  // pair records, each followed by its key
+  hbv_enc_e                               key_enc_q;
+  logic        [          AXI_ADDR_W-1:0] record_addr_q;  // next record
+  logic                                   rec_valid_q;
+  logic        [           MSG_LEN_W-1:0] msg_len_q;
   logic                                   pass2_q;
   logic                                   draining_q;  // failed or bus error, beats are discarded
   logic        [          AXI_ADDR_W-1:0] req_addr_q;
@@ -105,12 +117,13 @@ module hbv_parse_engine #(
     return (slot == '1) ? PointSlotFirst : slot + 1'b1;
   endfunction
 
+  // A record command reads one record, then its key, so only the first record is counted here.
   function automatic logic [TotalW-1:0] command_bytes(hbv_enc_e enc, logic [COUNT_W-1:0] count);
     logic [TotalW-1:0] count16;
     count16 = TotalW'(count) << 4;
     case (enc)
       ENC_G1_COMPRESSED: return (count16 << 1) + count16;
-      ENC_PAIR_RECORD:   return count16 << 1;
+      ENC_PAIR_RECORD:   return (count == '0) ? '0 : RecordBytes;
       default:           return (count16 << 2) + (count16 << 1);
     endcase
   endfunction
@@ -121,14 +134,23 @@ module hbv_parse_engine #(
   logic       word_valid_q;
   logic [3:0] have_q;
   logic       pass2_room;
+  logic       req_room;
 
   assign pass2_room = !word_valid_q && (32'(write_count) <= WriteDepth - 2);
-  assign req_want_o = active_q && !draining_q && !req_out_q && (req_left_q != '0)
-      && (!pass2_q || pass2_room);
+
+  // A record is read only once the previous key has left the write queue, and its key only
+  // once the record has been reported, so the job table sees records and keys in order.
+  always_comb begin
+    if (records_q && (enc_q == ENC_PAIR_RECORD)) req_room = !wr_valid_o;
+    else if (records_q) req_room = !rec_valid_q && (!pass2_q || pass2_room);
+    else req_room = !pass2_q || pass2_room;
+  end
+
+  assign req_want_o = active_q && !draining_q && !req_out_q && (req_left_q != '0) && req_room;
   assign req_addr_o = req_addr_q;
 
   always_comb begin
-    if (pass2_q) req_len_o = MSG_LEN_W'(enc_bytes);
+    if (pass2_q || records_q) req_len_o = MSG_LEN_W'(enc_bytes);
     else if (req_left_q > TotalW'(MaxRequest)) req_len_o = MSG_LEN_W'(MaxRequest);
     else req_len_o = MSG_LEN_W'(req_left_q);
   end
@@ -262,8 +284,12 @@ module hbv_parse_engine #(
 
   // COORDINATES
   logic word_ok;
+  logic record_end;  // length word of a record accepted
+  logic key_end;  // last word of a record's key accepted
 
   assign word_ok = word_valid_q && !draining_q && !check_fail;
+  assign record_end = word_ok && enc_end && (enc_q == ENC_PAIR_RECORD);
+  assign key_end = word_ok && enc_end && records_q && (enc_q != ENC_PAIR_RECORD);
 
   always_comb begin
     write_push = 1'b0;
@@ -271,23 +297,17 @@ module hbv_parse_engine #(
     write_in.sign = first ? flag_s : sign_q;
     write_in.infinity = inf_now;
     write_in.data = {coord_q[383:128], coord_word};
-    if (word_ok && pass2_q) begin
-      if (enc_q == ENC_PAIR_RECORD) begin
-        write_push = (word_index_q == 3'd1);
-        write_in.sign = 1'b0;
-        write_in.infinity = 1'b0;
-        write_in.data = {128'd0, word_q, coord_q[127:0]};
-      end else begin
-        write_push = (part == 2'd2);
-        if ((enc_q == ENC_G2_COMPRESSED) && !second) write_in.slot = next_slot(slot_q);
-      end
+    if (word_ok && pass2_q && (enc_q != ENC_PAIR_RECORD)) begin
+      write_push = (part == 2'd2);
+      if ((enc_q == ENC_G2_COMPRESSED) && !second) write_in.slot = next_slot(slot_q);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (word_ok) begin
-      if (enc_q == ENC_PAIR_RECORD) coord_q[127:0] <= word_q;
-      else if (part == 2'd0) coord_q[383:256] <= coord_word;
+      if (enc_q == ENC_PAIR_RECORD) begin
+        if (first) coord_q[127:0] <= word_q;
+      end else if (part == 2'd0) coord_q[383:256] <= coord_word;
       else if (part == 2'd1) coord_q[255:128] <= coord_word;
       if (first) begin
         inf_q  <= flag_i;
@@ -323,6 +343,23 @@ module hbv_parse_engine #(
   assign release_cmd = kill_o || (report_take_i && !report_fail_q)
       || (draining_q && !req_out_q && !report_valid_q);
 
+  // RECORDS
+  // The key address is in bytes 0 to 7 of the record and the message address in bytes 8 to 15,
+  // both little-endian like the beat, so they are read straight from the first word.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rec_valid_q <= 1'b0;
+    else if (start_i || kill_o || rec_take_i) rec_valid_q <= 1'b0;
+    else if (record_end) rec_valid_q <= 1'b1;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (record_end) msg_len_q <= word_q[MSG_LEN_W-1:0];
+  end
+
+  assign rec_valid_o = rec_valid_q;
+  assign rec_msg_addr_o = coord_q[127:64];
+  assign rec_msg_len_o = msg_len_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q        <= 1'b0;
@@ -333,6 +370,7 @@ module hbv_parse_engine #(
       check_left_q    <= '0;
       word_index_q    <= '0;
       slot_q          <= '0;
+      enc_q           <= ENC_G1_COMPRESSED;
       report_valid_q  <= 1'b0;
       report_fail_q   <= 1'b0;
       report_status_q <= ST_OK;
@@ -345,6 +383,7 @@ module hbv_parse_engine #(
       check_left_q   <= start_cmd_i.count;
       word_index_q   <= '0;
       slot_q         <= start_cmd_i.slot;
+      enc_q          <= start_cmd_i.enc;
       report_valid_q <= 1'b0;
       report_fail_q  <= 1'b0;
     end else begin
@@ -369,7 +408,15 @@ module hbv_parse_engine #(
         report_status_q <= check_status;
       end else if (word_ok) begin
         word_index_q <= enc_end ? '0 : word_index_q + 3'd1;
-        if (enc_end) check_left_q <= check_left_q - 1'b1;
+        if (enc_end && (enc_q != ENC_PAIR_RECORD)) check_left_q <= check_left_q - 1'b1;
+        if (record_end) begin
+          enc_q      <= key_enc_q;
+          req_left_q <= TotalW'({(key_enc_q == ENC_G1_AFFINE) ? 3'd6 : 3'd3, 4'b0000});
+        end
+        if (key_end) begin
+          enc_q      <= ENC_PAIR_RECORD;
+          req_left_q <= (check_left_q == COUNT_W'(1'b1)) ? '0 : RecordBytes;
+        end
         if (write_push && ((enc_q != ENC_G2_COMPRESSED) || second)) begin
           slot_q <= (enc_q == ENC_G2_COMPRESSED) ? next_slot(next_slot(slot_q)) : next_slot(slot_q);
         end
@@ -387,16 +434,25 @@ module hbv_parse_engine #(
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      ctx_q   <= start_cmd_i.ctx;
-      gen_q   <= start_cmd_i.gen;
-      enc_q   <= start_cmd_i.enc;
-      pass2_q <= start_cmd_i.pass2;
+      ctx_q     <= start_cmd_i.ctx;
+      gen_q     <= start_cmd_i.gen;
+      pass2_q   <= start_cmd_i.pass2;
+      records_q <= (start_cmd_i.enc == ENC_PAIR_RECORD);
+      key_enc_q <= start_cmd_i.key_affine ? ENC_G1_AFFINE : ENC_G1_COMPRESSED;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (start_i) req_addr_q <= start_cmd_i.addr;
-    else if (req_take_i) req_addr_q <= req_addr_q + AXI_ADDR_W'(req_len_o);
+    if (start_i) begin
+      req_addr_q <= start_cmd_i.addr;
+    end else if (req_take_i) begin
+      req_addr_q <= req_addr_q + AXI_ADDR_W'(req_len_o);
+    end else if (record_end) begin
+      req_addr_q    <= coord_q[63:0];
+      record_addr_q <= req_addr_q;
+    end else if (key_end) begin
+      req_addr_q <= record_addr_q;
+    end
   end
 
   assign report_valid_o  = report_valid_q;
@@ -417,6 +473,10 @@ module hbv_parse_engine #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (req_take_i |-> req_want_o) and (report_take_i |-> report_valid_q)
       and (wr_take_i |-> wr_valid_o));
+  a_record_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (rec_take_i |-> rec_valid_q) and (record_end |-> !rec_valid_q)
+      and (rec_valid_q |-> !req_out_q && !wr_valid_o));
   a_words_whole :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       active_q && !req_out_q && !draining_q |-> have_q == '0);

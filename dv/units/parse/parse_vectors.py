@@ -8,14 +8,14 @@ REPO = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(REPO / "dv" / "model"))
 
 from hbv_model import encoding as model  # noqa: E402
+from hbv_model.txn import MSG_MAX_BYTES, unpack_pair_record  # noqa: E402
 
 P = 0x1A0111EA397FE69A4B1BA7B6434BACD764774B84F38512BF6730D2A0F6B0F6241EABFFFEB153FFFFB9FEFFFFFFFFAAAB
 G1_COMPRESSED, G1_AFFINE, G2_COMPRESSED, PAIR_RECORD = range(4)
 SIZE = {G1_COMPRESSED: 48, G1_AFFINE: 96, G2_COMPRESSED: 96, PAIR_RECORD: 32}
 OK, BAD_FLAGS, X_OUT_OF_RANGE, INFINITY, BAD_LENGTH = 0, 2, 3, 6, 7
 FLAG_C, FLAG_I, FLAG_S = 0x80, 0x40, 0x20
-MSG_MAX = 4096
-MEMORY_BYTES = 1 << 18
+MEMORY_BYTES = 1 << 20
 MODE_NORMAL, MODE_FLUSH, MODE_ERROR = 0, 1, 2
 
 
@@ -35,8 +35,6 @@ def model_status(enc, data):
 def check(enc, data):
     # The status comes from the reference model. The byte that decides it and the coordinates
     # accepted before it are found here, and the status found on the way must agree.
-    if enc == PAIR_RECORD:
-        return check_bytes(enc, data)
     status, offset, coords = check_bytes(enc, data)
     expected = model_status(enc, data)
     if status != expected:
@@ -45,10 +43,6 @@ def check(enc, data):
 
 
 def check_bytes(enc, data):
-    if enc == PAIR_RECORD:
-        if int.from_bytes(data[16:18], "little") > MSG_MAX:
-            return BAD_LENGTH, 17, []
-        return OK, None, [(int.from_bytes(data, "little"), 0, 0)]
     compressed = enc != G1_AFFINE
     c_bit, i_bit, s_bit = bool(data[0] & FLAG_C), bool(data[0] & FLAG_I), bool(data[0] & FLAG_S)
     if c_bit != compressed or (not compressed and s_bit):
@@ -77,10 +71,123 @@ def check_bytes(enc, data):
     return OK, None, coords
 
 
+def slots_of(enc, slot):
+    # Load-buffer slots of one encoding in the order of its coordinates, and the next free slot.
+    if enc == G2_COMPRESSED:
+        return [next_slot(slot), slot], next_slot(next_slot(slot))
+    targets = []
+    for _ in range(SIZE[enc] // 48):
+        targets.append(slot)
+        slot = next_slot(slot)
+    return targets, slot
+
+
 def encode(enc, flags, values):
     data = bytearray(b"".join(v.to_bytes(48, "big") for v in values))
     data[0] |= flags
     return bytes(data)
+
+
+class Memory:
+    def __init__(self, rng):
+        self.rng = rng
+        self.data = bytearray(rng.randbytes(MEMORY_BYTES))
+        self.next = 0x100
+
+    def place(self, blob, gap=200):
+        self.next += self.rng.randrange(0, gap)
+        address = self.next
+        if address + len(blob) > MEMORY_BYTES:
+            raise SystemExit("test memory is full")
+        self.data[address:address + len(blob)] = blob
+        self.next += len(blob)
+        return address
+
+
+class Command:
+    def __init__(self, enc, pass2, items, mode=MODE_NORMAL, param=0, key_affine=0):
+        self.enc, self.pass2, self.items = enc, pass2, items
+        self.mode, self.param, self.key_affine = mode, param, key_affine
+
+
+class Record:
+    def __init__(self, msg_addr, msg_len, reserved, key, shared=None):
+        self.msg_addr, self.msg_len, self.reserved = msg_addr, msg_len, reserved
+        self.key, self.shared = key, shared  # shared: index of an earlier record with this key
+
+
+def layout(command, memory, rng):
+    """Places the command in memory and returns its expected reads, reports and writes."""
+    slot = rng.randrange(8, 16)
+    first_slot = slot
+    writes, records, reads = [], [], []
+    status, fail_at = OK, -1
+    if command.enc != PAIR_RECORD:
+        stream = b"".join(command.items)
+        address = memory.place(stream)
+        segments = None
+        for index, data in enumerate(command.items):
+            st, offset, coords = check(command.enc, data)
+            required = int(st == OK)
+            targets, slot = slots_of(command.enc, slot)
+            for target, c in zip(targets, coords):
+                writes.append((target,) + c + (required, index))
+            if st != OK:
+                status, fail_at = st, SIZE[command.enc] * index + offset
+                break
+    else:
+        key_enc = G1_AFFINE if command.key_affine else G1_COMPRESSED
+        address = memory.place(bytes(32 * len(command.items)))
+        order = [k for k, item in enumerate(command.items) if item.shared is None]
+        rng.shuffle(order)
+        key_addr = {}
+        for k in order:
+            key_addr[k] = memory.place(command.items[k].key, gap=64)
+        segments = []  # (stream offset, address, length, record index, is key)
+        base = 0
+        for k, item in enumerate(command.items):
+            owner = k
+            while command.items[owner].shared is not None:
+                owner = command.items[owner].shared
+            kaddr = key_addr[owner]
+            rec = (kaddr.to_bytes(8, "little") + item.msg_addr.to_bytes(8, "little")
+                   + item.msg_len.to_bytes(2, "little") + item.reserved)
+            memory.data[address + 32 * k:address + 32 * k + 32] = rec
+            key_addr_read, msg_addr, msg_len = unpack_pair_record(rec)
+            segments.append((base, address + 32 * k, 32, k, False))
+            if msg_len > MSG_MAX_BYTES:
+                status, fail_at = BAD_LENGTH, base + 17
+                break
+            base += 32
+            records.append((msg_addr, msg_len, 1))
+            key = bytes(memory.data[key_addr_read:key_addr_read + SIZE[key_enc]])
+            segments.append((base, key_addr_read, SIZE[key_enc], k, True))
+            st, offset, coords = check(key_enc, key)
+            targets, slot = slots_of(key_enc, slot)
+            for target, c in zip(targets, coords):
+                writes.append((target,) + c + (int(st == OK), k))
+            if st != OK:
+                status, fail_at = st, base + offset
+                break
+            base += SIZE[key_enc]
+        reads = [(a, n) for _, a, n, _, _ in segments]
+
+    if command.mode == MODE_FLUSH:
+        writes = [w[:4] + (0,) + w[5:] for w in writes]
+        records = [r[:2] + (0,) for r in records]
+    if command.mode == MODE_ERROR:
+        # The reads stop at the segment of the failing beat. A record is reported when its own
+        # segment came before it.
+        writes = [w[:4] + (0,) + w[5:] for w in writes]
+        if segments is not None:
+            hit = max(i for i, s in enumerate(segments) if s[0] <= command.param)
+            reads = reads[:hit + 1]
+            reported = sum(1 for s in segments[:hit + 1] if s[4])
+            records = records[:reported]
+            writes = [w for w in writes if w[5] < reported]
+    if not command.pass2:
+        writes = []
+    return address, first_slot, status, fail_at, writes, records, reads
 
 
 def main():
@@ -95,20 +202,37 @@ def main():
         return rng.randrange(P)
 
     def good(enc):
-        if enc == PAIR_RECORD:
-            rec = bytearray(rng.randbytes(32))
-            rec[16:18] = rng.randrange(MSG_MAX + 1).to_bytes(2, "little")
-            return bytes(rec)
         if enc == G1_COMPRESSED:
             return encode(enc, FLAG_C | rng.choice([0, FLAG_S]), [coord()])
         if enc == G1_AFFINE:
             return encode(enc, 0, [coord(), coord()])
         return encode(enc, FLAG_C | rng.choice([0, FLAG_S]), [coord(), coord()])
 
-    commands = []  # (enc, pass2, encodings, mode, param)
+    def record(key_affine, length=None, key=None):
+        if length is None:
+            length = rng.randrange(MSG_MAX_BYTES + 1)
+        if key is None:
+            key = good(G1_AFFINE if key_affine else G1_COMPRESSED)
+        return Record(rng.randrange(1 << 64), length, rng.randbytes(14), key)
+
+    def records(key_affine, count):
+        items = [record(key_affine) for _ in range(count)]
+        if count > 2:
+            for _ in range(rng.randrange(1, 3)):
+                k = rng.randrange(1, count)
+                items[k].shared = rng.randrange(k)
+                items[k].key = items[items[k].shared].key
+        return items
+
+    def bad_key(key_affine):
+        key = bytearray(good(G1_AFFINE if key_affine else G1_COMPRESSED))
+        key[0] ^= FLAG_S if key_affine else FLAG_C
+        return bytes(key)
+
+    commands = []
 
     def single(enc, data):
-        commands.append((enc, rng.randrange(2), [data], MODE_NORMAL, 0))
+        commands.append(Command(enc, rng.randrange(2), [data]))
 
     # flag combinations
     for enc in (G1_COMPRESSED, G1_AFFINE, G2_COMPRESSED):
@@ -128,16 +252,16 @@ def main():
     single(G2_COMPRESSED, encode(G2_COMPRESSED, FLAG_C, [P + 1, P]))
     single(G2_COMPRESSED, encode(G2_COMPRESSED, FLAG_C, [P - 1, P - 1]))
 
-    # canonical and non-canonical infinity
+    # canonical and non-canonical infinity, alone and inside a longer command
     for enc, flags in ((G1_COMPRESSED, FLAG_C | FLAG_I), (G1_AFFINE, FLAG_I),
                        (G2_COMPRESSED, FLAG_C | FLAG_I)):
         size = SIZE[enc]
         infinity = bytes([flags]) + bytes(size - 1)
         for pass2 in (0, 1):
-            commands.append((enc, pass2, [infinity], MODE_NORMAL, 0))
+            commands.append(Command(enc, pass2, [infinity]))
             encodings = [good(enc) for _ in range(rng.randrange(2, 20))]
             encodings.insert(rng.randrange(1, len(encodings)), infinity)
-            commands.append((enc, pass2, encodings, MODE_NORMAL, 0))
+            commands.append(Command(enc, pass2, encodings))
         for position in (0, 1, 15, 16, 47, 48, size - 1, rng.randrange(1, size)):
             data = bytearray([flags]) + bytearray(size - 1)
             if position == 0:
@@ -146,23 +270,64 @@ def main():
                 data[position % size] = 1 << rng.randrange(8)
             single(enc, bytes(data))
 
-    # record lengths
+    # record lengths, each record with a good key
     for length in (0, 1, 4096, 4097, 5000, 0xFFFF):
-        rec = bytearray(rng.randbytes(32))
-        rec[16:18] = length.to_bytes(2, "little")
-        single(PAIR_RECORD, bytes(rec))
+        key_affine = rng.randrange(2)
+        commands.append(Command(PAIR_RECORD, rng.randrange(2), [record(key_affine, length)],
+                                key_affine=key_affine))
+
+    # records of both key formats in both passes
+    for key_affine in (0, 1):
+        for count in (1, 2, 16, 127):
+            for pass2 in (0, 1):
+                commands.append(Command(PAIR_RECORD, pass2, records(key_affine, count),
+                                        key_affine=key_affine))
+
+    # a long record in mid-command, whose key must not be read
+    for key_affine in (0, 1):
+        for pass2 in (0, 1):
+            items = records(key_affine, 5)
+            items[2] = record(key_affine, 4097)
+            commands.append(Command(PAIR_RECORD, pass2, items, key_affine=key_affine))
+
+    # bad flag in the key of the 127th record
+    for key_affine in (0, 1):
+        for pass2 in (0, 1):
+            items = records(key_affine, 127)
+            items[126] = record(key_affine, key=bad_key(key_affine))
+            commands.append(Command(PAIR_RECORD, pass2, items, key_affine=key_affine))
+
+    # other key faults behind records: range, infinity and a non-canonical infinity
+    for key_affine in (0, 1):
+        size, flags = (96, FLAG_I) if key_affine else (48, FLAG_C | FLAG_I)
+        faults = [bytes([flags]) + bytes(size - 1), bytes([flags]) + bytes(size - 2) + b"\x01",
+                  encode(G1_COMPRESSED, FLAG_C, [P]) if not key_affine
+                  else encode(G1_AFFINE, 0, [coord(), P + 1])]
+        for key in faults:
+            items = records(key_affine, rng.randrange(2, 10))
+            items[-1] = record(key_affine, key=key)
+            commands.append(Command(PAIR_RECORD, rng.randrange(2), items, key_affine=key_affine))
 
     # long commands, some with one bad encoding
     for _ in range(60):
         enc = rng.choice([G1_COMPRESSED, G1_AFFINE, G2_COMPRESSED, PAIR_RECORD])
         count = rng.choice([rng.randrange(1, 9), rng.randrange(1, 129)])
+        if enc == PAIR_RECORD:
+            key_affine = rng.randrange(2)
+            items = records(key_affine, min(count, 127))
+            if rng.randrange(3) == 0:
+                bad = rng.randrange(len(items))
+                if rng.randrange(2):
+                    items[bad] = record(key_affine, rng.randrange(MSG_MAX_BYTES + 1, 1 << 16))
+                else:
+                    items[bad] = record(key_affine, key=bad_key(key_affine))
+            commands.append(Command(enc, rng.randrange(2), items, key_affine=key_affine))
+            continue
         encodings = [good(enc) for _ in range(count)]
         if rng.randrange(3) == 0:
             bad = rng.randrange(count)
             data = bytearray(encodings[bad])
-            if enc == PAIR_RECORD:
-                data[16:18] = rng.randrange(MSG_MAX + 1, 1 << 16).to_bytes(2, "little")
-            elif rng.randrange(2):
+            if rng.randrange(2):
                 data[0] ^= rng.choice([FLAG_C, FLAG_I, FLAG_S])
             else:
                 k = rng.randrange(len(data) // 48)
@@ -170,59 +335,50 @@ def main():
                 if k == 0:
                     data[0] |= encodings[bad][0] & 0xE0
             encodings[bad] = bytes(data)
-        commands.append((enc, rng.randrange(2), encodings, MODE_NORMAL, 0))
+        commands.append(Command(enc, rng.randrange(2), encodings))
 
     # flushes in mid-command
     for _ in range(6):
         enc = rng.choice([G1_COMPRESSED, G1_AFFINE, G2_COMPRESSED])
         encodings = [good(enc) for _ in range(rng.randrange(32, 129))]
-        commands.append((enc, rng.randrange(2), encodings, MODE_FLUSH, rng.randrange(10, 600)))
+        commands.append(Command(enc, rng.randrange(2), encodings, MODE_FLUSH,
+                                rng.randrange(10, 600)))
+    for _ in range(8):
+        key_affine = rng.randrange(2)
+        commands.append(Command(PAIR_RECORD, rng.randrange(2),
+                                records(key_affine, rng.randrange(4, 40)), MODE_FLUSH,
+                                rng.randrange(10, 600), key_affine))
 
-    # bus errors from a given beat on
+    # bus errors from a given byte of the command's reads on
     for _ in range(6):
-        enc = rng.choice([G1_COMPRESSED, G1_AFFINE, G2_COMPRESSED, PAIR_RECORD])
+        enc = rng.choice([G1_COMPRESSED, G1_AFFINE, G2_COMPRESSED])
         encodings = [good(enc) for _ in range(rng.randrange(4, 64))]
-        commands.append((enc, rng.randrange(2), encodings, MODE_ERROR, rng.randrange(0, 12)))
+        commands.append(Command(enc, rng.randrange(2), encodings, MODE_ERROR,
+                                rng.randrange(0, min(200, SIZE[enc] * len(encodings)))))
+    for key_affine in (0, 1):
+        key_bytes = 96 if key_affine else 48
+        for pass2 in (0, 1):
+            for in_key in (0, 1):
+                count = rng.randrange(2, 12)
+                k = rng.randrange(count)
+                offset = k * (32 + key_bytes) + (32 + rng.randrange(key_bytes) if in_key
+                                                 else rng.randrange(32))
+                commands.append(Command(PAIR_RECORD, pass2, records(key_affine, count),
+                                        MODE_ERROR, offset, key_affine))
 
     rng.shuffle(commands)
 
-    memory = bytearray(rng.randbytes(MEMORY_BYTES))
-    address = 0x100
+    memory = Memory(rng)
     lines = []
-    for enc, pass2, encodings, mode, param in commands:
-        stream = b"".join(encodings)
-        address += rng.randrange(0, 200)
-        if address + len(stream) > MEMORY_BYTES:
-            address = rng.randrange(0, 64)
-        memory[address:address + len(stream)] = stream
-        first_slot = rng.randrange(8, 16)
-        slot = first_slot
-        status, fail_offset, writes = OK, -1, []
-        for index, data in enumerate(encodings):
-            st, offset, coords = check(enc, data)
-            # A coordinate accepted ahead of the failing one may or may not reach the load buffer.
-            required = int(st == OK)
-            if enc == G2_COMPRESSED:
-                targets = [next_slot(slot), slot]
-                slot = next_slot(next_slot(slot))
-            else:
-                targets = []
-                for _ in range(max(1, SIZE[enc] // 48)):
-                    targets.append(slot)
-                    slot = next_slot(slot)
-            for target, c in zip(targets, coords):
-                writes.append((target,) + c + (required,))
-            if st != OK:
-                status, fail_offset = st, SIZE[enc] * index + offset
-                break
-        if not pass2:
-            writes = []
-        head = (f"{enc} {pass2} {len(encodings)} {first_slot} {address:x} {mode} {param} "
-                f"{status} {fail_offset} {len(writes)}")
-        lines.append(head)
-        lines.extend(f"{target} {sign} {inf} {required} {value:096x}"
-                     for target, value, sign, inf, required in writes)
-        address += len(stream)
+    for command in commands:
+        address, slot, status, fail_at, writes, recs, reads = layout(command, memory, rng)
+        lines.append(f"{command.enc} {command.pass2} {len(command.items)} {slot} {address:x} "
+                     f"{command.mode} {command.param} {status} {fail_at} {command.key_affine} "
+                     f"{len(writes)} {len(recs)} {len(reads)}")
+        lines.extend(f"{target} {sign} {inf} {required} {owner} {value:096x}"
+                     for target, value, sign, inf, required, owner in writes)
+        lines.extend(f"{msg_addr:x} {msg_len} {required}" for msg_addr, msg_len, required in recs)
+        lines.extend(f"{addr:x} {length}" for addr, length in reads)
 
     with open(args.out / "commands.txt", "w") as f:
         f.write(f"{len(commands)}\n" + "\n".join(lines) + "\n")
@@ -240,7 +396,7 @@ def main():
                     f"{expected.hex()}\n")
 
     with open(args.out / "mem.hex", "w") as f:
-        f.write("\n".join(f"{b:02x}" for b in memory) + "\n")
+        f.write("\n".join(f"{b:02x}" for b in memory.data) + "\n")
 
 
 if __name__ == "__main__":

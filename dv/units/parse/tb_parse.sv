@@ -4,16 +4,20 @@ module tb_parse;
   import hbv_pkg::*;
 
   localparam int MaxCmds = 256;
-  localparam int MaxWrites = 8192;
+  localparam int MaxWrites = 16384;
+  localparam int MaxRecords = 8192;
+  localparam int MaxReads = 16384;
   localparam int MaxOuts = 64;
-  localparam int MemBytes = 1 << 18;
+  localparam int MemBytes = 1 << 20;
   localparam int MaxReqs = 8;
-  localparam int Watchdog = 1_000_000;
+  localparam int Watchdog = 200_000;
   localparam int ResetCmds = 16;
   localparam int RejectLimit = 1000;  // cycles from the offending byte to the failure
   localparam int ModeFlush = 1;
   localparam int ModeError = 2;
   localparam int ParseContexts = 14;  // the last two contexts run the result encoder
+  localparam int CmdCycles = 3000;  // cycles of a command, memory stalls included
+  localparam int ReadCycles = 250;  // cycles added by each read of a command
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -34,12 +38,23 @@ module tb_parse;
   int              cmd_fail_at[  MaxCmds];
   int              cmd_nwrites[  MaxCmds];
   int              cmd_wbase  [  MaxCmds];
+  int              cmd_affine [  MaxCmds];
+  int              cmd_nrecs  [  MaxCmds];
+  int              cmd_rbase  [  MaxCmds];
+  int              cmd_nreads [  MaxCmds];
+  int              cmd_sbase  [  MaxCmds];
   int              wr_slot_exp[MaxWrites];
   int              wr_sign_exp[MaxWrites];
   int              wr_inf_exp [MaxWrites];
   int              wr_required[MaxWrites];
   fp_t             wr_data_exp[MaxWrites];
+  int              wr_owner   [MaxWrites];  // encoding or record of the command
   bit              wr_seen    [MaxWrites];
+  longint          rec_addr_exp[MaxRecords];
+  int              rec_len_exp [MaxRecords];
+  int              rec_required[MaxRecords];
+  longint          read_addr_exp[MaxReads];
+  int              read_len_exp [MaxReads];
   int              num_outs;
   longint          out_addr_v [  MaxOuts];
   int              out_err_v  [  MaxOuts];
@@ -50,6 +65,8 @@ module tb_parse;
     string dir;
     int    fd;
     int    w;
+    int    r;
+    int    s;
     if (!$value$plusargs("vectors=%s", dir)) dir = ".";
     $readmemh({dir, "/mem.hex"}, mem);
     fd = $fopen({dir, "/commands.txt"}, "r");
@@ -57,10 +74,12 @@ module tb_parse;
     void'($fscanf(fd, "%d", num_cmds));
     run_cmds = num_cmds;
     w = 0;
+    r = 0;
+    s = 0;
     for (int j = 0; j < num_cmds; j++) begin
       void'($fscanf(
           fd,
-          "%d %d %d %d %h %d %d %d %d %d",
+          "%d %d %d %d %h %d %d %d %d %d %d %d %d",
           cmd_enc[j],
           cmd_pass2[j],
           cmd_count[j],
@@ -70,22 +89,37 @@ module tb_parse;
           cmd_param[j],
           cmd_status[j],
           cmd_fail_at[j],
-          cmd_nwrites[j]
+          cmd_affine[j],
+          cmd_nwrites[j],
+          cmd_nrecs[j],
+          cmd_nreads[j]
       ));
       cmd_wbase[j] = w;
+      cmd_rbase[j] = r;
+      cmd_sbase[j] = s;
       for (int i = 0; i < cmd_nwrites[j]; i++) begin
         void'($fscanf(
             fd,
-            "%d %d %d %d %h",
+            "%d %d %d %d %d %h",
             wr_slot_exp[w],
             wr_sign_exp[w],
             wr_inf_exp[w],
             wr_required[w],
+            wr_owner[w],
             wr_data_exp[w]
         ));
         wr_seen[w] = 1'b0;
         w++;
       end
+      for (int i = 0; i < cmd_nrecs[j]; i++) begin
+        void'($fscanf(fd, "%h %d %d", rec_addr_exp[r], rec_len_exp[r], rec_required[r]));
+        r++;
+      end
+      for (int i = 0; i < cmd_nreads[j]; i++) begin
+        void'($fscanf(fd, "%h %d", read_addr_exp[s], read_len_exp[s]));
+        s++;
+      end
+      if ((w > MaxWrites) || (r > MaxRecords) || (s > MaxReads)) $fatal(1, "vectors too large");
     end
     $fclose(fd);
     fd = $fopen({dir, "/outs.txt"}, "r");
@@ -115,6 +149,8 @@ module tb_parse;
   hbv_done_t                                  done;
   logic                                       fail_valid;
   hbv_fail_t                                  fail_report;
+  logic                                       rec_valid;
+  hbv_record_t                                rec;
   logic                                       out_valid;
   logic                                       out_ready;
   hbv_out_req_t                               out_req;
@@ -154,6 +190,8 @@ module tb_parse;
       .parse_done_o      (done),
       .parse_fail_valid_o(fail_valid),
       .parse_fail_o      (fail_report),
+      .rec_valid_o       (rec_valid),
+      .rec_o             (rec),
       .out_valid_i       (out_valid),
       .out_ready_o       (out_ready),
       .out_i             (out_req),
@@ -218,10 +256,15 @@ module tb_parse;
   bit cmd_failed[MaxCmds];
   bit cmd_err_sent[MaxCmds];
   bit cmd_raced[MaxCmds];
+  int cmd_start[MaxCmds];  // first read request
+  int cmd_nreq[MaxCmds];  // read requests taken
+  int cmd_recs[MaxCmds];  // records reported
 
   longint req_addr[$];
   int req_left[$];
   int req_cmd[$];
+  int req_stream[$];  // offset of the request's next byte among the command's reads
+  bit req_err[$];
   logic [CTX_W-1:0] req_ctx[$];
   logic [GEN_W-1:0] req_gen[$];
 
@@ -239,8 +282,54 @@ module tb_parse;
     return missing;
   endfunction
 
+  function automatic int records_missing(int j);
+    int required;
+    required = 0;
+    for (int r = cmd_rbase[j]; r < cmd_rbase[j] + cmd_nrecs[j]; r++) required += rec_required[r];
+    return (cmd_recs[j] < required) ? required - cmd_recs[j] : 0;
+  endfunction
+
+  // Reads, records and writes that a command must show before its done or failure report.
+  task automatic check_complete(int j, string what);
+    if (records_missing(j) != 0)
+      fail($sformatf("command %0d %s with %0d records missing", j, what, records_missing(j)));
+    if ((cmd_enc[j] == int'(ENC_PAIR_RECORD)) && (cmd_nreq[j] != cmd_nreads[j]))
+      fail($sformatf("command %0d %s after %0d of %0d reads", j, what, cmd_nreq[j],
+                     cmd_nreads[j]));
+  endtask
+
+  // The memory model gives one beat a cycle to all engines together, two cycles in three, with
+  // random byte counts, so a busy engine gets about one byte a cycle.
+  function automatic int cmd_limit(int j);
+    int bytes;
+    int reads;
+    case (cmd_enc[j])
+      int'(ENC_G1_COMPRESSED): bytes = 48 * cmd_count[j];
+      int'(ENC_PAIR_RECORD):   bytes = (cmd_affine[j] != 0) ? 128 * cmd_count[j] : 80 * cmd_count[j];
+      default:                 bytes = 96 * cmd_count[j];
+    endcase
+    if (cmd_enc[j] == int'(ENC_PAIR_RECORD)) reads = 2 * cmd_count[j];
+    else if (cmd_pass2[j] != 0) reads = cmd_count[j];
+    else reads = 1 + bytes / 4096;
+    return CmdCycles + ReadCycles * reads + 2 * bytes;
+  endfunction
+
+  int record_cycles[2];
+  int record_count[2];
+  int limit_use;  // largest share of its cycle limit that a command took, in percent
+
   task automatic finish_cmd(int j);
     finished++;
+    if (cmd_start[j] >= 0) begin
+      if ((100 * (cycle - cmd_start[j])) / cmd_limit(j) > limit_use) begin
+        limit_use = (100 * (cycle - cmd_start[j])) / cmd_limit(j);
+      end
+      if ((phase == 0) && (cmd_enc[j] == int'(ENC_PAIR_RECORD)) && (cmd_done_at[j] >= 0)
+          && !cmd_flushed[j]) begin
+        record_cycles[cmd_pass2[j]] += cycle - cmd_start[j];
+        record_count[cmd_pass2[j]] += cmd_count[j];
+      end
+    end
     ctx_cmd[cmd_ctx[j]]  = -1;
     ctx_wait[cmd_ctx[j]] = 40;
   endtask
@@ -295,6 +384,8 @@ module tb_parse;
       req_cmd.delete();
       req_ctx.delete();
       req_gen.delete();
+      req_stream.delete();
+      req_err.delete();
       credits  = RD_CREDITS;
       next_cmd = 0;
       finished = 0;
@@ -328,6 +419,9 @@ module tb_parse;
           cmd_beats[j] = 0;
           cmd_err_sent[j] = 1'b0;
           cmd_raced[j] = 1'b0;
+          cmd_start[j] = -1;
+          cmd_nreq[j] = 0;
+          cmd_recs[j] = 0;
           for (int w = cmd_wbase[j]; w < cmd_wbase[j] + cmd_nwrites[j]; w++) wr_seen[w] = 1'b0;
           cmd_flush_at[j] = (cmd_mode[j] == ModeFlush) ? cycle + cmd_param[j] : -1;
           cmd_valid <= 1'b1;
@@ -338,6 +432,7 @@ module tb_parse;
           cmd.addr  <= AXI_ADDR_W'(cmd_addr[j]);
           cmd.count <= COUNT_W'(cmd_count[j]);
           cmd.slot  <= LB_SLOT_W'(cmd_slot[j]);
+          cmd.key_affine <= cmd_affine[j][0];
         end
       end
 
@@ -379,6 +474,12 @@ module tb_parse;
         end
         if ((ctx_cmd[c] < 0) && (ctx_wait[c] == 1) && !idle[c])
           fail($sformatf("ctx %0d not idle", c));
+        if ((ctx_cmd[c] >= 0) && (cmd_start[ctx_cmd[c]] >= 0)
+            && (cycle - cmd_start[ctx_cmd[c]] > cmd_limit(ctx_cmd[c]))) begin
+          $display("%0d passed, %0d failed", passed, failed + 1);
+          $fatal(1, "command %0d on ctx %0d still running after %0d cycles", ctx_cmd[c], c,
+                 cmd_limit(ctx_cmd[c]));
+        end
       end
 
       // read requests
@@ -389,15 +490,28 @@ module tb_parse;
         if ((j < 0) || (rd_req.client != CLIENT_PARSE)) begin
           fail("read request of an unknown command");
         end else begin
-          if ((rd_req.addr != AXI_ADDR_W'(cmd_addr[j] + cmd_requested[j])) || (rd_req.len == 0)
-              || (rd_req.len > 4096))
+          if (cmd_enc[j] == int'(ENC_PAIR_RECORD)) begin
+            // a record, then its key, then the next record, each in one request
+            int s;
+            s = cmd_sbase[j] + cmd_nreq[j];
+            if ((cmd_nreq[j] >= cmd_nreads[j]) || (rd_req.addr != AXI_ADDR_W'(read_addr_exp[s]))
+                || (int'(rd_req.len) != read_len_exp[s]))
+              fail($sformatf("command %0d read %0d addr %0h len %0d", j, cmd_nreq[j],
+                             rd_req.addr, rd_req.len));
+          end else if ((rd_req.addr != AXI_ADDR_W'(cmd_addr[j] + cmd_requested[j]))
+                       || (rd_req.len == 0) || (rd_req.len > 4096)) begin
             fail($sformatf("command %0d request addr %0h len %0d", j, rd_req.addr, rd_req.len));
+          end
           req_addr.push_back(longint'(rd_req.addr));
           req_left.push_back(int'(rd_req.len));
           req_cmd.push_back(j);
           req_ctx.push_back(rd_req.ctx);
           req_gen.push_back(rd_req.gen);
+          req_stream.push_back(cmd_requested[j]);
+          req_err.push_back(1'b0);
           cmd_requested[j] += int'(rd_req.len);
+          cmd_nreq[j]++;
+          if (cmd_start[j] < 0) cmd_start[j] = cycle;
         end
       end
 
@@ -419,27 +533,37 @@ module tb_parse;
         j = req_cmd[q];
         n = ($urandom_range(0, 1) == 0) ? 16 : $urandom_range(1, 16);
         if (n > req_left[q]) n = req_left[q];
-        offset = int'(req_addr[q] - cmd_addr[j]);
+        offset = req_stream[q];
         if ((cmd_fail_at[j] >= offset) && (cmd_fail_at[j] < offset + n)) cmd_byte_at[j] = cycle;
+        // A bus error marks the beat that reaches the chosen byte and the rest of its burst.
+        if ((cmd_mode[j] == ModeError) && (cmd_param[j] < offset + n)) req_err[q] = 1'b1;
+        if (req_err[q] && !cmd_err_sent[j]) begin
+          cmd_err_sent[j] = 1'b1;
+          cmd_flush_at[j] = cycle + $urandom_range(5, 60);
+        end
         rd_beat.ctx <= req_ctx[q];
         rd_beat.gen <= req_gen[q];
         rd_beat.client <= CLIENT_PARSE;
         for (int b = 0; b < 16; b++) begin
-          rd_beat.data[8*b+:8] <= (b < n) ? mem[int'(req_addr[q])+b] : 8'($urandom);
+          rd_beat.data[8*b+:8] <= ((b < n) && !req_err[q]) ? mem[int'(req_addr[q])+b]
+              : 8'($urandom);
         end
         rd_beat.bytes <= 5'(n);
         rd_beat.last  <= (n == req_left[q]);
-        rd_beat.err   <= 1'b0;
+        rd_beat.err   <= req_err[q];
         rd_beat_valid <= 1'b1;
         credits--;
         req_addr[q] += n;
         req_left[q] -= n;
+        req_stream[q] += n;
         if (req_left[q] == 0) begin
           req_addr.delete(q);
           req_left.delete(q);
           req_cmd.delete(q);
           req_ctx.delete(q);
           req_gen.delete(q);
+          req_stream.delete(q);
+          req_err.delete(q);
         end
       end
 
@@ -452,7 +576,9 @@ module tb_parse;
         match = -1;
         if (lb_valid[{lb_wr.ctx, lb_wr.slot}]) fail("write to a valid load-buffer slot");
         lb_valid[{lb_wr.ctx, lb_wr.slot}] <= 1'b1;
-        consume_at[{lb_wr.ctx, lb_wr.slot}] = cycle + $urandom_range(1, 80);
+        // one slot in eight is held for a few hundred cycles, so the write queue backs up
+        consume_at[{lb_wr.ctx, lb_wr.slot}] = cycle + (($urandom_range(0, 7) == 0) ?
+            $urandom_range(200, 600) : $urandom_range(1, 80));
         if (j >= 0) begin
           for (int w = cmd_wbase[j]; w < cmd_wbase[j] + cmd_nwrites[j]; w++) begin
             if ((match < 0) && !wr_seen[w] && (wr_slot_exp[w] == int'(lb_wr.slot))) match = w;
@@ -479,6 +605,8 @@ module tb_parse;
                ));
         end else begin
           wr_seen[match] = 1'b1;
+          if ((cmd_enc[j] == int'(ENC_PAIR_RECORD)) && (cmd_recs[j] <= wr_owner[match]))
+            fail($sformatf("command %0d wrote key %0d before its record", j, wr_owner[match]));
         end
       end
       for (int s = 0; s < MAX_CONTEXTS * LB_SLOTS; s++) begin
@@ -506,6 +634,7 @@ module tb_parse;
           cmd_done_at[j] = cycle;
         end else begin
           cmd_done_at[j] = cycle;
+          check_complete(j, "done");
         end
       end
       if (fail_valid) begin
@@ -528,14 +657,58 @@ module tb_parse;
             fail($sformatf("command %0d rejected %0d cycles after its byte", j, latency));
           end
           if (latency > max_latency) max_latency = latency;
+          if (cmd_mode[j] == 0) check_complete(j, "failed");
           cmd_failed[j]   = 1'b1;
           cmd_flush_at[j] = cycle + $urandom_range(1, 30);
+        end
+      end
+
+      // records: in order, with their fields, and in pass 2 after the previous key's writes
+      if (rec_valid) begin
+        int j;
+        j = gen_cmd[rec.ctx][rec.gen];
+        if ((j >= 0) && cmd_flushed[j] && (cycle == cmd_flush_cyc[j] + 1)) begin
+          // report sent before the flush reached the unit
+        end else if ((j < 0) || (ctx_cmd[rec.ctx] != j) || cmd_flushed[j] || cmd_failed[j]
+                     || (cmd_done_at[j] >= 0)) begin
+          fail($sformatf("record of a command not in flight (ctx %0d gen %0d)", rec.ctx, rec.gen));
+        end else if ((cmd_enc[j] != int'(ENC_PAIR_RECORD)) || (cmd_recs[j] >= cmd_nrecs[j])) begin
+          fail($sformatf("command %0d unexpected record %0d", j, cmd_recs[j]));
+        end else begin
+          int r;
+          int waiting;
+          r = cmd_rbase[j] + cmd_recs[j];
+          if ((rec.msg_addr != AXI_ADDR_W'(rec_addr_exp[r])) || (int'(rec.msg_len) != rec_len_exp[r]))
+            fail($sformatf(
+                 "command %0d record %0d got %h len %0d expected %h len %0d",
+                 j,
+                 cmd_recs[j],
+                 rec.msg_addr,
+                 rec.msg_len,
+                 rec_addr_exp[r],
+                 rec_len_exp[r]
+                 ));
+          waiting = 0;
+          for (int w = cmd_wbase[j]; w < cmd_wbase[j] + cmd_nwrites[j]; w++) begin
+            if ((wr_owner[w] < cmd_recs[j]) && !wr_seen[w] && wr_required[w]) begin
+              if (!lb_wr_valid || (lb_wr.ctx != rec.ctx) || (int'(lb_wr.slot) != wr_slot_exp[w]))
+                waiting++;
+            end
+          end
+          if (waiting != 0)
+            fail($sformatf("command %0d record %0d before %0d writes of the previous key", j,
+                           cmd_recs[j], waiting));
+          cmd_recs[j]++;
         end
       end
 
       if ((phase == 0) && (finished == num_cmds) && (outs_done == num_outs)) begin
         $display("%0d commands and %0d results in %0d cycles, rejection at most %0d cycles",
                  num_cmds, num_outs, cycle, max_latency);
+        $display("records: %0d cycles each in pass 1, %0d in pass 2, longest command %0d%% of its limit",
+                 record_cycles[0] / ((record_count[0] > 0) ? record_count[0] : 1),
+                 record_cycles[1] / ((record_count[1] > 0) ? record_count[1] : 1), limit_use);
+        if ((record_count[0] == 0) || (record_count[1] == 0)) fail("no record command finished");
         if (flush_race && (races == 0)) fail("no flush met a report");
         phase = 1;
         run_cmds = ResetCmds;
@@ -567,7 +740,7 @@ module tb_parse;
 
   for (genvar e = 0; e < 4; e++) begin : g_report
     assign engine_reports[e] = u_dut.g_engine[e].u_engine.check_fail
-        || u_dut.g_engine[e].u_engine.finished;
+        || u_dut.g_engine[e].u_engine.finished || u_dut.g_engine[e].u_engine.record_end;
   end
 
   initial begin
@@ -716,3 +889,4 @@ module tb_parse;
   end
 
 endmodule
+
