@@ -434,6 +434,14 @@ module hbv_top
       .parse_done_o      (parse_done),
       .parse_fail_valid_o(parse_fail_valid),
       .parse_fail_o      (parse_fail),
+      // Record reports wait for the job table's record input.
+      /* verilator lint_off PINCONNECTEMPTY */
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wempty-output-connection"
+      .rec_valid_o       (),
+      .rec_o             (),
+`pragma diagnostic pop
+      /* verilator lint_on PINCONNECTEMPTY */
       .out_valid_i       (out_valid),
       .out_ready_o       (out_ready),
       .out_i             (out_req),
