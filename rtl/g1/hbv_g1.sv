@@ -194,50 +194,57 @@ module hbv_g1
     endcase
   endfunction
 
+  // Entry of the n-th key of a block. Affine keys take two slots each, so their block goes round
+  // the four slot pairs twice.
+  function automatic hbv_seq_instr_t block_key(int unsigned key_base, int unsigned key_size,
+                                               int unsigned key_slots, int unsigned key);
+    return call(key_base + key_size * ((key < key_slots) ? key : key - key_slots));
+  endfunction
+
   // Eight keys into a binary counter of levels 0 to 2, their sum left in the carry.
   function automatic hbv_seq_instr_t block(int unsigned step, int unsigned key_base,
                                            int unsigned key_size, int unsigned key_slots);
     case (step)
-      0: return call(key_base);
+      0: return block_key(key_base, key_size, key_slots, 0);
       1: return put_level(0, 0);
       2: return put_level(0, 1);
       3: return put_level(0, 2);
 
-      4: return call(key_base + key_size * (1 % key_slots));
+      4: return block_key(key_base, key_size, key_slots, 1);
       5: return call(L_ADD_LEVEL);
       6: return put_level(1, 0);
       7: return put_level(1, 1);
       8: return put_level(1, 2);
 
-      9:  return call(key_base + key_size * (2 % key_slots));
+      9:  return block_key(key_base, key_size, key_slots, 2);
       10: return put_level(0, 0);
       11: return put_level(0, 1);
       12: return put_level(0, 2);
 
-      13: return call(key_base + key_size * (3 % key_slots));
+      13: return block_key(key_base, key_size, key_slots, 3);
       14: return call(L_ADD_LEVEL);
       15: return call(L_ADD_LEVEL + 7);
       16: return put_level(2, 0);
       17: return put_level(2, 1);
       18: return put_level(2, 2);
 
-      19: return call(key_base + key_size * (4 % key_slots));
+      19: return block_key(key_base, key_size, key_slots, 4);
       20: return put_level(0, 0);
       21: return put_level(0, 1);
       22: return put_level(0, 2);
 
-      23: return call(key_base + key_size * (5 % key_slots));
+      23: return block_key(key_base, key_size, key_slots, 5);
       24: return call(L_ADD_LEVEL);
       25: return put_level(1, 0);
       26: return put_level(1, 1);
       27: return put_level(1, 2);
 
-      28: return call(key_base + key_size * (6 % key_slots));
+      28: return block_key(key_base, key_size, key_slots, 6);
       29: return put_level(0, 0);
       30: return put_level(0, 1);
       31: return put_level(0, 2);
 
-      32: return call(key_base + key_size * (7 % key_slots));
+      32: return block_key(key_base, key_size, key_slots, 7);
       33: return call(L_ADD_LEVEL);
       34: return call(L_ADD_LEVEL + 7);
       35: return call(L_ADD_LEVEL + 14);
@@ -271,13 +278,11 @@ module hbv_g1
   endfunction
 
   // Levels 3 to 6 of the aggregation, each two halves with the first parked in the level.
-  function automatic hbv_seq_instr_t tree(int unsigned base, int unsigned block_base,
-                                          int unsigned step);
-    int unsigned level;
+  function automatic hbv_seq_instr_t tree(int unsigned level, int unsigned base,
+                                          int unsigned block_base, int unsigned step);
     int unsigned half;
-    level = 3 + step / 7;
-    half  = (level == 3) ? block_base : base + 7 * (level - 4);
-    case (step % 7)
+    half = (level == 3) ? block_base : base + 7 * (level - 4);
+    case (step)
       0: return call(half);
       1: return put_level(level, 0);
       2: return put_level(level, 1);
@@ -295,7 +300,7 @@ module hbv_g1
       0: return wait_lb(1 << slot);
       1: return cond(mop2(MOP_LOAD, SX, lb_opnd(slot)), COND_INF, F_INF);
       2: return call(L_SCREEN_KEY);
-      3: return loop(ctrl(SEQ_NOP, 0, 0), 1'b1, L_SCREEN_SLOTS + 5 * ((key + 1) % 8));
+      3: return loop(ctrl(SEQ_NOP, 0, 0), 1'b1, L_SCREEN_SLOTS + 5 * ((key < 7) ? key + 1 : 0));
       default: return done();
     endcase
   endfunction
@@ -586,28 +591,50 @@ module hbv_g1
       L_TAIL_A + 11: i = flag_op(F_REJECTED, F_REJECTED, F_OK, TRUTH_OR);
       L_TAIL_A + 12: i = ret();
 
+      // Repeated blocks are decoded by comparing the address with each word of each copy, so that
+      // the ROM needs no arithmetic on the address.
       default: begin
         i = fail(ST_INVALID);
-        if (a >= L_SCREEN_SLOTS && a < L_SCREEN_KEY) begin
-          i = screen_slot((a - L_SCREEN_SLOTS) / 5, (a - L_SCREEN_SLOTS) % 5);
+
+        // compressed screen, 5 per slot
+        for (int unsigned key = 0; key < 8; key++) begin
+          for (int unsigned step = 0; step < 5; step++) begin
+            if (a == L_SCREEN_SLOTS + 5 * key + step) i = screen_slot(key, step);
+          end
         end
-        if (a >= L_AGG_INIT + 3 && a < L_AGG_INIT + 24) begin
-          case ((a - L_AGG_INIT - 3) % 3)
-            0: i = mop2(MOP_MOV, level_x((a - L_AGG_INIT - 3) / 3), K_ZERO);
-            1: i = mop2(MOP_MOV, level_y((a - L_AGG_INIT - 3) / 3), K_ONE);
-            default: i = mop2(MOP_MOV, level_z((a - L_AGG_INIT - 3) / 3), K_ZERO);
-          endcase
+
+        // empty levels and their sums
+        for (int unsigned level = 0; level < Levels; level++) begin
+          if (a == L_AGG_INIT + 3 + 3 * level) i = mop2(MOP_MOV, level_x(level), K_ZERO);
+          if (a == L_AGG_INIT + 4 + 3 * level) i = mop2(MOP_MOV, level_y(level), K_ONE);
+          if (a == L_AGG_INIT + 5 + 3 * level) i = mop2(MOP_MOV, level_z(level), K_ZERO);
+          if (a == L_FINISH + level) i = call(L_ADD_LEVEL + 7 * level);
+          for (int unsigned step = 0; step < 7; step++) begin
+            if (a == L_ADD_LEVEL + 7 * level + step) i = add_level(level, step);
+          end
         end
-        if (a >= L_TREE_C && a < L_TREE_A) i = tree(L_TREE_C, L_BLOCK_C, a - L_TREE_C);
-        if (a >= L_TREE_A && a < L_EXIT) i = tree(L_TREE_A, L_BLOCK_A, a - L_TREE_A);
-        if (a >= L_FINISH && a < L_RESULT) i = call(L_ADD_LEVEL + 7 * (a - L_FINISH));
-        if (a >= L_ADD_LEVEL && a < L_ADD_CARRY) begin
-          i = add_level((a - L_ADD_LEVEL) / 7, (a - L_ADD_LEVEL) % 7);
+
+        // aggregation tree
+        for (int unsigned level = 3; level < Levels; level++) begin
+          for (int unsigned step = 0; step < 7; step++) begin
+            if (a == L_TREE_C + 7 * (level - 3) + step) i = tree(level, L_TREE_C, L_BLOCK_C, step);
+            if (a == L_TREE_A + 7 * (level - 3) + step) i = tree(level, L_TREE_A, L_BLOCK_A, step);
+          end
         end
-        if (a >= L_BLOCK_C && a < L_BLOCK_A) i = block(a - L_BLOCK_C, L_KEY_C, 5, 8);
-        if (a >= L_BLOCK_A && a < L_KEY_C) i = block(a - L_BLOCK_A, L_KEY_A, 5, 4);
-        if (a >= L_KEY_C && a < L_KEY_A) i = key_compressed((a - L_KEY_C) / 5, (a - L_KEY_C) % 5);
-        if (a >= L_KEY_A && a < L_TAIL_C) i = key_affine((a - L_KEY_A) / 5, (a - L_KEY_A) % 5);
+
+        // blocks of eight keys
+        for (int unsigned step = 0; step < 37; step++) begin
+          if (a == L_BLOCK_C + step) i = block(step, L_KEY_C, 5, 8);
+          if (a == L_BLOCK_A + step) i = block(step, L_KEY_A, 5, 4);
+        end
+
+        // key fetch, 5 per slot or slot pair
+        for (int unsigned key = 0; key < 8; key++) begin
+          for (int unsigned step = 0; step < 5; step++) begin
+            if (a == L_KEY_C + 5 * key + step) i = key_compressed(key, step);
+            if (key < 4 && a == L_KEY_A + 5 * key + step) i = key_affine(key, step);
+          end
+        end
       end
     endcase
     return i;
