@@ -91,7 +91,10 @@ module hbv_g1
 
   // screen
   localparam hbv_opnd_t SX = reg_opnd(3);
-  localparam hbv_opnd_t SR = reg_opnd(4);
+  localparam hbv_opnd_t SR = reg_opnd(4);  // right side, x^3 + 4
+  localparam hbv_opnd_t SY = S0;
+  localparam hbv_opnd_t SB = S2;  // b scaled for raw keys
+  localparam hbv_opnd_t SL = S3;  // left side, y^2
 
   // Compressed keys use slots 8 to 15 in turn, affine keys take x and y from slot 8 up.
   localparam int unsigned KeySlot = 8;
@@ -131,7 +134,10 @@ module hbv_g1
   localparam int unsigned L_SCREEN = L_FAIL + 3;
   localparam int unsigned L_SCREEN_SLOTS = L_SCREEN + 3;  // 5 per slot
   localparam int unsigned L_SCREEN_KEY = L_SCREEN_SLOTS + 40;
-  localparam int unsigned L_DECOMP = L_SCREEN_KEY + 7;
+  localparam int unsigned L_SCREEN_A = L_SCREEN_KEY + 7;
+  localparam int unsigned L_SCREEN_PAIRS = L_SCREEN_A + 6;  // 13 per slot pair
+  localparam int unsigned L_SCREEN_REJECT = L_SCREEN_PAIRS + 52;
+  localparam int unsigned L_DECOMP = L_SCREEN_REJECT + 2;
   localparam int unsigned L_SUBGROUP = L_DECOMP + 4;
   localparam int unsigned L_PAIR_KEY_C = L_SUBGROUP + 2;
   localparam int unsigned L_PAIR_KEY_A = L_PAIR_KEY_C + 5;
@@ -301,6 +307,27 @@ module hbv_g1
       1: return cond(mop2(MOP_LOAD, SX, lb_opnd(slot)), COND_INF, F_INF);
       2: return call(L_SCREEN_KEY);
       3: return loop(ctrl(SEQ_NOP, 0, 0), 1'b1, L_SCREEN_SLOTS + 5 * ((key < 7) ? key + 1 : 0));
+      default: return done();
+    endcase
+  endfunction
+
+  // One affine key, failed at once when it is infinity or off the curve.
+  function automatic hbv_seq_instr_t screen_pair(int unsigned key, int unsigned step);
+    int unsigned slot;
+    slot = KeySlot + 2 * key;
+    case (step)
+      0:  return wait_lb(3 << slot);
+      1:  return cond(mop2(MOP_LOAD, SX, lb_opnd(slot)), COND_INF, F_INF);
+      2:  return mop2(MOP_LOAD, SY, lb_opnd(slot + 1));
+      3:  return mop3(MOP_MUL_SD, SR, SX, K_ZERO);
+      4:  return mop3(MOP_MUL_SD, SL, SY, K_ZERO);
+      5:  return mop3(MOP_MUL, SR, SR, SX);
+      6:  return mop3(MOP_MUL, SL, SL, K_RAW_ONE);
+      7:  return mop3(MOP_ADD, SR, SR, SB);
+      8:  return cond(mop3(MOP_SUB, SR, SL, SR), COND_ZERO, F_OK);
+      9:  return flag_op(F_OK, F_OK, F_INF, TRUTH_AND_NOT);
+      10: return branch(F_OK, 1'b0, L_SCREEN_REJECT);
+      11: return loop(ctrl(SEQ_NOP, 0, 0), 1'b1, L_SCREEN_PAIRS + 13 * ((key < 3) ? key + 1 : 0));
       default: return done();
     endcase
   endfunction
@@ -497,6 +524,20 @@ module hbv_g1
       L_SCREEN_KEY + 5: i = mop2(MOP_LEGENDRE, NO_OPND, SR);
       L_SCREEN_KEY + 6: i = ret();
 
+      // AFFINE SCREEN
+      // Keys are tested raw. A product of raw values carries a factor 1/R, so both sides of
+      // y^2 = x^3 + 4 come out scaled by 1/R^2, and b is scaled to match once per routine.
+      // Keeping the keys raw saves one product on the path to each branch.
+      L_SCREEN_A + 0: i = set_loop_count(1'b1);
+      L_SCREEN_A + 1: i = mop3(MOP_MUL, SB, K_B, K_RAW_ONE);
+      L_SCREEN_A + 2: i = mop3(MOP_MUL, SB, SB, K_RAW_ONE);
+      L_SCREEN_A + 3: i = mop3(MOP_MUL, SB, SB, K_RAW_ONE);
+      L_SCREEN_A + 4: i = loop(ctrl(SEQ_NOP, 0, 0), 1'b1, L_SCREEN_PAIRS);
+      L_SCREEN_A + 5: i = done();
+
+      L_SCREEN_REJECT + 0: i = branch(F_INF, 1'b1, L_FAIL_INF);
+      L_SCREEN_REJECT + 1: i = fail(ST_NOT_ON_CURVE);
+
       // DECOMPRESSION AND SUBGROUP CHECK OF ONE KEY
       // A compressed key is screened before DECOMP, PAIR_KEY or AGGREGATE, and only the screen
       // reads its infinity bit.
@@ -603,6 +644,13 @@ module hbv_g1
           end
         end
 
+        // affine screen, 13 per slot pair
+        for (int unsigned key = 0; key < 4; key++) begin
+          for (int unsigned step = 0; step < 13; step++) begin
+            if (a == L_SCREEN_PAIRS + 13 * key + step) i = screen_pair(key, step);
+          end
+        end
+
         // empty levels and their sums
         for (int unsigned level = 0; level < Levels; level++) begin
           if (a == L_AGG_INIT + 3 + 3 * level) i = mop2(MOP_MOV, level_x(level), K_ZERO);
@@ -643,7 +691,7 @@ module hbv_g1
   // ENTRY POINTS
   function automatic logic [PC_W-1:0] entry(hbv_routine_e routine, logic affine);
     case (routine)
-      RT_G1_SCREEN: return PC_W'(L_SCREEN);
+      RT_G1_SCREEN: return PC_W'(affine ? L_SCREEN_A : L_SCREEN);
       RT_G1_DECOMP: return PC_W'(L_DECOMP);
       RT_G1_SUBGROUP: return PC_W'(L_SUBGROUP);
       RT_G1_AGGREGATE: return PC_W'(affine ? L_AGG_A : L_AGG_C);

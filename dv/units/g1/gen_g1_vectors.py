@@ -147,13 +147,21 @@ def check_sigma(rng):
 
 # RUNS
 
-def screen_run(keys):
-    """keys: list of (words, data) of compressed keys. The first infinity key ends the screen."""
-    run = Run("screen", count=len(keys))
+def screen_run(keys, affine=False):
+    """keys: list of (words, data). The first infinity key ends the screen, and so does the
+    first affine key off the curve. Affine keys take no Legendre symbol."""
+    run = Run("screen", count=len(keys), affine=affine)
     nonres = False
     symbols = 0
     for words, data in keys:
         run.words += words
+        if affine:
+            try:
+                enc.decode_g1_key(data, True)
+            except DecodeError as err:
+                run.status = err.status
+                break
+            continue
         if enc.parse_g1_compressed(data) is None:
             run.status = Status.INFINITY
             break
@@ -234,7 +242,7 @@ def build_cases(rng):
 
     # Cases named here run alone first, for the cycle figures.
     solo = {"screen_one", "check_sign_set", "agg_c_2", "agg_a_64", "agg_a_128", "pair_key_c_1",
-            "pair_key_a_2"}
+            "pair_key_a_2", "screen_a_1", "screen_a_64", "screen_a_128"}
 
     def add(name, runs, known=""):
         case = Case(name, known, name in solo)
@@ -326,6 +334,24 @@ def build_cases(rng):
     add("agg_a_64_infinity_at_40", aggregate_runs(aff[:40] + [inf_a] + aff[41:64], True))
     add("agg_a_cancel_then_off_curve", aggregate_runs([aff[3], neg, off], True))
 
+    # screen of affine keys, which stops at the first infinity or off-curve key
+    add("screen_a_1", [screen_run(aff[:1], True)])
+    add("screen_a_64", [screen_run(aff[:64], True)])
+    add("screen_a_128", [screen_run(aff, True)])
+    add("screen_a_off_curve_first", [screen_run([off] + aff[:20], True)])
+    add("screen_a_128_off_curve_last", [screen_run(aff[:127] + [off], True)])
+    add("screen_a_infinity", [screen_run(aff[:3] + [inf_a] + aff[3:8], True)])
+    add("screen_a_128_infinity_last", [screen_run(aff[:127] + [inf_a], True)])
+    add("screen_a_off_curve_then_infinity", [screen_run([aff[0], off, inf_a, aff[1]], True)])
+    add("screen_a_infinity_then_off_curve", [screen_run([aff[0], aff[1], inf_a, off], True)])
+    add("screen_a_off_curve_at_6", [screen_run(aff[20:26] + [off] + aff[26:30], True)])
+    # Coordinates of a point on the curve under the infinity bit, which parse would refuse: the
+    # bit alone must decide.
+    flagged = [(aff[9][0][0][0], False, True), aff[9][0][1]]
+    add("screen_a_infinity_bit_only", [screen_run(aff[:5] + [(flagged, inf_a[1])], True)])
+    add("screen_a_outside_subgroup", [screen_run([aff[0], affine_words(outside[1]), aff[1]],
+                                                 True)])
+
     # keys of pairs
     add("pair_key_c_1", [pair_key_run(*comp[0], False, 1)])
     add("pair_key_c_9", [pair_key_run(*comp[1], False, 9)])
@@ -341,6 +367,7 @@ def build_cases(rng):
     # flush in mid-routine, then a clean run in the same context
     for routine, first, after in (("aggregate", aggregate_runs(comp[:3], False)[0], 2_000),
                                   ("screen", screen_run(mixed[:13]), 300),
+                                  ("screen_a", screen_run(aff[:30], True), 600),
                                   ("decomp", decomp_runs(*comp[2])[0], 1_000)):
         first.flush_after = after
         first.status = Status.OK
