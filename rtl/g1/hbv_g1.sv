@@ -91,7 +91,10 @@ module hbv_g1
 
   // screen
   localparam hbv_opnd_t SX = reg_opnd(3);
-  localparam hbv_opnd_t SR = reg_opnd(4);
+  localparam hbv_opnd_t SR = reg_opnd(4);  // right side, x^3 + 4
+  localparam hbv_opnd_t SY = S0;
+  localparam hbv_opnd_t SB = S2;  // b scaled for raw keys
+  localparam hbv_opnd_t SL = S3;  // left side, y^2
 
   // Compressed keys use slots 8 to 15 in turn, affine keys take x and y from slot 8 up.
   localparam int unsigned KeySlot = 8;
@@ -131,7 +134,10 @@ module hbv_g1
   localparam int unsigned L_SCREEN = L_FAIL + 3;
   localparam int unsigned L_SCREEN_SLOTS = L_SCREEN + 3;  // 5 per slot
   localparam int unsigned L_SCREEN_KEY = L_SCREEN_SLOTS + 40;
-  localparam int unsigned L_DECOMP = L_SCREEN_KEY + 7;
+  localparam int unsigned L_SCREEN_A = L_SCREEN_KEY + 7;
+  localparam int unsigned L_SCREEN_PAIRS = L_SCREEN_A + 6;  // 13 per slot pair
+  localparam int unsigned L_SCREEN_REJECT = L_SCREEN_PAIRS + 52;
+  localparam int unsigned L_DECOMP = L_SCREEN_REJECT + 2;
   localparam int unsigned L_SUBGROUP = L_DECOMP + 4;
   localparam int unsigned L_PAIR_KEY_C = L_SUBGROUP + 2;
   localparam int unsigned L_PAIR_KEY_A = L_PAIR_KEY_C + 5;
@@ -194,50 +200,57 @@ module hbv_g1
     endcase
   endfunction
 
+  // Entry of the n-th key of a block. Affine keys take two slots each, so their block goes round
+  // the four slot pairs twice.
+  function automatic hbv_seq_instr_t block_key(int unsigned key_base, int unsigned key_size,
+                                               int unsigned key_slots, int unsigned key);
+    return call(key_base + key_size * ((key < key_slots) ? key : key - key_slots));
+  endfunction
+
   // Eight keys into a binary counter of levels 0 to 2, their sum left in the carry.
   function automatic hbv_seq_instr_t block(int unsigned step, int unsigned key_base,
                                            int unsigned key_size, int unsigned key_slots);
     case (step)
-      0: return call(key_base);
+      0: return block_key(key_base, key_size, key_slots, 0);
       1: return put_level(0, 0);
       2: return put_level(0, 1);
       3: return put_level(0, 2);
 
-      4: return call(key_base + key_size * (1 % key_slots));
+      4: return block_key(key_base, key_size, key_slots, 1);
       5: return call(L_ADD_LEVEL);
       6: return put_level(1, 0);
       7: return put_level(1, 1);
       8: return put_level(1, 2);
 
-      9:  return call(key_base + key_size * (2 % key_slots));
+      9:  return block_key(key_base, key_size, key_slots, 2);
       10: return put_level(0, 0);
       11: return put_level(0, 1);
       12: return put_level(0, 2);
 
-      13: return call(key_base + key_size * (3 % key_slots));
+      13: return block_key(key_base, key_size, key_slots, 3);
       14: return call(L_ADD_LEVEL);
       15: return call(L_ADD_LEVEL + 7);
       16: return put_level(2, 0);
       17: return put_level(2, 1);
       18: return put_level(2, 2);
 
-      19: return call(key_base + key_size * (4 % key_slots));
+      19: return block_key(key_base, key_size, key_slots, 4);
       20: return put_level(0, 0);
       21: return put_level(0, 1);
       22: return put_level(0, 2);
 
-      23: return call(key_base + key_size * (5 % key_slots));
+      23: return block_key(key_base, key_size, key_slots, 5);
       24: return call(L_ADD_LEVEL);
       25: return put_level(1, 0);
       26: return put_level(1, 1);
       27: return put_level(1, 2);
 
-      28: return call(key_base + key_size * (6 % key_slots));
+      28: return block_key(key_base, key_size, key_slots, 6);
       29: return put_level(0, 0);
       30: return put_level(0, 1);
       31: return put_level(0, 2);
 
-      32: return call(key_base + key_size * (7 % key_slots));
+      32: return block_key(key_base, key_size, key_slots, 7);
       33: return call(L_ADD_LEVEL);
       34: return call(L_ADD_LEVEL + 7);
       35: return call(L_ADD_LEVEL + 14);
@@ -271,13 +284,11 @@ module hbv_g1
   endfunction
 
   // Levels 3 to 6 of the aggregation, each two halves with the first parked in the level.
-  function automatic hbv_seq_instr_t tree(int unsigned base, int unsigned block_base,
-                                          int unsigned step);
-    int unsigned level;
+  function automatic hbv_seq_instr_t tree(int unsigned level, int unsigned base,
+                                          int unsigned block_base, int unsigned step);
     int unsigned half;
-    level = 3 + step / 7;
-    half  = (level == 3) ? block_base : base + 7 * (level - 4);
-    case (step % 7)
+    half = (level == 3) ? block_base : base + 7 * (level - 4);
+    case (step)
       0: return call(half);
       1: return put_level(level, 0);
       2: return put_level(level, 1);
@@ -295,7 +306,28 @@ module hbv_g1
       0: return wait_lb(1 << slot);
       1: return cond(mop2(MOP_LOAD, SX, lb_opnd(slot)), COND_INF, F_INF);
       2: return call(L_SCREEN_KEY);
-      3: return loop(ctrl(SEQ_NOP, 0, 0), 1'b1, L_SCREEN_SLOTS + 5 * ((key + 1) % 8));
+      3: return loop(ctrl(SEQ_NOP, 0, 0), 1'b1, L_SCREEN_SLOTS + 5 * ((key < 7) ? key + 1 : 0));
+      default: return done();
+    endcase
+  endfunction
+
+  // One affine key, failed at once when it is infinity or off the curve.
+  function automatic hbv_seq_instr_t screen_pair(int unsigned key, int unsigned step);
+    int unsigned slot;
+    slot = KeySlot + 2 * key;
+    case (step)
+      0:  return wait_lb(3 << slot);
+      1:  return cond(mop2(MOP_LOAD, SX, lb_opnd(slot)), COND_INF, F_INF);
+      2:  return mop2(MOP_LOAD, SY, lb_opnd(slot + 1));
+      3:  return mop3(MOP_MUL_SD, SR, SX, K_ZERO);
+      4:  return mop3(MOP_MUL_SD, SL, SY, K_ZERO);
+      5:  return mop3(MOP_MUL, SR, SR, SX);
+      6:  return mop3(MOP_MUL, SL, SL, K_RAW_ONE);
+      7:  return mop3(MOP_ADD, SR, SR, SB);
+      8:  return cond(mop3(MOP_SUB, SR, SL, SR), COND_ZERO, F_OK);
+      9:  return flag_op(F_OK, F_OK, F_INF, TRUTH_AND_NOT);
+      10: return branch(F_OK, 1'b0, L_SCREEN_REJECT);
+      11: return loop(ctrl(SEQ_NOP, 0, 0), 1'b1, L_SCREEN_PAIRS + 13 * ((key < 3) ? key + 1 : 0));
       default: return done();
     endcase
   endfunction
@@ -492,6 +524,20 @@ module hbv_g1
       L_SCREEN_KEY + 5: i = mop2(MOP_LEGENDRE, NO_OPND, SR);
       L_SCREEN_KEY + 6: i = ret();
 
+      // AFFINE SCREEN
+      // Keys are tested raw. A product of raw values carries a factor 1/R, so both sides of
+      // y^2 = x^3 + 4 come out scaled by 1/R^2, and b is scaled to match once per routine.
+      // Keeping the keys raw saves one product on the path to each branch.
+      L_SCREEN_A + 0: i = set_loop_count(1'b1);
+      L_SCREEN_A + 1: i = mop3(MOP_MUL, SB, K_B, K_RAW_ONE);
+      L_SCREEN_A + 2: i = mop3(MOP_MUL, SB, SB, K_RAW_ONE);
+      L_SCREEN_A + 3: i = mop3(MOP_MUL, SB, SB, K_RAW_ONE);
+      L_SCREEN_A + 4: i = loop(ctrl(SEQ_NOP, 0, 0), 1'b1, L_SCREEN_PAIRS);
+      L_SCREEN_A + 5: i = done();
+
+      L_SCREEN_REJECT + 0: i = branch(F_INF, 1'b1, L_FAIL_INF);
+      L_SCREEN_REJECT + 1: i = fail(ST_NOT_ON_CURVE);
+
       // DECOMPRESSION AND SUBGROUP CHECK OF ONE KEY
       // A compressed key is screened before DECOMP, PAIR_KEY or AGGREGATE, and only the screen
       // reads its infinity bit.
@@ -586,28 +632,57 @@ module hbv_g1
       L_TAIL_A + 11: i = flag_op(F_REJECTED, F_REJECTED, F_OK, TRUTH_OR);
       L_TAIL_A + 12: i = ret();
 
+      // Repeated blocks are decoded by comparing the address with each word of each copy, so that
+      // the ROM needs no arithmetic on the address.
       default: begin
         i = fail(ST_INVALID);
-        if (a >= L_SCREEN_SLOTS && a < L_SCREEN_KEY) begin
-          i = screen_slot((a - L_SCREEN_SLOTS) / 5, (a - L_SCREEN_SLOTS) % 5);
+
+        // compressed screen, 5 per slot
+        for (int unsigned key = 0; key < 8; key++) begin
+          for (int unsigned step = 0; step < 5; step++) begin
+            if (a == L_SCREEN_SLOTS + 5 * key + step) i = screen_slot(key, step);
+          end
         end
-        if (a >= L_AGG_INIT + 3 && a < L_AGG_INIT + 24) begin
-          case ((a - L_AGG_INIT - 3) % 3)
-            0: i = mop2(MOP_MOV, level_x((a - L_AGG_INIT - 3) / 3), K_ZERO);
-            1: i = mop2(MOP_MOV, level_y((a - L_AGG_INIT - 3) / 3), K_ONE);
-            default: i = mop2(MOP_MOV, level_z((a - L_AGG_INIT - 3) / 3), K_ZERO);
-          endcase
+
+        // affine screen, 13 per slot pair
+        for (int unsigned key = 0; key < 4; key++) begin
+          for (int unsigned step = 0; step < 13; step++) begin
+            if (a == L_SCREEN_PAIRS + 13 * key + step) i = screen_pair(key, step);
+          end
         end
-        if (a >= L_TREE_C && a < L_TREE_A) i = tree(L_TREE_C, L_BLOCK_C, a - L_TREE_C);
-        if (a >= L_TREE_A && a < L_EXIT) i = tree(L_TREE_A, L_BLOCK_A, a - L_TREE_A);
-        if (a >= L_FINISH && a < L_RESULT) i = call(L_ADD_LEVEL + 7 * (a - L_FINISH));
-        if (a >= L_ADD_LEVEL && a < L_ADD_CARRY) begin
-          i = add_level((a - L_ADD_LEVEL) / 7, (a - L_ADD_LEVEL) % 7);
+
+        // empty levels and their sums
+        for (int unsigned level = 0; level < Levels; level++) begin
+          if (a == L_AGG_INIT + 3 + 3 * level) i = mop2(MOP_MOV, level_x(level), K_ZERO);
+          if (a == L_AGG_INIT + 4 + 3 * level) i = mop2(MOP_MOV, level_y(level), K_ONE);
+          if (a == L_AGG_INIT + 5 + 3 * level) i = mop2(MOP_MOV, level_z(level), K_ZERO);
+          if (a == L_FINISH + level) i = call(L_ADD_LEVEL + 7 * level);
+          for (int unsigned step = 0; step < 7; step++) begin
+            if (a == L_ADD_LEVEL + 7 * level + step) i = add_level(level, step);
+          end
         end
-        if (a >= L_BLOCK_C && a < L_BLOCK_A) i = block(a - L_BLOCK_C, L_KEY_C, 5, 8);
-        if (a >= L_BLOCK_A && a < L_KEY_C) i = block(a - L_BLOCK_A, L_KEY_A, 5, 4);
-        if (a >= L_KEY_C && a < L_KEY_A) i = key_compressed((a - L_KEY_C) / 5, (a - L_KEY_C) % 5);
-        if (a >= L_KEY_A && a < L_TAIL_C) i = key_affine((a - L_KEY_A) / 5, (a - L_KEY_A) % 5);
+
+        // aggregation tree
+        for (int unsigned level = 3; level < Levels; level++) begin
+          for (int unsigned step = 0; step < 7; step++) begin
+            if (a == L_TREE_C + 7 * (level - 3) + step) i = tree(level, L_TREE_C, L_BLOCK_C, step);
+            if (a == L_TREE_A + 7 * (level - 3) + step) i = tree(level, L_TREE_A, L_BLOCK_A, step);
+          end
+        end
+
+        // blocks of eight keys
+        for (int unsigned step = 0; step < 37; step++) begin
+          if (a == L_BLOCK_C + step) i = block(step, L_KEY_C, 5, 8);
+          if (a == L_BLOCK_A + step) i = block(step, L_KEY_A, 5, 4);
+        end
+
+        // key fetch, 5 per slot or slot pair
+        for (int unsigned key = 0; key < 8; key++) begin
+          for (int unsigned step = 0; step < 5; step++) begin
+            if (a == L_KEY_C + 5 * key + step) i = key_compressed(key, step);
+            if (key < 4 && a == L_KEY_A + 5 * key + step) i = key_affine(key, step);
+          end
+        end
       end
     endcase
     return i;
@@ -616,7 +691,7 @@ module hbv_g1
   // ENTRY POINTS
   function automatic logic [PC_W-1:0] entry(hbv_routine_e routine, logic affine);
     case (routine)
-      RT_G1_SCREEN: return PC_W'(L_SCREEN);
+      RT_G1_SCREEN: return PC_W'(affine ? L_SCREEN_A : L_SCREEN);
       RT_G1_DECOMP: return PC_W'(L_DECOMP);
       RT_G1_SUBGROUP: return PC_W'(L_SUBGROUP);
       RT_G1_AGGREGATE: return PC_W'(affine ? L_AGG_A : L_AGG_C);
