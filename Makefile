@@ -72,7 +72,7 @@ clean:
 
 # MUTANTS
 # Units whose own tests pass; their rows of the mutant table run in CI.
-MUTANT_UNITS ?= fmul csr dma xmd parse orf jobs g2 sched seq pair
+MUTANT_UNITS ?= fmul csr dma xmd parse orf jobs g2 sched seq pair g1
 mutants:
 	@if [ -z "$(strip $(MUTANT_UNITS))" ]; then echo "mutants: no unit has drawn mutants" >&2; exit 1; fi
 	bash dv/mutants/run.sh $(MUTANT_UNITS)
