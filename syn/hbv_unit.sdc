@@ -4,9 +4,10 @@ set input_max 500
 set input_min 50
 set output_max 500
 set output_min 50
+set clock_uncertainty 50
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty $clock_uncertainty [get_clocks clk]
 
 set data_inputs [lsearch -all -inline -not -exact [all_inputs] [get_ports clk_i]]
 set_input_delay -max $input_max -clock clk $data_inputs
