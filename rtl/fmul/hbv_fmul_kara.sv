@@ -165,8 +165,7 @@ module hbv_fmul_kara (
   end
 
   hbv_fmul_add #(
-      .Width     (OutW),
-      .BlockWidth(DigitW)
+      .Width(OutW)
   ) u_final_add (
       .a_i    (save_sum),
       .b_i    (save_carry),

@@ -228,8 +228,7 @@ module hbv_fmul_mul #(
   );
 
   hbv_fmul_add #(
-      .Width     (WideW),
-      .BlockWidth(48)
+      .Width(WideW)
   ) u_real (
       .a_i    (low_lifted_q),
       .b_i    (~product),
@@ -238,8 +237,7 @@ module hbv_fmul_mul #(
   );
 
   hbv_fmul_add #(
-      .Width     (WideW),
-      .BlockWidth(48)
+      .Width(WideW)
   ) u_both (
       .a_i    (low_q),
       .b_i    (product),
@@ -248,8 +246,7 @@ module hbv_fmul_mul #(
   );
 
   hbv_fmul_add #(
-      .Width     (WideW),
-      .BlockWidth(48)
+      .Width(WideW)
   ) u_cross (
       .a_i    (product),
       .b_i    (~both_q),
