@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Summary of a whole-chip synthesis log; a missing section or an unread line fails."""
+"""Summary of a synthesis log; a missing section or an unread line fails."""
+import argparse
 import re
 import sys
 
@@ -13,8 +14,13 @@ FLOW_046 = re.compile(r"\[FLOW-046\] the latest path runs from (\S+) to (\S+);")
 CELL_ROW = re.compile(r"^\s+(\d+)\s+([\d.]+)\s+(\S+)$")
 CELL_TOTAL = re.compile(r"^\s+\d+\s+[\d.]+ cells$")
 PORT_ROW = re.compile(r"^\s+\d+\s+- port( bit)?s$")
+ESTIMATE_PATH = re.compile(
+    r"^Path from (\S+) to (\S+): starts at (-?[\d.]+), arrives at (-?[\d.]+), "
+    r"is needed at (-?[\d.]+), slack (-?[\d.]+)$"
+)
 GROUP = re.compile(r"^GROUP (\S+) registers (\d+)$")
 ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+), from (\S+)$")
+MARGIN = re.compile(r"^set synthesis_margin (\d+)\s*$")
 
 
 def fail(message):
@@ -22,12 +28,12 @@ def fail(message):
     sys.exit(1)
 
 
-def main(path):
-    lines = open(path, encoding="utf-8", errors="replace").read().splitlines()
-
+def read_summary(lines):
     summary = None
     latest = None
     for line in lines:
+        if "[SDC-002]" in line:
+            fail(f"constraint not applied: {line}")
         if "[FLOW-040]" in line:
             summary = FLOW_040.search(line) or fail(f"unread summary line: {line}")
         elif "[FLOW-046]" in line:
@@ -36,8 +42,20 @@ def main(path):
         fail("no cell and slack summary")
     if latest is None:
         fail("no latest path")
+    slack = int(summary.group(6)) if summary.group(6) is not None else -int(summary.group(7))
+    return summary, latest, slack
 
-    # Cell usage: one flat table from its "=== top ===" header to the chip area line.
+
+def read_margin(path):
+    for line in open(path, encoding="utf-8"):
+        found = MARGIN.match(line)
+        if found:
+            return int(found.group(1))
+    fail(f"no synthesis_margin in {path}")
+
+
+def read_cells(lines):
+    # One flat table from its "=== top ===" header to the chip area line.
     macros = {}
     table = False
     rows = 0
@@ -59,8 +77,30 @@ def main(path):
             macros[row.group(3)] = int(row.group(1))
     if rows == 0:
         fail("no cell-usage table")
+    return macros
 
-    # Path groups: each GROUP line is followed by exactly one endpoint line.
+
+def read_estimate(lines):
+    # Only the path headers are read; the cell rows and operator tables between them are not.
+    paths = []
+    inside = False
+    done = False
+    for line in lines:
+        if line == "ESTIMATE":
+            inside = True
+        elif line == "ESTIMATE DONE":
+            done = inside
+            inside = False
+        elif inside and line.startswith("Path from"):
+            path = ESTIMATE_PATH.match(line) or fail(f"unread estimate path: {line}")
+            paths.append((path.group(1), path.group(2), float(path.group(6))))
+    if not done or not paths:
+        fail("no layout-estimate paths")
+    return paths
+
+
+def read_groups(lines):
+    # Each GROUP line is followed by exactly one endpoint line.
     groups = []
     done = False
     for index, line in enumerate(lines):
@@ -76,27 +116,67 @@ def main(path):
             done = True
     if not groups or not done:
         fail("no path groups")
+    return groups
+
+
+def unit_of(pin):
+    found = re.match(r"^(u_[A-Za-z0-9_]+)[./]", pin)
+    return found.group(1) if found else "top"
+
+
+def report_chip(lines):
+    summary, latest, slack = read_summary(lines)
+    macros = read_cells(lines)
+    paths = read_estimate(lines)
+    groups = read_groups(lines)
 
     cells, registers, area, period = summary.group(1, 2, 3, 4)
-    slack = int(summary.group(6)) if summary.group(6) is not None else -int(summary.group(7))
     print(f"cells           {cells}")
     print(f"registers       {registers}")
     print(f"area            {area} um2")
     print(f"clock           {period} ps")
-    print(f"slack (layout estimate) {slack} ps")
+    print(f"slack           {slack} ps (layout estimate)")
     print(f"latest path     {latest.group(1)} -> {latest.group(2)}")
     if macros:
         for name, count in sorted(macros.items()):
             print(f"macro           {name} x {count}")
     else:
         print("macro           none")
-    print("path groups (ideal clocks, wires by fan-out, before repair):")
+    print("units           " + " ".join(name for name, *_ in groups))
+    print("latest register paths (layout estimate):")
+    for start, end, path_slack in paths:
+        if start.endswith("/QN") or start.endswith("/Q"):
+            if end.endswith("/D"):
+                print(f"  {unit_of(end):<12} {path_slack:9.1f} ps  {start} -> {end}")
+    print("path groups by unit (ideal clocks, wires from area, before repair):")
     for name, count, group_slack, start, end in groups:
         print(f"  {name:<12} {group_slack:9.1f} ps  {count:7d} endpoints  {start} -> {end}")
     return 0 if slack >= 0 else 2
 
 
+def report_unit(lines, margin):
+    summary, latest, slack = read_summary(lines)
+    cells, registers, area, period = summary.group(1, 2, 3, 4)
+    print(f"cells           {cells}")
+    print(f"registers       {registers}")
+    print(f"area            {area} um2")
+    print(f"clock           {period} ps, built with {margin} ps held back")
+    print(f"slack           {slack + margin} ps at {period} ps (layout estimate)")
+    print(f"latest path     {latest.group(1)} -> {latest.group(2)}")
+    return 0 if slack + margin >= 0 else 2
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("log")
+    parser.add_argument("--unit-margin-from", metavar="SDC",
+                        help="unit log: read the held-back margin from this constraint file")
+    args = parser.parse_args()
+    lines = open(args.log, encoding="utf-8", errors="replace").read().splitlines()
+    if args.unit_margin_from:
+        return report_unit(lines, read_margin(args.unit_margin_from))
+    return report_chip(lines)
+
+
 if __name__ == "__main__":
-    if len(sys.argv) != 2:
-        fail("usage: synth_report.py LOG")
-    sys.exit(main(sys.argv[1]))
+    sys.exit(main())

@@ -50,6 +50,11 @@ write_netlist $out_dir/$top.v
 report_results
 report_cell_usage
 
+# Latest paths by the layout estimate, the same timing as FLOW-040.
+puts "ESTIMATE"
+report_estimate -path_count 4
+puts "ESTIMATE DONE"
+
 # Path groups by the first level of the hierarchy, registers of the top itself in "top". These
 # slacks take ideal clocks and unbuffered nets, so they are lower than the layout estimate.
 set groups [dict create]

@@ -20,18 +20,18 @@ elab:
 	done
 
 # UNIT SYNTHESIS AT THE SLOW CORNER
-# The report keeps the tool's own timing and area lines; no such line fails the target.
+# Built with the margin of syn/hbv_margin.sdc held back, so that the slack reported against the
+# full period is real; the report fails without a timing summary or when the full period is missed.
+SYNTH_UNIT_SDC = syn/hbv_margin.sdc
 synth-%:
 	@command -v $(GATESYN) >/dev/null || { echo "synth: synthesis tool not found" >&2; exit 1; }
 	@mkdir -p $(BUILD)/syn
 	$(GATESYN) --top hbv_$* $(addprefix --lib ,$(ASAP7_SLOW_LIBS)) $(addprefix --dont-use ,$(ASAP7_DONT_USE)) \
-	  --sdc syn/hbv_unit.sdc --reset rst_ni --same-polarity --threads $(JOBS) \
+	  $(addprefix --sdc ,$(SYNTH_UNIT_SDC)) --reset rst_ni --same-polarity --threads $(JOBS) \
 	  --stat $(BUILD)/syn/hbv_$*.stat -o $(BUILD)/syn/hbv_$*.v -f rtl/hbv_default.f \
 	  > $(BUILD)/syn/hbv_$*.log 2>&1
-	@grep -E 'FLOW-04[06]' $(BUILD)/syn/hbv_$*.log > $(BUILD)/syn/hbv_$*.rpt || \
-	  { echo "synth: no timing summary in $(BUILD)/syn/hbv_$*.log" >&2; exit 1; }
-	@cat $(BUILD)/syn/hbv_$*.rpt
-	@grep -q 'is met' $(BUILD)/syn/hbv_$*.rpt || { echo "synth: hbv_$* misses the clock" >&2; exit 1; }
+	$(PYTHON) tools/synth_report.py $(BUILD)/syn/hbv_$*.log --unit-margin-from syn/hbv_margin.sdc \
+	  > $(BUILD)/syn/hbv_$*.rpt; status=$$?; cat $(BUILD)/syn/hbv_$*.rpt; exit $$status
 
 # WHOLE-CHIP SYNTHESIS
 # The default build, arrays over 4,096 bits in register-file macros, reset pins untimed. The report
