@@ -19,7 +19,6 @@ module hbv_fmul_mul #(
   //   23 (T + m p) / R, 24 correction and flags.
   // The high half of T waits in a 12-register delay line beside the two reduction products.
   localparam int unsigned Stages = MUL_LAT;
-  localparam int unsigned StagePre = 1;
   localparam int unsigned StageProduct = 9;
   localparam int unsigned StageSum = 23;
   localparam int unsigned Delay = 12;
@@ -67,33 +66,48 @@ module hbv_fmul_mul #(
   end
 
   // STAGE 1: LANE INPUT
-  fp_t a_q;
-  fp_t b_q;
+  // Decode the stage 2 selects from the request here, because each one steers hundreds of bits
+  // and a decode behind the control register was on the latest paths of the whole chip.
+  fp_t  a_q;
+  fp_t  b_q;
+  logic hold_low_q;  // FP2_LO operands are held
+  logic hold_high_q;  // FP2_HI cross sums are held
+  logic pick_sd_q;
+  logic pick_dbl_q;
+  logic pick_cross_q;
 
   always_ff @(posedge clk_i) begin
-    a_q <= req_i.a;
-    b_q <= req_i.b;
+    a_q          <= req_i.a;
+    b_q          <= req_i.b;
+    pick_sd_q    <= req_i.op == MUL_SD;
+    pick_dbl_q   <= req_i.op == MUL_DBL;
+    pick_cross_q <= req_i.op == MUL_FP2_CROSS;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_low_q  <= 1'b0;
+      hold_high_q <= 1'b0;
+    end else begin
+      hold_low_q  <= valid_i && req_i.op == MUL_FP2_LO;
+      hold_high_q <= valid_i && req_i.op == MUL_FP2_HI;
+    end
   end
 
   // STAGE 2: PRE-ADDER SUMS
-  logic        pre_valid;
-  hbv_mul_op_e pre_op;
-  fp_t         sum_ab;
-  fp_t         diff_ab;
-  logic        diff_carry;
-  fp_t         cross_a;
-  fp_t         cross_b;
-  fp_t         held_a_q;  // a0 of the Fp2 multiply
-  fp_t         held_b_q;
-  fp_t         cross_a_q;  // a0 + a1, unreduced
-  fp_t         cross_b_q;
-  fp_t         raw_x_q;
-  fp_t         raw_y_q;
-  logic        reduce_x_q;  // raw x may reach p
-  logic        lift_y_q;  // raw y is negative
-
-  assign pre_valid = valid_q[StagePre];
-  assign pre_op    = control_q[StagePre].op;
+  fp_t  sum_ab;
+  fp_t  diff_ab;
+  logic diff_carry;
+  fp_t  cross_a;
+  fp_t  cross_b;
+  fp_t  held_a_q;  // a0 of the Fp2 multiply
+  fp_t  held_b_q;
+  fp_t  cross_a_q;  // a0 + a1, unreduced
+  fp_t  cross_b_q;
+  fp_t  raw_x_q;
+  fp_t  raw_y_q;
+  logic reduce_x_q;  // raw x may reach p
+  logic lift_y_q;  // raw y is negative
 
   // Sums of two values below p never carry out of 384 bits.
   hbv_fmul_add u_sum_ab (
@@ -127,40 +141,32 @@ module hbv_fmul_mul #(
   );
 
   always_ff @(posedge clk_i) begin
-    if (pre_valid && pre_op == MUL_FP2_LO) begin
+    if (hold_low_q) begin
       held_a_q <= a_q;
       held_b_q <= b_q;
     end
-    if (pre_valid && pre_op == MUL_FP2_HI) begin
+    if (hold_high_q) begin
       cross_a_q <= cross_a;
       cross_b_q <= cross_b;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    reduce_x_q <= 1'b0;
-    lift_y_q   <= 1'b0;
-    case (pre_op)
-      MUL_SD: begin
-        raw_x_q    <= sum_ab;
-        raw_y_q    <= diff_ab;
-        reduce_x_q <= 1'b1;
-        lift_y_q   <= !diff_carry;
-      end
-      MUL_DBL: begin
-        raw_x_q    <= a_q << 1;
-        raw_y_q    <= b_q;
-        reduce_x_q <= 1'b1;
-      end
-      MUL_FP2_CROSS: begin
-        raw_x_q <= cross_a_q;
-        raw_y_q <= cross_b_q;
-      end
-      default: begin
-        raw_x_q <= a_q;
-        raw_y_q <= b_q;
-      end
-    endcase
+    reduce_x_q <= pick_sd_q || pick_dbl_q;
+    lift_y_q   <= pick_sd_q && !diff_carry;
+    if (pick_sd_q) begin
+      raw_x_q <= sum_ab;
+      raw_y_q <= diff_ab;
+    end else if (pick_dbl_q) begin
+      raw_x_q <= a_q << 1;
+      raw_y_q <= b_q;
+    end else if (pick_cross_q) begin
+      raw_x_q <= cross_a_q;
+      raw_y_q <= cross_b_q;
+    end else begin
+      raw_x_q <= a_q;
+      raw_y_q <= b_q;
+    end
   end
 
   // STAGE 3: PRE-ADDER CORRECTION
