@@ -22,12 +22,14 @@ elab:
 # UNIT SYNTHESIS AT THE SLOW CORNER
 # Built with the margin of syn/hbv_margin.sdc held back, so that the slack reported against the
 # full period is real; the report fails without a timing summary or when the full period is missed.
+# Arrays over 4,096 bits go to register-file macros, as in the whole chip.
 SYNTH_UNIT_SDC = syn/hbv_margin.sdc
 synth-%:
 	@command -v $(GATESYN) >/dev/null || { echo "synth: synthesis tool not found" >&2; exit 1; }
 	@mkdir -p $(BUILD)/syn
-	$(GATESYN) --top hbv_$* $(addprefix --lib ,$(ASAP7_SLOW_LIBS)) $(addprefix --dont-use ,$(ASAP7_DONT_USE)) \
-	  $(addprefix --sdc ,$(SYNTH_UNIT_SDC)) --reset rst_ni --same-polarity --threads $(JOBS) \
+	$(GATESYN) --top hbv_$* $(addprefix --lib ,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) -D HBV_RAM_MACROS \
+	  $(addprefix --dont-use ,$(ASAP7_DONT_USE)) $(addprefix --sdc ,$(SYNTH_UNIT_SDC)) \
+	  --reset rst_ni --same-polarity --threads $(JOBS) \
 	  --stat $(BUILD)/syn/hbv_$*.stat -o $(BUILD)/syn/hbv_$*.v -f rtl/hbv_default.f \
 	  > $(BUILD)/syn/hbv_$*.log 2>&1
 	$(PYTHON) tools/synth_report.py $(BUILD)/syn/hbv_$*.log --unit-margin-from syn/hbv_margin.sdc \
