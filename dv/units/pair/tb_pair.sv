@@ -105,6 +105,41 @@ module tb_pair;
     if (rst_n && u_pair.u_core.advance) steps[u_pair.u_core.ctx] <= steps[u_pair.u_core.ctx] + 1;
   end
 
+  // SLOTS READ OVER TWO CYCLES, both sources in one register bank or both constants
+  int unsigned     mul_conflicts[MAX_CONTEXTS];
+  int unsigned     lin_conflicts[MAX_CONTEXTS];
+
+  function automatic hbv_opnd_t upper(hbv_opnd_t opnd);
+    return '{space: opnd.space, index: opnd.index + 1'b1};
+  endfunction
+
+  function automatic int unsigned conflicts(hbv_mop_t m);
+    case (m.op)
+      MOP_FP2_MUL, MOP_FP2_ADD, MOP_FP2_SUB, MOP_FP2_SEL: begin
+        return int'(hbv_src_conflict(m.src_a, m.src_b)) +
+            int'(hbv_src_conflict(upper(m.src_a), upper(m.src_b)));
+      end
+      MOP_FP2_MUL_FP: begin
+        return int'(hbv_src_conflict(m.src_a, m.src_b)) +
+            int'(hbv_src_conflict(upper(m.src_a), m.src_b));
+      end
+      MOP_MUL, MOP_MUL_SD, MOP_MUL_DBL, MOP_ADD, MOP_SUB, MOP_SEL: begin
+        return int'(hbv_src_conflict(m.src_a, m.src_b));
+      end
+      default: return 0;
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && mop_valid[0]) begin
+      if (hbv_mop_lane(mop[0].mop.op) == LANE_MUL) begin
+        mul_conflicts[mop[0].ctx] <= mul_conflicts[mop[0].ctx] + conflicts(mop[0].mop);
+      end else begin
+        lin_conflicts[mop[0].ctx] <= lin_conflicts[mop[0].ctx] + conflicts(mop[0].mop);
+      end
+    end
+  end
+
   // WATCHDOG, one deadline per context
   longint unsigned deadline   [MAX_CONTEXTS];
   string           activity   [MAX_CONTEXTS];
@@ -309,6 +344,8 @@ module tb_pair;
     int unsigned miller_products;
     int unsigned miller_linear;
     int unsigned miller_mops;
+    int unsigned miller_mul_conflicts;
+    int unsigned miller_lin_conflicts;
     hbv_status_e status;
     int unsigned count;
     count = pair_count(index);
@@ -316,6 +353,8 @@ module tb_pair;
     request_pages(ctx, count);
     write_pairs(ctx, index);
     steps[ctx] = 0;
+    mul_conflicts[ctx] = 0;
+    lin_conflicts[ctx] = 0;
 
     run_routine(ctx, RT_PAIR_MILLER, count, MillerBase + MillerPerPair * count, miller_cycles);
     status = u_exec.barrier_fail[ctx] ? u_exec.barrier_status[ctx] : ST_OK;
@@ -334,18 +373,22 @@ module tb_pair;
     miller_linear = u_exec.linear[ctx];
     miller_mops = u_exec.mops[ctx];
     miller_steps = steps[ctx];
+    miller_mul_conflicts = mul_conflicts[ctx];
+    miller_lin_conflicts = lin_conflicts[ctx];
 
     run_routine(ctx, RT_PAIR_FINAL, count, FinalLimit, final_cycles);
     status = u_exec.barrier_fail[ctx] ? u_exec.barrier_status[ctx] : ST_OK;
     check(status == expected_status(index), $sformatf("final status %s", status.name()), index, ctx);
     check(final_matches(ctx, index), "f after the final exponentiation", index, ctx);
     if (report) begin
-      $display("%0d pairs, context %0d: Miller loop %0d cycles (%0d per bit), %0d sequencer steps, %0d macro-operations, %0d products, %0d linear slots",
-               count, ctx, miller_cycles, miller_cycles / 63, miller_steps, miller_mops,
-               miller_products, miller_linear);
-      $display("%0d pairs, context %0d: final exponentiation %0d cycles, %0d sequencer steps, %0d macro-operations, %0d products, %0d linear slots",
+      $display("%0d pairs, context %0d: Miller loop %0d cycles (%0d per bit), %0d sequencer steps (%0d per bit), %0d macro-operations, %0d products, %0d linear slots, read over two cycles %0d products and %0d linear slots",
+               count, ctx, miller_cycles, miller_cycles / 63, miller_steps, miller_steps / 63,
+               miller_mops, miller_products, miller_linear, miller_mul_conflicts,
+               miller_lin_conflicts);
+      $display("%0d pairs, context %0d: final exponentiation %0d cycles, %0d sequencer steps, %0d macro-operations, %0d products, %0d linear slots, read over two cycles %0d products and %0d linear slots",
                count, ctx, final_cycles, steps[ctx] - miller_steps, u_exec.mops[ctx] - miller_mops,
-               u_exec.products[ctx] - miller_products, u_exec.linear[ctx] - miller_linear);
+               u_exec.products[ctx] - miller_products, u_exec.linear[ctx] - miller_linear,
+               mul_conflicts[ctx] - miller_mul_conflicts, lin_conflicts[ctx] - miller_lin_conflicts);
     end
     flush_context(ctx);
   endtask
@@ -414,6 +457,8 @@ module tb_pair;
     for (int unsigned c = 0; c < MAX_CONTEXTS; c++) begin
       deadline[c] = 0;
       steps[c] = 0;
+      mul_conflicts[c] = 0;
+      lin_conflicts[c] = 0;
     end
     rst_n = 1'b0;
 
