@@ -59,66 +59,6 @@ module hbv_pair
   localparam hbv_opnd_t W4 = reg_opnd(8);
   localparam hbv_opnd_t W5 = reg_opnd(10);
 
-  // Miller loop: T of the current pair, P with y negated, line c0 + c2 w^2 + c3 w^3
-  localparam hbv_opnd_t TX = reg_opnd(40);
-  localparam hbv_opnd_t TY = reg_opnd(42);
-  localparam hbv_opnd_t TZ = reg_opnd(44);
-  localparam hbv_opnd_t PX = reg_opnd(46);
-  localparam hbv_opnd_t PYN = reg_opnd(47);
-  localparam hbv_opnd_t L0 = reg_opnd(48);
-  localparam hbv_opnd_t L2 = reg_opnd(50);
-  localparam hbv_opnd_t L3 = reg_opnd(52);
-  localparam hbv_opnd_t XL2 = reg_opnd(54);  // xi c2
-  localparam hbv_opnd_t XL3 = reg_opnd(56);  // xi c3
-  localparam hbv_opnd_t DS = reg_opnd(58);  // (B + F)^2, held over the line product
-  localparam hbv_opnd_t DE = reg_opnd(60);  // E, then E^2
-  localparam hbv_opnd_t ONE2 = reg_opnd(62);
-  localparam hbv_opnd_t QX = reg_opnd(36);
-  localparam hbv_opnd_t QY = reg_opnd(38);
-
-  // doubling temporaries
-  localparam hbv_opnd_t DB = reg_opnd(24);
-  localparam hbv_opnd_t DC = reg_opnd(26);
-  localparam hbv_opnd_t DXX = reg_opnd(28);
-  localparam hbv_opnd_t DH = reg_opnd(30);
-  localparam hbv_opnd_t DXY = reg_opnd(32);
-  localparam hbv_opnd_t DD = reg_opnd(34);
-
-  // addition temporaries
-  localparam hbv_opnd_t AT1 = reg_opnd(24);
-  localparam hbv_opnd_t AT2 = reg_opnd(26);
-  localparam hbv_opnd_t ATH = reg_opnd(28);  // theta = Y - y2 Z
-  localparam hbv_opnd_t ALA = reg_opnd(30);  // lambda = X - x2 Z
-  localparam hbv_opnd_t AC = reg_opnd(32);
-  localparam hbv_opnd_t AD = reg_opnd(34);
-  localparam hbv_opnd_t AU = reg_opnd(0);
-  localparam hbv_opnd_t AV = reg_opnd(2);
-  localparam hbv_opnd_t AE = reg_opnd(4);
-  localparam hbv_opnd_t AF = reg_opnd(6);
-  localparam hbv_opnd_t AG = reg_opnd(8);
-  localparam hbv_opnd_t AH = reg_opnd(10);
-
-  // sparse product: first and second partial sums, then the third terms
-  localparam hbv_opnd_t N0 = reg_opnd(0);
-  localparam hbv_opnd_t N1 = reg_opnd(2);
-  localparam hbv_opnd_t N2 = reg_opnd(4);
-  localparam hbv_opnd_t N3 = reg_opnd(6);
-  localparam hbv_opnd_t N4 = reg_opnd(8);
-  localparam hbv_opnd_t N5 = reg_opnd(10);
-  localparam hbv_opnd_t M0 = reg_opnd(24);
-  localparam hbv_opnd_t M1 = reg_opnd(26);
-  localparam hbv_opnd_t M2 = reg_opnd(28);
-  localparam hbv_opnd_t M3 = reg_opnd(30);
-  localparam hbv_opnd_t M4 = reg_opnd(32);
-  localparam hbv_opnd_t M5 = reg_opnd(34);
-
-  // squaring of f: t = ab and a + vb
-  localparam hbv_opnd_t ST0 = reg_opnd(48);
-  localparam hbv_opnd_t ST1 = reg_opnd(50);
-  localparam hbv_opnd_t ST2 = reg_opnd(52);
-  localparam hbv_opnd_t SV0 = reg_opnd(54);
-  localparam hbv_opnd_t SV1 = reg_opnd(56);
-  localparam hbv_opnd_t SV2 = reg_opnd(58);
 
   // final exponentiation: X = X Y in Fp12, same tower form as f
   localparam hbv_opnd_t XA0 = reg_opnd(40);
@@ -148,12 +88,100 @@ module hbv_pair
   localparam hbv_opnd_t EACC = reg_opnd(41);
   localparam hbv_opnd_t ESQ = reg_opnd(43);
 
+  // MILLER LOOP REGISTERS
+  // f sits in banks 0 and 1 (index 4k), and every operand it meets in a product sits in banks 2
+  // and 3, so no product of the loop reads two registers of one bank.
+  localparam hbv_opnd_t F0 = reg_opnd(0);
+  localparam hbv_opnd_t F1 = reg_opnd(4);
+  localparam hbv_opnd_t F2 = reg_opnd(8);
+  localparam hbv_opnd_t F3 = reg_opnd(12);
+  localparam hbv_opnd_t F4 = reg_opnd(16);
+  localparam hbv_opnd_t F5 = reg_opnd(20);
+  localparam hbv_opnd_t G0 = reg_opnd(2);  // 2 f0, for the squaring
+  localparam hbv_opnd_t G1 = reg_opnd(6);
+  localparam hbv_opnd_t G2 = reg_opnd(10);
+  localparam hbv_opnd_t G3 = reg_opnd(14);
+  localparam hbv_opnd_t G4 = reg_opnd(18);
+
+  // line c0 + c2 w^2 + c3 w^3
+  localparam hbv_opnd_t L0 = reg_opnd(22);
+  localparam hbv_opnd_t L2 = reg_opnd(26);
+  localparam hbv_opnd_t L3 = reg_opnd(30);
+  localparam hbv_opnd_t XL2 = reg_opnd(34);  // xi c2
+  localparam hbv_opnd_t XL3 = reg_opnd(38);  // xi c3
+
+  // T and P of the current pair, Q for the addition
+  localparam hbv_opnd_t TX = reg_opnd(24);
+  localparam hbv_opnd_t TY = reg_opnd(28);
+  localparam hbv_opnd_t TZ = reg_opnd(32);
+  localparam hbv_opnd_t PXY = reg_opnd(42);
+  localparam hbv_opnd_t PX = reg_opnd(42);  // -3 x of P after the set-up
+  localparam hbv_opnd_t PY = reg_opnd(43);
+  localparam hbv_opnd_t QX = reg_opnd(46);
+  localparam hbv_opnd_t QY = reg_opnd(50);
+  localparam hbv_opnd_t ONE2 = reg_opnd(54);
+
+  // doubling temporaries
+  localparam hbv_opnd_t DY2 = reg_opnd(46);  // 2Y
+  localparam hbv_opnd_t DB = reg_opnd(50);  // Y^2
+  localparam hbv_opnd_t DC = reg_opnd(36);  // Z^2
+  localparam hbv_opnd_t DJ = reg_opnd(40);  // X^2
+  localparam hbv_opnd_t DH = reg_opnd(44);  // 2YZ
+  localparam hbv_opnd_t DXY = reg_opnd(48);  // 2XY
+  localparam hbv_opnd_t DE = reg_opnd(52);  // 3b' Z^2
+  localparam hbv_opnd_t DF = reg_opnd(56);  // 3E
+  localparam hbv_opnd_t DE4 = reg_opnd(54);  // 4E
+  localparam hbv_opnd_t DBMF = reg_opnd(58);  // B - F
+  localparam hbv_opnd_t DBPF = reg_opnd(62);  // B + F
+  localparam hbv_opnd_t DS = reg_opnd(60);  // (B + F)^2
+  localparam hbv_opnd_t DG = reg_opnd(2);  // 12 E^2
+  localparam hbv_opnd_t DBH = reg_opnd(6);  // B H
+
+  // addition temporaries
+  localparam hbv_opnd_t AT1 = reg_opnd(2);
+  localparam hbv_opnd_t AT2 = reg_opnd(6);
+  localparam hbv_opnd_t ATH = reg_opnd(44);  // theta = Y - y2 Z
+  localparam hbv_opnd_t ALA = reg_opnd(48);  // lambda = X - x2 Z
+  localparam hbv_opnd_t AC = reg_opnd(54);  // theta^2
+  localparam hbv_opnd_t AD = reg_opnd(58);  // lambda^2
+  localparam hbv_opnd_t AU = reg_opnd(10);
+  localparam hbv_opnd_t AV = reg_opnd(36);
+  localparam hbv_opnd_t AE = reg_opnd(62);  // lambda^3
+  localparam hbv_opnd_t AF = reg_opnd(52);  // Z theta^2
+  localparam hbv_opnd_t AG = reg_opnd(60);  // X lambda^2
+  localparam hbv_opnd_t AG2 = reg_opnd(40);
+  localparam hbv_opnd_t AH = reg_opnd(14);
+  localparam hbv_opnd_t AGH = reg_opnd(18);  // G - H
+  localparam hbv_opnd_t AW = reg_opnd(2);
+
+  // Squaring products, split between the bank pairs so that no sum reads one bank twice.
+  localparam hbv_opnd_t S00 = reg_opnd(24);
+  localparam hbv_opnd_t S11 = reg_opnd(28);
+  localparam hbv_opnd_t S22 = reg_opnd(22);
+  localparam hbv_opnd_t S33 = reg_opnd(26);
+  localparam hbv_opnd_t S44 = reg_opnd(32);
+  localparam hbv_opnd_t S55 = reg_opnd(30);
+  localparam hbv_opnd_t X01 = reg_opnd(34);
+  localparam hbv_opnd_t X02 = reg_opnd(38);
+  localparam hbv_opnd_t X03 = reg_opnd(42);
+  localparam hbv_opnd_t X04 = reg_opnd(36);
+  localparam hbv_opnd_t X05 = reg_opnd(40);
+  localparam hbv_opnd_t X12 = reg_opnd(44);
+  localparam hbv_opnd_t X13 = reg_opnd(46);
+  localparam hbv_opnd_t X14 = reg_opnd(50);
+  localparam hbv_opnd_t X15 = reg_opnd(48);
+  localparam hbv_opnd_t X23 = reg_opnd(54);
+  localparam hbv_opnd_t X24 = reg_opnd(52);
+  localparam hbv_opnd_t X25 = reg_opnd(56);
+  localparam hbv_opnd_t X34 = reg_opnd(58);
+  localparam hbv_opnd_t X35 = reg_opnd(62);
+  localparam hbv_opnd_t X45 = reg_opnd(60);
+
   // FLAGS
   localparam logic [FLAG_W-1:0] F_BAD = 3'd7;  // some pair has P or Q at (0, 0)
   localparam logic [FLAG_W-1:0] F_QX = 3'd0;
   localparam logic [FLAG_W-1:0] F_QY = 3'd1;
-  localparam logic [FLAG_W-1:0] F_PX = 3'd2;
-  localparam logic [FLAG_W-1:0] F_PY = 3'd3;
+  localparam logic [FLAG_W-1:0] F_P = 3'd2;
   localparam logic [FLAG_W-1:0] F_ONE = 3'd0;  // test for one, coefficient flags 0..6
 
   // CONSTANTS
@@ -175,22 +203,77 @@ module hbv_pair
     return offset(mop2(op, pair_opnd(word), src), OFS_PAIR, OFS_NONE, OFS_NONE);
   endfunction
 
+  // SPARSE PRODUCT
+  // f = f (c0 + c2 w^2 + c3 w^3): three products per coefficient, the wrapped ones by xi c2 and
+  // xi c3. Eighteen products and twelve sums take fewer sequencer steps than the Karatsuba form.
+  function automatic hbv_opnd_t coef(int unsigned k);
+    return reg_opnd(4 * k);
+  endfunction
+
+  // Products of coefficient k. Coefficients 0 to 2 sum into f directly and 3 to 5 through their
+  // second product, so that no sum reads two registers of one bank.
+  function automatic hbv_opnd_t term(int unsigned k, int unsigned n);
+    case (3 * k + n)
+      0: return reg_opnd(24);
+      1: return reg_opnd(2);
+      2: return reg_opnd(6);
+      3: return reg_opnd(28);
+      4: return reg_opnd(10);
+      5: return reg_opnd(14);
+      6: return reg_opnd(32);
+      7: return reg_opnd(18);
+      8: return reg_opnd(42);
+      9: return reg_opnd(36);
+      10: return reg_opnd(46);
+      11: return reg_opnd(40);
+      12: return reg_opnd(44);
+      13: return reg_opnd(50);
+      14: return reg_opnd(48);
+      15: return reg_opnd(52);
+      16: return reg_opnd(54);
+      default: return reg_opnd(56);
+    endcase
+  endfunction
+
+  function automatic hbv_seq_instr_t sparse(int unsigned step);
+    int unsigned k;
+    if (step == 0) return mop2(MOP_FP2_MUL_XI, XL2, L2);
+    if (step == 1) return mop2(MOP_FP2_MUL_XI, XL3, L3);
+    if (step < 20) begin
+      k = (step - 2) % 6;
+      case ((step - 2) / 6)
+        0: return mop3(MOP_FP2_MUL, term(k, 0), coef(k), L0);
+        1: return mop3(MOP_FP2_MUL, term(k, 1), coef((k + 4) % 6), (k >= 2) ? L2 : XL2);
+        default: return mop3(MOP_FP2_MUL, term(k, 2), coef((k + 3) % 6), (k >= 3) ? L3 : XL3);
+      endcase
+    end
+    k = (step - 20) / 2;
+    if (k < 3) begin
+      if (step % 2 == 0) return mop3(MOP_FP2_ADD, coef(k), term(k, 0), term(k, 1));
+      return mop3(MOP_FP2_ADD, coef(k), coef(k), term(k, 2));
+    end
+    if (step % 2 == 0) return mop3(MOP_FP2_ADD, term(k, 1), term(k, 0), term(k, 1));
+    return mop3(MOP_FP2_ADD, coef(k), term(k, 1), term(k, 2));
+  endfunction
+
   // ROUTINE LAYOUT
+  localparam int unsigned SparseSteps = 32;
   localparam int unsigned L_MILLER = 0;
   localparam int unsigned L_INIT = L_MILLER + 5;
-  localparam int unsigned L_START = L_INIT + 16;
-  localparam int unsigned L_ENTRY = L_START + 10;
-  localparam int unsigned L_CHECK = L_ENTRY + 1;
-  localparam int unsigned L_LAST_PAIR = L_CHECK + 5;
-  localparam int unsigned L_PLAIN = L_LAST_PAIR + 7;
-  localparam int unsigned L_PLAIN_PAIR = L_PLAIN + 4;
-  localparam int unsigned L_CONJ = L_PLAIN_PAIR + 6;
-  localparam int unsigned L_INFINITY = L_CONJ + 4;
-  localparam int unsigned L_SQUARE = L_INFINITY + 1;
-  localparam int unsigned L_DBL = L_SQUARE + 64;
-  localparam int unsigned L_ADD = L_DBL + 61;
-  localparam int unsigned L_SPARSE = L_ADD + 27;
-  localparam int unsigned L_F6MUL = L_SPARSE + 33;
+  localparam int unsigned L_START = L_INIT + 14;
+  localparam int unsigned L_ENTRY = L_START + 12;
+  localparam int unsigned L_BIT = L_ENTRY + 1;
+  localparam int unsigned L_SQUARE = L_BIT + 1;
+  localparam int unsigned L_PAIR = L_SQUARE + 46;
+  localparam int unsigned L_PAIR_SPARSE = L_PAIR + 28;
+  localparam int unsigned L_PAIR_END = L_PAIR_SPARSE + SparseSteps;
+  localparam int unsigned L_ADD_PASS = L_PAIR_END + 3;
+  localparam int unsigned L_ADD_PAIR = L_ADD_PASS + 2;
+  localparam int unsigned L_ADD_SPARSE = L_ADD_PAIR + 35;
+  localparam int unsigned L_ADD_END = L_ADD_SPARSE + SparseSteps;
+  localparam int unsigned L_CONJ = L_ADD_END + 2;
+  localparam int unsigned L_INFINITY = L_CONJ + 6;
+  localparam int unsigned L_F6MUL = L_INFINITY + 1;
   localparam int unsigned L_FINAL = L_F6MUL + 24;
   localparam int unsigned L_INV_LOOP = L_FINAL + 51;
   localparam int unsigned L_INV_END = L_INV_LOOP + 3;
@@ -213,282 +296,185 @@ module hbv_pair
   // MICROCODE
   function automatic hbv_seq_instr_t pair_rom(logic [PC_W-1:0] pc);
     hbv_seq_instr_t i;
-    case (32'(pc))
+    int unsigned a;
+    a = 32'(pc);
+    case (a)
       // MILLER LOOP, pair count less one in counter 1
       L_MILLER + 0: i = set_pair(0);
       L_MILLER + 1: i = set_loop_count(1'b1);
-      L_MILLER + 2: i = loop(ctrl(SEQ_NOP, 0, 0), 1'b1, L_MILLER + 3);
-      L_MILLER + 3: i = mop2(MOP_MOV, ONE2, K_ONE);
-      L_MILLER + 4: i = mop2(MOP_MOV, hi(ONE2), K_ZERO);
+      L_MILLER + 2: i = loop(mop2(MOP_MOV, ONE2, K_ONE), 1'b1, L_MILLER + 3);
+      L_MILLER + 3: i = mop2(MOP_MOV, hi(ONE2), K_ZERO);
+      L_MILLER + 4: i = flag_op(F_BAD, F_BAD, F_BAD, 4'b0000);
 
-      // T = (Qx, Qy, 1) and P.y negated in every pair. Earlier phases end a job whose P or Q is
-      // infinity, so P or Q at (0, 0) here fails the job with INFINITY.
-      L_INIT + 0:  i = flag_op(F_BAD, F_BAD, F_BAD, 4'b0000);
-      L_INIT + 1:  i = cond(pair_load(MOP_FP2_LOAD, QX, PW_QX), COND_ZERO, F_QX);
-      L_INIT + 2:  i = cond(pair_load(MOP_FP2_LOAD, QY, PW_QY), COND_ZERO, F_QY);
-      L_INIT + 3:  i = cond(pair_load(MOP_LOAD, PX, PW_PX), COND_ZERO, F_PX);
-      L_INIT + 4:  i = cond(pair_load(MOP_LOAD, PYN, PW_PY), COND_ZERO, F_PY);
-      L_INIT + 5:  i = pair_store(MOP_FP2_STORE, PW_TX, QX);
-      L_INIT + 6:  i = pair_store(MOP_FP2_STORE, PW_TY, QY);
-      L_INIT + 7:  i = pair_store(MOP_FP2_STORE, PW_TZ, ONE2);
-      L_INIT + 8:  i = mop2(MOP_NEG, PYN, PYN);
-      L_INIT + 9:  i = pair_store(MOP_STORE, PW_PY, PYN);
-      L_INIT + 10: i = flag_op(F_QX, F_QX, F_QY, TRUTH_AND);
-      L_INIT + 11: i = flag_op(F_PX, F_PX, F_PY, TRUTH_AND);
-      L_INIT + 12: i = flag_op(F_BAD, F_BAD, F_QX, TRUTH_OR);
-      L_INIT + 13: i = flag_op(F_BAD, F_BAD, F_PX, TRUTH_OR);
-      L_INIT + 14: i = loop(next_pair(), 1'b1, L_INIT + 1);
-      L_INIT + 15: i = branch(F_BAD, 1'b1, L_INFINITY);
+      // T = (Qx, Qy, 1) and P.x replaced by -3 P.x in every pair. Earlier phases end a job whose
+      // P or Q is infinity, so P or Q at (0, 0) here fails the job with INFINITY.
+      L_INIT + 0:  i = cond(pair_load(MOP_FP2_LOAD, QX, PW_QX), COND_ZERO, F_QX);
+      L_INIT + 1:  i = cond(pair_load(MOP_FP2_LOAD, QY, PW_QY), COND_ZERO, F_QY);
+      L_INIT + 2:  i = cond(pair_load(MOP_FP2_LOAD, PXY, PW_PX), COND_ZERO, F_P);
+      L_INIT + 3:  i = pair_store(MOP_FP2_STORE, PW_TX, QX);
+      L_INIT + 4:  i = pair_store(MOP_FP2_STORE, PW_TY, QY);
+      L_INIT + 5:  i = pair_store(MOP_FP2_STORE, PW_TZ, ONE2);
+      L_INIT + 6:  i = mop2(MOP_X3, PX, PX);
+      L_INIT + 7:  i = mop2(MOP_NEG, PX, PX);
+      L_INIT + 8:  i = pair_store(MOP_STORE, PW_PX, PX);
+      L_INIT + 9:  i = flag_op(F_QX, F_QX, F_QY, TRUTH_AND);
+      L_INIT + 10: i = flag_op(F_BAD, F_BAD, F_P, TRUTH_OR);
+      L_INIT + 11: i = flag_op(F_BAD, F_BAD, F_QX, TRUTH_OR);
+      L_INIT + 12: i = loop(next_pair(), 1'b1, L_INIT);
+      L_INIT + 13: i = branch(F_BAD, 1'b1, L_INFINITY);
 
-      // f = 1, then the bits of |x| after the leading one from the digit ROM
-      L_START + 0: i = mop2(MOP_MOV, FA0, K_ONE);
-      L_START + 1: i = mop2(MOP_MOV, hi(FA0), K_ZERO);
-      L_START + 2: i = mop3(MOP_FP2_SUB, FA1, FA1, FA1);
-      L_START + 3: i = mop3(MOP_FP2_SUB, FA2, FA2, FA2);
-      L_START + 4: i = mop3(MOP_FP2_SUB, FB0, FB0, FB0);
-      L_START + 5: i = mop3(MOP_FP2_SUB, FB1, FB1, FB1);
-      L_START + 6: i = mop3(MOP_FP2_SUB, FB2, FB2, FB2);
-      L_START + 7: i = exp_init(EXP_X_ABS);
-      L_START + 8: i = exp_step(L_CONJ);
-      L_START + 9: i = jump(L_ENTRY);
+      // f = 1, and the first bit after the leading one of |x| needs no squaring
+      L_START + 0:  i = set_loop_count(1'b1);
+      L_START + 1:  i = loop(mop2(MOP_MOV, F0, K_ONE), 1'b1, L_START + 2);
+      L_START + 2:  i = mop2(MOP_MOV, hi(F0), K_ZERO);
+      L_START + 3:  i = mop3(MOP_FP2_SUB, F1, F1, F1);
+      L_START + 4:  i = mop3(MOP_FP2_SUB, F2, F2, F2);
+      L_START + 5:  i = mop3(MOP_FP2_SUB, F3, F3, F3);
+      L_START + 6:  i = mop3(MOP_FP2_SUB, F4, F4, F4);
+      L_START + 7:  i = mop3(MOP_FP2_SUB, F5, F5, F5);
+      L_START + 8:  i = exp_init(EXP_X_ABS);
+      L_START + 9:  i = exp_step(L_CONJ);
+      L_START + 10: i = exp_step(L_CONJ);
+      L_START + 11: i = then_jump(set_pair(0), L_PAIR);
 
-      // one digit entry, counter 0 plain bits and then the bit with the addition when the digit is set
-      L_ENTRY + 0: i = exp_step(L_CONJ);
-      L_CHECK + 0: i = loop(ctrl(SEQ_NOP, 0, 0), 1'b0, L_PLAIN);
-      L_CHECK + 1: i = call(L_SQUARE);
-      L_CHECK + 2: i = set_loop_count(1'b1);
-      L_CHECK + 3: i = loop(ctrl(SEQ_NOP, 0, 0), 1'b1, L_CHECK + 4);
-      L_CHECK + 4: i = set_pair(0);
-      L_LAST_PAIR + 0: i = call(L_DBL);
-      L_LAST_PAIR + 1: i = skip_zero(call(L_ADD));
-      L_LAST_PAIR + 2: i = pair_store(MOP_FP2_STORE, PW_TX, TX);
-      L_LAST_PAIR + 3: i = pair_store(MOP_FP2_STORE, PW_TY, TY);
-      L_LAST_PAIR + 4: i = pair_store(MOP_FP2_STORE, PW_TZ, TZ);
-      L_LAST_PAIR + 5: i = loop(next_pair(), 1'b1, L_LAST_PAIR);
-      L_LAST_PAIR + 6: i = jump(L_ENTRY);
+      // One digit entry: its bits with a doubling in every pair, then an addition pass when the
+      // digit is set. Counter 0 holds the bits left in the entry.
+      L_ENTRY: i = exp_step(L_CONJ);
+      L_BIT:   i = set_loop_count(1'b1);
 
-      L_PLAIN + 0: i = call(L_SQUARE);
-      L_PLAIN + 1: i = set_loop_count(1'b1);
-      L_PLAIN + 2: i = loop(ctrl(SEQ_NOP, 0, 0), 1'b1, L_PLAIN + 3);
-      L_PLAIN + 3: i = set_pair(0);
-      L_PLAIN_PAIR + 0: i = call(L_DBL);
-      L_PLAIN_PAIR + 1: i = pair_store(MOP_FP2_STORE, PW_TX, TX);
-      L_PLAIN_PAIR + 2: i = pair_store(MOP_FP2_STORE, PW_TY, TY);
-      L_PLAIN_PAIR + 3: i = pair_store(MOP_FP2_STORE, PW_TZ, TZ);
-      L_PLAIN_PAIR + 4: i = loop(next_pair(), 1'b1, L_PLAIN_PAIR);
-      L_PLAIN_PAIR + 5: i = jump(L_CHECK);
+      // SQUARE f, h_k = sum of f_i f_j over i + j = k mod 6, wrapped terms times xi
+      L_SQUARE + 0:  i = loop(mop2(MOP_FP2_X2, G0, F0), 1'b1, L_SQUARE + 1);
+      L_SQUARE + 1:  i = mop2(MOP_FP2_X2, G1, F1);
+      L_SQUARE + 2:  i = mop2(MOP_FP2_X2, G2, F2);
+      L_SQUARE + 3:  i = mop2(MOP_FP2_X2, G3, F3);
+      L_SQUARE + 4:  i = mop2(MOP_FP2_X2, G4, F4);
+      L_SQUARE + 5:  i = mop2(MOP_FP2_SQR, S00, F0);
+      L_SQUARE + 6:  i = mop2(MOP_FP2_SQR, S11, F1);
+      L_SQUARE + 7:  i = mop2(MOP_FP2_SQR, S22, F2);
+      L_SQUARE + 8:  i = mop2(MOP_FP2_SQR, S33, F3);
+      L_SQUARE + 9:  i = mop2(MOP_FP2_SQR, S44, F4);
+      L_SQUARE + 10: i = mop2(MOP_FP2_SQR, S55, F5);
+      L_SQUARE + 11: i = mop3(MOP_FP2_MUL, X01, F1, G0);
+      L_SQUARE + 12: i = mop3(MOP_FP2_MUL, X02, F2, G0);
+      L_SQUARE + 13: i = mop3(MOP_FP2_MUL, X03, F3, G0);
+      L_SQUARE + 14: i = mop3(MOP_FP2_MUL, X04, F4, G0);
+      L_SQUARE + 15: i = mop3(MOP_FP2_MUL, X05, F5, G0);
+      L_SQUARE + 16: i = mop3(MOP_FP2_MUL, X12, F2, G1);
+      L_SQUARE + 17: i = mop3(MOP_FP2_MUL, X13, F3, G1);
+      L_SQUARE + 18: i = mop3(MOP_FP2_MUL, X14, F4, G1);
+      L_SQUARE + 19: i = mop3(MOP_FP2_MUL, X15, F5, G1);
+      L_SQUARE + 20: i = mop3(MOP_FP2_MUL, X23, F3, G2);
+      L_SQUARE + 21: i = mop3(MOP_FP2_MUL, X24, F4, G2);
+      L_SQUARE + 22: i = mop3(MOP_FP2_MUL, X25, F5, G2);
+      L_SQUARE + 23: i = mop3(MOP_FP2_MUL, X34, F4, G3);
+      L_SQUARE + 24: i = mop3(MOP_FP2_MUL, X35, F5, G3);
+      L_SQUARE + 25: i = mop3(MOP_FP2_MUL, X45, F5, G4);
 
-      // x is negative, so f is conjugated once at the end
-      L_CONJ + 0: i = mop2(MOP_FP2_NEG, FB0, FB0);
-      L_CONJ + 1: i = mop2(MOP_FP2_NEG, FB1, FB1);
-      L_CONJ + 2: i = mop2(MOP_FP2_NEG, FB2, FB2);
-      L_CONJ + 3: i = done();
+      L_SQUARE + 26: i = mop3(MOP_FP2_ADD, S33, S33, X15);
+      L_SQUARE + 27: i = mop3(MOP_FP2_ADD, S33, S33, X24);
+      L_SQUARE + 28: i = mop2(MOP_FP2_MUL_XI, S33, S33);
+      L_SQUARE + 29: i = mop3(MOP_FP2_ADD, F0, S00, S33);
+      L_SQUARE + 30: i = mop3(MOP_FP2_ADD, X25, X25, X34);
+      L_SQUARE + 31: i = mop2(MOP_FP2_MUL_XI, X25, X25);
+      L_SQUARE + 32: i = mop3(MOP_FP2_ADD, F1, X01, X25);
+      L_SQUARE + 33: i = mop3(MOP_FP2_ADD, S44, S44, X35);
+      L_SQUARE + 34: i = mop2(MOP_FP2_MUL_XI, S44, S44);
+      L_SQUARE + 35: i = mop3(MOP_FP2_ADD, X02, X02, S11);
+      L_SQUARE + 36: i = mop3(MOP_FP2_ADD, F2, X02, S44);
+      L_SQUARE + 37: i = mop2(MOP_FP2_MUL_XI, X45, X45);
+      L_SQUARE + 38: i = mop3(MOP_FP2_ADD, X03, X03, X12);
+      L_SQUARE + 39: i = mop3(MOP_FP2_ADD, F3, X03, X45);
+      L_SQUARE + 40: i = mop2(MOP_FP2_MUL_XI, S55, S55);
+      L_SQUARE + 41: i = mop3(MOP_FP2_ADD, X04, X04, X13);
+      L_SQUARE + 42: i = mop3(MOP_FP2_ADD, X04, X04, S22);
+      L_SQUARE + 43: i = mop3(MOP_FP2_ADD, F4, X04, S55);
+      L_SQUARE + 44: i = mop3(MOP_FP2_ADD, X05, X05, X14);
+      L_SQUARE + 45: i = mop3(MOP_FP2_ADD, F5, X05, X23);
+
+      // DOUBLING STEP of T with its line at P, homogeneous, T scaled by 4. The line is
+      // (B - E, -3 X^2 x, 2YZ y) with -3x from the pair store.
+      L_PAIR + 0:  i = pair_load(MOP_FP2_LOAD, TX, PW_TX);
+      L_PAIR + 1:  i = pair_load(MOP_FP2_LOAD, TY, PW_TY);
+      L_PAIR + 2:  i = pair_load(MOP_FP2_LOAD, TZ, PW_TZ);
+      L_PAIR + 3:  i = pair_load(MOP_FP2_LOAD, PXY, PW_PX);
+      L_PAIR + 4:  i = mop2(MOP_FP2_X2, DY2, TY);
+      L_PAIR + 5:  i = mop2(MOP_FP2_SQR, DB, TY);
+      L_PAIR + 6:  i = mop2(MOP_FP2_SQR, DC, TZ);
+      L_PAIR + 7:  i = mop2(MOP_FP2_SQR, DJ, TX);
+      L_PAIR + 8:  i = mop3(MOP_FP2_MUL, DH, TZ, DY2);
+      L_PAIR + 9:  i = mop3(MOP_FP2_MUL, DXY, TX, DY2);
+      L_PAIR + 10: i = mop3(MOP_FP2_MUL, DE, DC, K_B3);
+      L_PAIR + 11: i = mop3(MOP_FP2_MUL_FP, L2, DJ, PX);
+      L_PAIR + 12: i = mop3(MOP_FP2_MUL_FP, L3, DH, PY);
+      L_PAIR + 13: i = mop2(MOP_FP2_X3, DF, DE);
+      L_PAIR + 14: i = mop3(MOP_FP2_SUB, L0, DB, DE);
+      L_PAIR + 15: i = mop3(MOP_FP2_ADD, DBPF, DB, DF);
+      L_PAIR + 16: i = mop3(MOP_FP2_SUB, DBMF, DB, DF);
+      L_PAIR + 17: i = mop3(MOP_FP2_MUL, TX, DXY, DBMF);
+      L_PAIR + 18: i = mop2(MOP_FP2_SQR, DS, DBPF);
+      L_PAIR + 19: i = mop2(MOP_FP2_X4, DE4, DE);
+      L_PAIR + 20: i = mop3(MOP_FP2_MUL, DG, DF, DE4);
+      L_PAIR + 21: i = mop3(MOP_FP2_MUL, DBH, DB, DH);
+      L_PAIR + 22: i = mop3(MOP_FP2_SUB, TY, DS, DG);
+      L_PAIR + 23: i = mop2(MOP_FP2_X4, TZ, DBH);
+      L_PAIR + 24: i = pair_store(MOP_FP2_STORE, PW_TX, TX);
+      L_PAIR + 25: i = pair_store(MOP_FP2_STORE, PW_TY, TY);
+      L_PAIR + 26: i = pair_store(MOP_FP2_STORE, PW_TZ, TZ);
+      L_PAIR + 27: i = next_pair();
+      L_PAIR_END + 0: i = loop(set_pair(0), 1'b0, L_BIT);
+      L_PAIR_END + 1: i = skip_zero(call(L_ADD_PASS));
+      L_PAIR_END + 2: i = jump(L_ENTRY);
+
+      // ADDITION STEP of Q to T with its line at P, the line scaled by 3 for the -3x in the store
+      L_ADD_PASS + 0: i = set_loop_count(1'b1);
+      L_ADD_PASS + 1: i = loop(ctrl(SEQ_NOP, 0, 0), 1'b1, L_ADD_PAIR);
+      L_ADD_PAIR + 0:  i = pair_load(MOP_FP2_LOAD, TX, PW_TX);
+      L_ADD_PAIR + 1:  i = pair_load(MOP_FP2_LOAD, TY, PW_TY);
+      L_ADD_PAIR + 2:  i = pair_load(MOP_FP2_LOAD, TZ, PW_TZ);
+      L_ADD_PAIR + 3:  i = pair_load(MOP_FP2_LOAD, QX, PW_QX);
+      L_ADD_PAIR + 4:  i = pair_load(MOP_FP2_LOAD, QY, PW_QY);
+      L_ADD_PAIR + 5:  i = pair_load(MOP_FP2_LOAD, PXY, PW_PX);
+      L_ADD_PAIR + 6:  i = mop3(MOP_FP2_MUL, AT1, TZ, QY);
+      L_ADD_PAIR + 7:  i = mop3(MOP_FP2_MUL, AT2, TZ, QX);
+      L_ADD_PAIR + 8:  i = mop3(MOP_FP2_SUB, ATH, TY, AT1);
+      L_ADD_PAIR + 9:  i = mop3(MOP_FP2_SUB, ALA, TX, AT2);
+      L_ADD_PAIR + 10: i = mop2(MOP_FP2_SQR, AC, ATH);
+      L_ADD_PAIR + 11: i = mop2(MOP_FP2_SQR, AD, ALA);
+      L_ADD_PAIR + 12: i = mop3(MOP_FP2_MUL_FP, L2, ATH, PX);
+      L_ADD_PAIR + 13: i = mop3(MOP_FP2_MUL_FP, L3, ALA, PY);
+      L_ADD_PAIR + 14: i = mop3(MOP_FP2_MUL, AU, ALA, QY);
+      L_ADD_PAIR + 15: i = mop3(MOP_FP2_MUL, AV, ATH, QX);
+      L_ADD_PAIR + 16: i = mop3(MOP_FP2_MUL, AE, ALA, AD);
+      L_ADD_PAIR + 17: i = mop3(MOP_FP2_MUL, AF, TZ, AC);
+      L_ADD_PAIR + 18: i = mop3(MOP_FP2_MUL, AG, TX, AD);
+      L_ADD_PAIR + 19: i = mop2(MOP_FP2_X3, L3, L3);
+      L_ADD_PAIR + 20: i = mop3(MOP_FP2_SUB, L0, AV, AU);
+      L_ADD_PAIR + 21: i = mop2(MOP_FP2_X3, L0, L0);
+      L_ADD_PAIR + 22: i = mop3(MOP_FP2_ADD, AH, AE, AF);
+      L_ADD_PAIR + 23: i = mop2(MOP_FP2_X2, AG2, AG);
+      L_ADD_PAIR + 24: i = mop3(MOP_FP2_SUB, AH, AH, AG2);
+      L_ADD_PAIR + 25: i = mop3(MOP_FP2_MUL, TX, ALA, AH);
+      L_ADD_PAIR + 26: i = mop3(MOP_FP2_SUB, AGH, AG, AH);
+      L_ADD_PAIR + 27: i = mop3(MOP_FP2_MUL, TZ, TZ, AE);
+      L_ADD_PAIR + 28: i = mop3(MOP_FP2_MUL, AW, TY, AE);
+      L_ADD_PAIR + 29: i = mop3(MOP_FP2_MUL, TY, ATH, AGH);
+      L_ADD_PAIR + 30: i = mop3(MOP_FP2_SUB, TY, TY, AW);
+      L_ADD_PAIR + 31: i = pair_store(MOP_FP2_STORE, PW_TX, TX);
+      L_ADD_PAIR + 32: i = pair_store(MOP_FP2_STORE, PW_TY, TY);
+      L_ADD_PAIR + 33: i = pair_store(MOP_FP2_STORE, PW_TZ, TZ);
+      L_ADD_PAIR + 34: i = next_pair();
+      L_ADD_END + 0:   i = set_pair(0);
+      L_ADD_END + 1:   i = ret();
+
+      // x is negative, so f is conjugated once at the end, into the registers of the final
+      // exponentiation
+      L_CONJ + 0: i = mop2(MOP_FP2_NEG, FB2, F5);
+      L_CONJ + 1: i = mop2(MOP_FP2_NEG, FB1, F3);
+      L_CONJ + 2: i = mop2(MOP_FP2_NEG, FB0, F1);
+      L_CONJ + 3: i = mop2(MOP_FP2_MOV, FA1, F2);
+      L_CONJ + 4: i = mop2(MOP_FP2_MOV, FA0, F0);
+      L_CONJ + 5: i = done();
       L_INFINITY: i = fail(ST_INFINITY);
-
-      // SQUARE f: (a + bw)^2 = (a + b)(a + vb) - t - vt + 2tw with t = ab, two Karatsuba products
-      L_SQUARE + 0:  i = mop3(MOP_FP2_MUL, V0, FA0, FB0);
-      L_SQUARE + 1:  i = mop3(MOP_FP2_MUL, V1, FA1, FB1);
-      L_SQUARE + 2:  i = mop3(MOP_FP2_MUL, V2, FA2, FB2);
-      L_SQUARE + 3:  i = mop3(MOP_FP2_ADD, SA, FA1, FA2);
-      L_SQUARE + 4:  i = mop3(MOP_FP2_ADD, SB, FB1, FB2);
-      L_SQUARE + 5:  i = mop3(MOP_FP2_MUL, ST0, SA, SB);
-      L_SQUARE + 6:  i = mop3(MOP_FP2_ADD, SA, FA0, FA1);
-      L_SQUARE + 7:  i = mop3(MOP_FP2_ADD, SB, FB0, FB1);
-      L_SQUARE + 8:  i = mop3(MOP_FP2_MUL, ST1, SA, SB);
-      L_SQUARE + 9:  i = mop3(MOP_FP2_ADD, SA, FA0, FA2);
-      L_SQUARE + 10: i = mop3(MOP_FP2_ADD, SB, FB0, FB2);
-      L_SQUARE + 11: i = mop3(MOP_FP2_MUL, ST2, SA, SB);
-
-      L_SQUARE + 12: i = mop2(MOP_FP2_MUL_XI, SV0, FB2);
-      L_SQUARE + 13: i = mop3(MOP_FP2_ADD, SV0, FA0, SV0);
-      L_SQUARE + 14: i = mop3(MOP_FP2_ADD, SV1, FA1, FB0);
-      L_SQUARE + 15: i = mop3(MOP_FP2_ADD, SV2, FA2, FB1);
-      L_SQUARE + 16: i = mop3(MOP_FP2_ADD, FA0, FA0, FB0);
-      L_SQUARE + 17: i = mop3(MOP_FP2_ADD, FA1, FA1, FB1);
-      L_SQUARE + 18: i = mop3(MOP_FP2_ADD, FA2, FA2, FB2);
-      L_SQUARE + 19: i = mop3(MOP_FP2_MUL, W0, FA0, SV0);
-      L_SQUARE + 20: i = mop3(MOP_FP2_MUL, W1, FA1, SV1);
-      L_SQUARE + 21: i = mop3(MOP_FP2_MUL, W2, FA2, SV2);
-      L_SQUARE + 22: i = mop3(MOP_FP2_ADD, W3, FA1, FA2);
-      L_SQUARE + 23: i = mop3(MOP_FP2_ADD, W4, SV1, SV2);
-      L_SQUARE + 24: i = mop3(MOP_FP2_MUL, R0, W3, W4);
-      L_SQUARE + 25: i = mop3(MOP_FP2_ADD, W3, FA0, FA1);
-      L_SQUARE + 26: i = mop3(MOP_FP2_ADD, W4, SV0, SV1);
-      L_SQUARE + 27: i = mop3(MOP_FP2_MUL, R1, W3, W4);
-      L_SQUARE + 28: i = mop3(MOP_FP2_ADD, W3, FA0, FA2);
-      L_SQUARE + 29: i = mop3(MOP_FP2_ADD, W4, SV0, SV2);
-      L_SQUARE + 30: i = mop3(MOP_FP2_MUL, R2, W3, W4);
-
-      L_SQUARE + 31: i = mop3(MOP_FP2_SUB, ST0, ST0, V1);
-      L_SQUARE + 32: i = mop3(MOP_FP2_SUB, ST0, ST0, V2);
-      L_SQUARE + 33: i = mop2(MOP_FP2_MUL_XI, ST0, ST0);
-      L_SQUARE + 34: i = mop3(MOP_FP2_ADD, ST0, ST0, V0);
-      L_SQUARE + 35: i = mop3(MOP_FP2_SUB, ST1, ST1, V0);
-      L_SQUARE + 36: i = mop3(MOP_FP2_SUB, ST1, ST1, V1);
-      L_SQUARE + 37: i = mop2(MOP_FP2_MUL_XI, SA, V2);
-      L_SQUARE + 38: i = mop3(MOP_FP2_ADD, ST1, ST1, SA);
-      L_SQUARE + 39: i = mop3(MOP_FP2_SUB, ST2, ST2, V0);
-      L_SQUARE + 40: i = mop3(MOP_FP2_SUB, ST2, ST2, V2);
-      L_SQUARE + 41: i = mop3(MOP_FP2_ADD, ST2, ST2, V1);
-
-      L_SQUARE + 42: i = mop3(MOP_FP2_SUB, R0, R0, W1);
-      L_SQUARE + 43: i = mop3(MOP_FP2_SUB, R0, R0, W2);
-      L_SQUARE + 44: i = mop2(MOP_FP2_MUL_XI, R0, R0);
-      L_SQUARE + 45: i = mop3(MOP_FP2_ADD, R0, R0, W0);
-      L_SQUARE + 46: i = mop3(MOP_FP2_SUB, R1, R1, W0);
-      L_SQUARE + 47: i = mop3(MOP_FP2_SUB, R1, R1, W1);
-      L_SQUARE + 48: i = mop2(MOP_FP2_MUL_XI, W3, W2);
-      L_SQUARE + 49: i = mop3(MOP_FP2_ADD, R1, R1, W3);
-      L_SQUARE + 50: i = mop3(MOP_FP2_SUB, R2, R2, W0);
-      L_SQUARE + 51: i = mop3(MOP_FP2_SUB, R2, R2, W2);
-      L_SQUARE + 52: i = mop3(MOP_FP2_ADD, R2, R2, W1);
-
-      L_SQUARE + 53: i = mop2(MOP_FP2_X2, FB0, ST0);
-      L_SQUARE + 54: i = mop2(MOP_FP2_X2, FB1, ST1);
-      L_SQUARE + 55: i = mop2(MOP_FP2_X2, FB2, ST2);
-      L_SQUARE + 56: i = mop3(MOP_FP2_SUB, FA0, R0, ST0);
-      L_SQUARE + 57: i = mop2(MOP_FP2_MUL_XI, SV0, ST2);
-      L_SQUARE + 58: i = mop3(MOP_FP2_SUB, FA0, FA0, SV0);
-      L_SQUARE + 59: i = mop3(MOP_FP2_SUB, FA1, R1, ST1);
-      L_SQUARE + 60: i = mop3(MOP_FP2_SUB, FA1, FA1, ST0);
-      L_SQUARE + 61: i = mop3(MOP_FP2_SUB, FA2, R2, ST2);
-      L_SQUARE + 62: i = mop3(MOP_FP2_SUB, FA2, FA2, ST1);
-      L_SQUARE + 63: i = ret();
-
-      // DOUBLING STEP of T with its line at P, homogeneous, T scaled by 4
-      L_DBL + 0:  i = pair_load(MOP_FP2_LOAD, TX, PW_TX);
-      L_DBL + 1:  i = pair_load(MOP_FP2_LOAD, TY, PW_TY);
-      L_DBL + 2:  i = pair_load(MOP_FP2_LOAD, TZ, PW_TZ);
-      L_DBL + 3:  i = pair_load(MOP_LOAD, PX, PW_PX);
-      L_DBL + 4:  i = pair_load(MOP_LOAD, PYN, PW_PY);
-      L_DBL + 5:  i = mop2(MOP_FP2_SQR, DB, TY);
-      L_DBL + 6:  i = mop2(MOP_FP2_SQR, DC, TZ);
-      L_DBL + 7:  i = mop2(MOP_FP2_SQR, DXX, TX);
-      L_DBL + 8:  i = mop3(MOP_FP2_MUL, DH, TY, TZ);
-      L_DBL + 9:  i = mop3(MOP_FP2_MUL, DXY, TX, TY);
-      L_DBL + 10: i = mop3(MOP_FP2_MUL, DE, DC, K_B3);
-      L_DBL + 11: i = mop2(MOP_FP2_X2, DH, DH);
-      L_DBL + 12: i = mop3(MOP_FP2_SUB, L0, DE, DB);
-      L_DBL + 13: i = mop2(MOP_FP2_X3, DXX, DXX);
-      L_DBL + 14: i = mop3(MOP_FP2_MUL_FP, L2, DXX, PX);
-      L_DBL + 15: i = mop3(MOP_FP2_MUL_FP, L3, DH, PYN);
-      L_DBL + 16: i = mop2(MOP_FP2_X3, DD, DE);
-      L_DBL + 17: i = mop3(MOP_FP2_ADD, DS, DB, DD);
-      L_DBL + 18: i = mop3(MOP_FP2_SUB, DD, DB, DD);
-      L_DBL + 19: i = mop3(MOP_FP2_MUL, TX, DXY, DD);
-      L_DBL + 20: i = mop3(MOP_FP2_MUL, TZ, DB, DH);
-      L_DBL + 21: i = mop2(MOP_FP2_SQR, DS, DS);
-      L_DBL + 22: i = mop2(MOP_FP2_SQR, DE, DE);
-
-      // line product, as at L_SPARSE
-      L_DBL + 23: i = mop2(MOP_FP2_MUL_XI, XL2, L2);
-      L_DBL + 24: i = mop2(MOP_FP2_MUL_XI, XL3, L3);
-      L_DBL + 25: i = mop3(MOP_FP2_MUL, N0, L0, FA0);
-      L_DBL + 26: i = mop3(MOP_FP2_MUL, N1, L0, FB0);
-      L_DBL + 27: i = mop3(MOP_FP2_MUL, N2, L0, FA1);
-      L_DBL + 28: i = mop3(MOP_FP2_MUL, N3, L0, FB1);
-      L_DBL + 29: i = mop3(MOP_FP2_MUL, N4, L0, FA2);
-      L_DBL + 30: i = mop3(MOP_FP2_MUL, N5, L0, FB2);
-      L_DBL + 31: i = mop3(MOP_FP2_MUL, M0, XL2, FA2);
-      L_DBL + 32: i = mop3(MOP_FP2_MUL, M1, XL2, FB2);
-      L_DBL + 33: i = mop3(MOP_FP2_MUL, M2, L2, FA0);
-      L_DBL + 34: i = mop3(MOP_FP2_MUL, M3, L2, FB0);
-      L_DBL + 35: i = mop3(MOP_FP2_MUL, M4, L2, FA1);
-      L_DBL + 36: i = mop3(MOP_FP2_MUL, M5, L2, FB1);
-      L_DBL + 37: i = mop3(MOP_FP2_ADD, N0, N0, M0);
-      L_DBL + 38: i = mop3(MOP_FP2_ADD, N1, N1, M1);
-      L_DBL + 39: i = mop3(MOP_FP2_ADD, N2, N2, M2);
-      L_DBL + 40: i = mop3(MOP_FP2_ADD, N3, N3, M3);
-      L_DBL + 41: i = mop3(MOP_FP2_ADD, N4, N4, M4);
-      L_DBL + 42: i = mop3(MOP_FP2_ADD, N5, N5, M5);
-      L_DBL + 43: i = mop3(MOP_FP2_MUL, M0, XL3, FB1);
-      L_DBL + 44: i = mop3(MOP_FP2_MUL, M1, XL3, FA2);
-      L_DBL + 45: i = mop3(MOP_FP2_MUL, M2, XL3, FB2);
-      L_DBL + 46: i = mop3(MOP_FP2_MUL, M3, L3, FA0);
-      L_DBL + 47: i = mop3(MOP_FP2_MUL, M4, L3, FB0);
-      L_DBL + 48: i = mop3(MOP_FP2_MUL, M5, L3, FA1);
-      L_DBL + 49: i = mop3(MOP_FP2_ADD, FA0, N0, M0);
-      L_DBL + 50: i = mop3(MOP_FP2_ADD, FB0, N1, M1);
-      L_DBL + 51: i = mop3(MOP_FP2_ADD, FA1, N2, M2);
-      L_DBL + 52: i = mop3(MOP_FP2_ADD, FB1, N3, M3);
-      L_DBL + 53: i = mop3(MOP_FP2_ADD, FA2, N4, M4);
-      L_DBL + 54: i = mop3(MOP_FP2_ADD, FB2, N5, M5);
-
-      // T
-      L_DBL + 55: i = mop2(MOP_FP2_X2, TX, TX);
-      L_DBL + 56: i = mop2(MOP_FP2_X4, TZ, TZ);
-      L_DBL + 57: i = mop2(MOP_FP2_X4, DE, DE);
-      L_DBL + 58: i = mop2(MOP_FP2_X3, DE, DE);
-      L_DBL + 59: i = mop3(MOP_FP2_SUB, TY, DS, DE);
-      L_DBL + 60: i = ret();
-
-      // ADDITION STEP of Q to T with its line at P
-      L_ADD + 0:  i = pair_load(MOP_FP2_LOAD, QX, PW_QX);
-      L_ADD + 1:  i = pair_load(MOP_FP2_LOAD, QY, PW_QY);
-      L_ADD + 2:  i = mop3(MOP_FP2_MUL, AT1, QY, TZ);
-      L_ADD + 3:  i = mop3(MOP_FP2_MUL, AT2, QX, TZ);
-      L_ADD + 4:  i = mop3(MOP_FP2_SUB, ATH, TY, AT1);
-      L_ADD + 5:  i = mop3(MOP_FP2_SUB, ALA, TX, AT2);
-      L_ADD + 6:  i = mop2(MOP_FP2_SQR, AC, ATH);
-      L_ADD + 7:  i = mop2(MOP_FP2_SQR, AD, ALA);
-      L_ADD + 8:  i = mop3(MOP_FP2_MUL_FP, L2, ATH, PX);
-      L_ADD + 9:  i = mop3(MOP_FP2_MUL_FP, L3, ALA, PYN);
-      L_ADD + 10: i = mop3(MOP_FP2_MUL, AU, ALA, QY);
-      L_ADD + 11: i = mop3(MOP_FP2_MUL, AV, ATH, QX);
-      L_ADD + 12: i = mop3(MOP_FP2_MUL, AE, ALA, AD);
-      L_ADD + 13: i = mop3(MOP_FP2_MUL, AF, TZ, AC);
-      L_ADD + 14: i = mop3(MOP_FP2_MUL, AG, TX, AD);
-      L_ADD + 15: i = mop3(MOP_FP2_SUB, L0, AU, AV);
-      L_ADD + 16: i = mop2(MOP_FP2_X2, AH, AG);
-      L_ADD + 17: i = mop3(MOP_FP2_SUB, AH, AF, AH);
-      L_ADD + 18: i = mop3(MOP_FP2_ADD, AH, AH, AE);
-      L_ADD + 19: i = mop3(MOP_FP2_MUL, TX, ALA, AH);
-      L_ADD + 20: i = mop3(MOP_FP2_SUB, AG, AG, AH);
-      L_ADD + 21: i = mop3(MOP_FP2_MUL, TZ, AE, TZ);
-      L_ADD + 22: i = mop3(MOP_FP2_MUL, AU, AE, TY);
-      L_ADD + 23: i = mop3(MOP_FP2_MUL, TY, ATH, AG);
-      L_ADD + 24: i = mop3(MOP_FP2_SUB, TY, TY, AU);
-      L_ADD + 25: i = call(L_SPARSE);
-      L_ADD + 26: i = ret();
-
-      // SPARSE PRODUCT f = f (c0 + c2 w^2 + c3 w^3), the wrapped terms scaled by xi.
-      // Products of the three coefficients one by one take 18 products and 14 linear operations,
-      // against 13 and about 29 for the Karatsuba form, which would bind the sequencer and the
-      // linear lane.
-      L_SPARSE + 0:  i = mop2(MOP_FP2_MUL_XI, XL2, L2);
-      L_SPARSE + 1:  i = mop2(MOP_FP2_MUL_XI, XL3, L3);
-      L_SPARSE + 2:  i = mop3(MOP_FP2_MUL, N0, L0, FA0);
-      L_SPARSE + 3:  i = mop3(MOP_FP2_MUL, N1, L0, FB0);
-      L_SPARSE + 4:  i = mop3(MOP_FP2_MUL, N2, L0, FA1);
-      L_SPARSE + 5:  i = mop3(MOP_FP2_MUL, N3, L0, FB1);
-      L_SPARSE + 6:  i = mop3(MOP_FP2_MUL, N4, L0, FA2);
-      L_SPARSE + 7:  i = mop3(MOP_FP2_MUL, N5, L0, FB2);
-      L_SPARSE + 8:  i = mop3(MOP_FP2_MUL, M0, XL2, FA2);
-      L_SPARSE + 9:  i = mop3(MOP_FP2_MUL, M1, XL2, FB2);
-      L_SPARSE + 10: i = mop3(MOP_FP2_MUL, M2, L2, FA0);
-      L_SPARSE + 11: i = mop3(MOP_FP2_MUL, M3, L2, FB0);
-      L_SPARSE + 12: i = mop3(MOP_FP2_MUL, M4, L2, FA1);
-      L_SPARSE + 13: i = mop3(MOP_FP2_MUL, M5, L2, FB1);
-      L_SPARSE + 14: i = mop3(MOP_FP2_ADD, N0, N0, M0);
-      L_SPARSE + 15: i = mop3(MOP_FP2_ADD, N1, N1, M1);
-      L_SPARSE + 16: i = mop3(MOP_FP2_ADD, N2, N2, M2);
-      L_SPARSE + 17: i = mop3(MOP_FP2_ADD, N3, N3, M3);
-      L_SPARSE + 18: i = mop3(MOP_FP2_ADD, N4, N4, M4);
-      L_SPARSE + 19: i = mop3(MOP_FP2_ADD, N5, N5, M5);
-      L_SPARSE + 20: i = mop3(MOP_FP2_MUL, M0, XL3, FB1);
-      L_SPARSE + 21: i = mop3(MOP_FP2_MUL, M1, XL3, FA2);
-      L_SPARSE + 22: i = mop3(MOP_FP2_MUL, M2, XL3, FB2);
-      L_SPARSE + 23: i = mop3(MOP_FP2_MUL, M3, L3, FA0);
-      L_SPARSE + 24: i = mop3(MOP_FP2_MUL, M4, L3, FB0);
-      L_SPARSE + 25: i = mop3(MOP_FP2_MUL, M5, L3, FA1);
-      L_SPARSE + 26: i = mop3(MOP_FP2_ADD, FA0, N0, M0);
-      L_SPARSE + 27: i = mop3(MOP_FP2_ADD, FB0, N1, M1);
-      L_SPARSE + 28: i = mop3(MOP_FP2_ADD, FA1, N2, M2);
-      L_SPARSE + 29: i = mop3(MOP_FP2_ADD, FB1, N3, M3);
-      L_SPARSE + 30: i = mop3(MOP_FP2_ADD, FA2, N4, M4);
-      L_SPARSE + 31: i = mop3(MOP_FP2_ADD, FB2, N5, M5);
-      L_SPARSE + 32: i = ret();
-
       // FP6 PRODUCT R = FA FB, Karatsuba
       L_F6MUL + 0:  i = mop3(MOP_FP2_MUL, V0, FA0, FB0);
       L_F6MUL + 1:  i = mop3(MOP_FP2_MUL, V1, FA1, FB1);
@@ -829,7 +815,17 @@ module hbv_pair
       L_FROB2 + 4: i = mop3(MOP_FP2_MUL_FP, XB2, XB2, frob(2, 5));
       L_FROB2 + 5: i = ret();
 
-      default: i = fail(ST_INVALID);
+      default: begin
+        i = fail(ST_INVALID);
+        if (a >= L_PAIR_SPARSE && a < L_PAIR_END) begin
+          i = sparse(a - L_PAIR_SPARSE);
+          if (a == L_PAIR_END - 1) i = loop(i, 1'b1, L_PAIR);
+        end
+        if (a >= L_ADD_SPARSE && a < L_ADD_END) begin
+          i = sparse(a - L_ADD_SPARSE);
+          if (a == L_ADD_END - 1) i = loop(i, 1'b1, L_ADD_PAIR);
+        end
+      end
     endcase
     return i;
   endfunction
