@@ -60,19 +60,59 @@ module hbv_pair
   localparam hbv_opnd_t W5 = reg_opnd(10);
 
 
-  // final exponentiation: X = X Y in Fp12, same tower form as f
-  localparam hbv_opnd_t XA0 = reg_opnd(40);
-  localparam hbv_opnd_t XA1 = reg_opnd(42);
-  localparam hbv_opnd_t XA2 = reg_opnd(44);
-  localparam hbv_opnd_t XB0 = reg_opnd(46);
-  localparam hbv_opnd_t XB1 = reg_opnd(48);
-  localparam hbv_opnd_t XB2 = reg_opnd(50);
-  localparam hbv_opnd_t YA0 = reg_opnd(52);
-  localparam hbv_opnd_t YA1 = reg_opnd(54);
-  localparam hbv_opnd_t YA2 = reg_opnd(56);
-  localparam hbv_opnd_t YB0 = reg_opnd(58);
-  localparam hbv_opnd_t YB1 = reg_opnd(60);
-  localparam hbv_opnd_t YB2 = reg_opnd(62);
+  // copy of f during the easy part
+  localparam hbv_opnd_t CA0 = reg_opnd(52);
+  localparam hbv_opnd_t CA1 = reg_opnd(54);
+  localparam hbv_opnd_t CA2 = reg_opnd(56);
+  localparam hbv_opnd_t CB0 = reg_opnd(58);
+  localparam hbv_opnd_t CB1 = reg_opnd(60);
+  localparam hbv_opnd_t CB2 = reg_opnd(62);
+
+  // X = XA + XB w and Y = YA + YB w of the hard part. XA and YB sit in banks 0 and 1, XB and YA
+  // in banks 2 and 3, so the products of X Y and of the cyclotomic squaring never read one bank
+  // twice.
+  localparam hbv_opnd_t XA0 = reg_opnd(0);
+  localparam hbv_opnd_t XA1 = reg_opnd(4);
+  localparam hbv_opnd_t XA2 = reg_opnd(8);
+  localparam hbv_opnd_t XB0 = reg_opnd(2);
+  localparam hbv_opnd_t XB1 = reg_opnd(6);
+  localparam hbv_opnd_t XB2 = reg_opnd(10);
+  localparam hbv_opnd_t YA0 = reg_opnd(14);
+  localparam hbv_opnd_t YA1 = reg_opnd(18);
+  localparam hbv_opnd_t YA2 = reg_opnd(22);
+  localparam hbv_opnd_t YB0 = reg_opnd(12);
+  localparam hbv_opnd_t YB1 = reg_opnd(16);
+  localparam hbv_opnd_t YB2 = reg_opnd(20);
+
+  // X Y: XA + XB and YA + YB, then the three Fp6 products
+  localparam hbv_opnd_t SX0 = reg_opnd(24);
+  localparam hbv_opnd_t SY0 = reg_opnd(26);
+  localparam hbv_opnd_t T00 = reg_opnd(42);  // XA YA
+  localparam hbv_opnd_t T01 = reg_opnd(40);
+  localparam hbv_opnd_t T02 = reg_opnd(44);
+  localparam hbv_opnd_t T10 = reg_opnd(46);  // XB YB
+  localparam hbv_opnd_t T11 = reg_opnd(50);
+  localparam hbv_opnd_t T12 = reg_opnd(54);
+  localparam hbv_opnd_t T12XI = reg_opnd(36);
+  localparam hbv_opnd_t ST0 = reg_opnd(48);  // (XA + XB)(YA + YB)
+  localparam hbv_opnd_t ST1 = reg_opnd(56);
+  localparam hbv_opnd_t ST2 = reg_opnd(60);
+  localparam hbv_opnd_t SD1 = reg_opnd(38);
+  localparam hbv_opnd_t SD2 = reg_opnd(58);
+
+  // cyclotomic squaring, three Fp4 squarings of (f0, f3), (f1, f4), (f2, f5)
+  localparam hbv_opnd_t CW0 = reg_opnd(26);
+  localparam hbv_opnd_t CW1 = reg_opnd(24);
+  localparam hbv_opnd_t CW2 = reg_opnd(28);
+  localparam hbv_opnd_t CW3 = reg_opnd(30);
+  localparam hbv_opnd_t CW4 = reg_opnd(32);
+  localparam hbv_opnd_t CW5 = reg_opnd(36);
+  localparam hbv_opnd_t CV0 = reg_opnd(34);
+  localparam hbv_opnd_t CV1 = reg_opnd(40);
+  localparam hbv_opnd_t CV2 = reg_opnd(44);
+
+  // test for one
+  localparam hbv_opnd_t TEST0 = reg_opnd(24);
 
   // Fp12 inversion: d = a^2 - v b^2 in W0..W2, its adjugate in W3..W5
   localparam hbv_opnd_t DN = reg_opnd(24);  // norm of d to Fp2
@@ -256,6 +296,76 @@ module hbv_pair
     return mop3(MOP_FP2_ADD, coef(k), term(k, 1), term(k, 2));
   endfunction
 
+  // FP6 PRODUCTS OF X Y
+  // Schoolbook product u v of Fp6 values at index u, u + 4, u + 8 and likewise v: nine products
+  // into the registers of the set (u0v0, u0v1, u0v2, u1v0, ..., u2v2), then eight sums that
+  // leave the result in its first three.
+  localparam int unsigned SetXAYA = 0;
+  localparam int unsigned SetXBYB = 1;
+  localparam int unsigned SetSum = 2;
+
+  function automatic hbv_opnd_t product_reg(int unsigned set, int unsigned n);
+    case (set)
+      SetXAYA: begin
+        case (n)
+          0: return reg_opnd(42);
+          1: return reg_opnd(40);
+          2: return reg_opnd(44);
+          3: return reg_opnd(46);
+          4: return reg_opnd(54);
+          5: return reg_opnd(36);
+          6: return reg_opnd(58);
+          7: return reg_opnd(38);
+          default: return reg_opnd(50);
+        endcase
+      end
+      SetXBYB: begin
+        case (n)
+          0: return reg_opnd(46);
+          1: return reg_opnd(50);
+          2: return reg_opnd(54);
+          3: return reg_opnd(48);
+          4: return reg_opnd(56);
+          5: return reg_opnd(36);
+          6: return reg_opnd(60);
+          7: return reg_opnd(38);
+          default: return reg_opnd(52);
+        endcase
+      end
+      default: begin
+        case (n)
+          0: return reg_opnd(48);
+          1: return reg_opnd(56);
+          2: return reg_opnd(60);
+          3: return reg_opnd(58);
+          4: return reg_opnd(2);
+          5: return reg_opnd(38);
+          6: return reg_opnd(6);
+          7: return reg_opnd(52);
+          default: return reg_opnd(62);
+        endcase
+      end
+    endcase
+  endfunction
+
+  function automatic hbv_seq_instr_t f6_product(int unsigned step, int unsigned u, int unsigned v,
+                                                int unsigned set);
+    case (step)
+      9:  return mop3(MOP_FP2_ADD, product_reg(set, 5), product_reg(set, 5), product_reg(set, 7));
+      10: return mop2(MOP_FP2_MUL_XI, product_reg(set, 5), product_reg(set, 5));
+      11: return mop3(MOP_FP2_ADD, product_reg(set, 0), product_reg(set, 0), product_reg(set, 5));
+      12: return mop2(MOP_FP2_MUL_XI, product_reg(set, 8), product_reg(set, 8));
+      13: return mop3(MOP_FP2_ADD, product_reg(set, 1), product_reg(set, 1), product_reg(set, 3));
+      14: return mop3(MOP_FP2_ADD, product_reg(set, 1), product_reg(set, 1), product_reg(set, 8));
+      15: return mop3(MOP_FP2_ADD, product_reg(set, 2), product_reg(set, 2), product_reg(set, 4));
+      16: return mop3(MOP_FP2_ADD, product_reg(set, 2), product_reg(set, 2), product_reg(set, 6));
+      default: begin
+        return mop3(MOP_FP2_MUL, product_reg(set, step), reg_opnd(u + 4 * (step / 3)),
+                    reg_opnd(v + 4 * (step % 3)));
+      end
+    endcase
+  endfunction
+
   // ROUTINE LAYOUT
   localparam int unsigned SparseSteps = 32;
   localparam int unsigned L_MILLER = 0;
@@ -277,19 +387,24 @@ module hbv_pair
   localparam int unsigned L_FINAL = L_F6MUL + 24;
   localparam int unsigned L_INV_LOOP = L_FINAL + 51;
   localparam int unsigned L_INV_END = L_INV_LOOP + 3;
-  localparam int unsigned L_HARD = L_INV_END + 24;
-  localparam int unsigned L_TEST = L_HARD + 46;
+  localparam int unsigned L_HARD = L_INV_END + 29;
+  localparam int unsigned L_TEST = L_HARD + 28;
   localparam int unsigned L_EXPX = L_TEST + 16;
-  localparam int unsigned L_CYCSQR = L_EXPX + 4;
+  localparam int unsigned L_EXPX_ENTRY = L_EXPX + 8;
+  localparam int unsigned L_CYCSQR = L_EXPX_ENTRY + 1;
   localparam int unsigned L_EXPX_END = L_CYCSQR + 36;
   localparam int unsigned L_COPY_XY = L_EXPX_END + 1;
-  localparam int unsigned L_COPY_YX = L_COPY_XY + 7;
-  localparam int unsigned L_STORE_X = L_COPY_YX + 7;
+  localparam int unsigned L_STORE_X = L_COPY_XY + 7;
   localparam int unsigned L_LOAD_Y = L_STORE_X + 7;
   localparam int unsigned L_CONJ_X = L_LOAD_Y + 7;
   localparam int unsigned L_CONJ_Y = L_CONJ_X + 4;
   localparam int unsigned L_FP12MUL = L_CONJ_Y + 4;
-  localparam int unsigned L_FROB1 = L_FP12MUL + 38;
+  localparam int unsigned L_FP12MUL_XAYA = L_FP12MUL + 6;
+  localparam int unsigned L_FP12MUL_XBYB = L_FP12MUL_XAYA + 17;
+  localparam int unsigned L_FP12MUL_XA = L_FP12MUL_XBYB + 17;
+  localparam int unsigned L_FP12MUL_SUM = L_FP12MUL_XA + 4;
+  localparam int unsigned L_FP12MUL_XB = L_FP12MUL_SUM + 17;
+  localparam int unsigned L_FROB1 = L_FP12MUL_XB + 7;
   localparam int unsigned L_FROB2 = L_FROB1 + 12;
   localparam int unsigned L_END = L_FROB2 + 6;
 
@@ -502,12 +617,12 @@ module hbv_pair
       L_F6MUL + 23: i = ret();
 
       // FINAL EXPONENTIATION, easy part: f^(p^6 - 1) = conj(f) (a - bw) / (a^2 - v b^2)
-      L_FINAL + 0:  i = mop2(MOP_FP2_MOV, YA0, FA0);
-      L_FINAL + 1:  i = mop2(MOP_FP2_MOV, YA1, FA1);
-      L_FINAL + 2:  i = mop2(MOP_FP2_MOV, YA2, FA2);
-      L_FINAL + 3:  i = mop2(MOP_FP2_MOV, YB0, FB0);
-      L_FINAL + 4:  i = mop2(MOP_FP2_MOV, YB1, FB1);
-      L_FINAL + 5:  i = mop2(MOP_FP2_MOV, YB2, FB2);
+      L_FINAL + 0:  i = mop2(MOP_FP2_MOV, CA0, FA0);
+      L_FINAL + 1:  i = mop2(MOP_FP2_MOV, CA1, FA1);
+      L_FINAL + 2:  i = mop2(MOP_FP2_MOV, CA2, FA2);
+      L_FINAL + 3:  i = mop2(MOP_FP2_MOV, CB0, FB0);
+      L_FINAL + 4:  i = mop2(MOP_FP2_MOV, CB1, FB1);
+      L_FINAL + 5:  i = mop2(MOP_FP2_MOV, CB2, FB2);
       L_FINAL + 6:  i = mop2(MOP_FP2_MOV, FB0, FA0);
       L_FINAL + 7:  i = mop2(MOP_FP2_MOV, FB1, FA1);
       L_FINAL + 8:  i = mop2(MOP_FP2_MOV, FB2, FA2);
@@ -515,12 +630,12 @@ module hbv_pair
       L_FINAL + 10: i = mop2(MOP_FP2_MOV, W0, R0);
       L_FINAL + 11: i = mop2(MOP_FP2_MOV, W1, R1);
       L_FINAL + 12: i = mop2(MOP_FP2_MOV, W2, R2);
-      L_FINAL + 13: i = mop2(MOP_FP2_MOV, FA0, YB0);
-      L_FINAL + 14: i = mop2(MOP_FP2_MOV, FA1, YB1);
-      L_FINAL + 15: i = mop2(MOP_FP2_MOV, FA2, YB2);
-      L_FINAL + 16: i = mop2(MOP_FP2_MOV, FB0, YB0);
-      L_FINAL + 17: i = mop2(MOP_FP2_MOV, FB1, YB1);
-      L_FINAL + 18: i = mop2(MOP_FP2_MOV, FB2, YB2);
+      L_FINAL + 13: i = mop2(MOP_FP2_MOV, FA0, CB0);
+      L_FINAL + 14: i = mop2(MOP_FP2_MOV, FA1, CB1);
+      L_FINAL + 15: i = mop2(MOP_FP2_MOV, FA2, CB2);
+      L_FINAL + 16: i = mop2(MOP_FP2_MOV, FB0, CB0);
+      L_FINAL + 17: i = mop2(MOP_FP2_MOV, FB1, CB1);
+      L_FINAL + 18: i = mop2(MOP_FP2_MOV, FB2, CB2);
       L_FINAL + 19: i = call(L_F6MUL);
       L_FINAL + 20: i = mop2(MOP_FP2_MUL_XI, SA, R2);
       L_FINAL + 21: i = mop3(MOP_FP2_SUB, W0, W0, SA);
@@ -570,9 +685,9 @@ module hbv_pair
       L_INV_END + 4: i = mop3(MOP_FP2_MUL, W2, W5, DNI);
 
       // X = (a - bw) / d, Y = conj(f), X = X Y
-      L_INV_END + 5:  i = mop2(MOP_FP2_MOV, FA0, YA0);
-      L_INV_END + 6:  i = mop2(MOP_FP2_MOV, FA1, YA1);
-      L_INV_END + 7:  i = mop2(MOP_FP2_MOV, FA2, YA2);
+      L_INV_END + 5:  i = mop2(MOP_FP2_MOV, FA0, CA0);
+      L_INV_END + 6:  i = mop2(MOP_FP2_MOV, FA1, CA1);
+      L_INV_END + 7:  i = mop2(MOP_FP2_MOV, FA2, CA2);
       L_INV_END + 8:  i = mop2(MOP_FP2_MOV, FB0, W0);
       L_INV_END + 9:  i = mop2(MOP_FP2_MOV, FB1, W1);
       L_INV_END + 10: i = mop2(MOP_FP2_MOV, FB2, W2);
@@ -580,15 +695,20 @@ module hbv_pair
       L_INV_END + 12: i = mop2(MOP_FP2_MOV, XA0, R0);
       L_INV_END + 13: i = mop2(MOP_FP2_MOV, XA1, R1);
       L_INV_END + 14: i = mop2(MOP_FP2_MOV, XA2, R2);
-      L_INV_END + 15: i = mop2(MOP_FP2_MOV, FA0, YB0);
-      L_INV_END + 16: i = mop2(MOP_FP2_MOV, FA1, YB1);
-      L_INV_END + 17: i = mop2(MOP_FP2_MOV, FA2, YB2);
+      L_INV_END + 15: i = mop2(MOP_FP2_MOV, FA0, CB0);
+      L_INV_END + 16: i = mop2(MOP_FP2_MOV, FA1, CB1);
+      L_INV_END + 17: i = mop2(MOP_FP2_MOV, FA2, CB2);
       L_INV_END + 18: i = call(L_F6MUL);
       L_INV_END + 19: i = mop2(MOP_FP2_NEG, XB0, R0);
       L_INV_END + 20: i = mop2(MOP_FP2_NEG, XB1, R1);
       L_INV_END + 21: i = mop2(MOP_FP2_NEG, XB2, R2);
-      L_INV_END + 22: i = call(L_CONJ_Y);
-      L_INV_END + 23: i = call(L_FP12MUL);
+      L_INV_END + 22: i = mop2(MOP_FP2_MOV, YA0, CA0);
+      L_INV_END + 23: i = mop2(MOP_FP2_MOV, YA1, CA1);
+      L_INV_END + 24: i = mop2(MOP_FP2_MOV, YA2, CA2);
+      L_INV_END + 25: i = mop2(MOP_FP2_NEG, YB0, CB0);
+      L_INV_END + 26: i = mop2(MOP_FP2_NEG, YB1, CB1);
+      L_INV_END + 27: i = mop2(MOP_FP2_NEG, YB2, CB2);
+      L_INV_END + 28: i = call(L_FP12MUL);
 
       // g = X^(p^2) X
       L_HARD + 0: i = call(L_COPY_XY);
@@ -596,68 +716,49 @@ module hbv_pair
       L_HARD + 2: i = call(L_FP12MUL);
 
       // HARD PART to the power 3 (p^4 - p^2 + 1) / r = (x - 1)^2 (x + p) (x^2 + p^2 - 1) + 3.
-      // The factor 3 is prime to r and leaves the test for one unchanged. Pair 0 keeps g and
-      // pair 1 is spill space.
+      // The factor 3 is prime to r and leaves the test for one unchanged. The conjugate is the
+      // inverse here, so g^(x - 1) = conj(g^(|x| + 1)) and b = g^((x - 1)^2) = g^((|x| + 1)^2).
+      // Pair 0 keeps g and pair 1 keeps c.
       L_HARD + 3: i = set_pair(0);
       L_HARD + 4: i = call(L_STORE_X);
+      L_HARD + 5: i = call(L_EXPX);
+      L_HARD + 6: i = call(L_FP12MUL);
+      L_HARD + 7: i = call(L_EXPX);
+      L_HARD + 8: i = call(L_FP12MUL);
 
-      // a = g^(x - 1) = conj(g^|x|) conj(g), then b = a^(x - 1)
-      L_HARD + 5:  i = call(L_COPY_XY);
-      L_HARD + 6:  i = call(L_EXPX);
-      L_HARD + 7:  i = call(L_CONJ_X);
-      L_HARD + 8:  i = call(L_CONJ_Y);
-      L_HARD + 9:  i = call(L_FP12MUL);
-      L_HARD + 10: i = call(L_COPY_XY);
-      L_HARD + 11: i = call(L_EXPX);
-      L_HARD + 12: i = call(L_CONJ_X);
-      L_HARD + 13: i = call(L_CONJ_Y);
-      L_HARD + 14: i = call(L_FP12MUL);
-      L_HARD + 15: i = set_pair(1);
-
-      // c = b^x b^p
-      L_HARD + 16: i = call(L_COPY_XY);
-      L_HARD + 17: i = call(L_EXPX);
-      L_HARD + 18: i = call(L_CONJ_X);
-      L_HARD + 19: i = call(L_STORE_X);
-      L_HARD + 20: i = call(L_COPY_YX);
-      L_HARD + 21: i = call(L_FROB1);
-      L_HARD + 22: i = call(L_LOAD_Y);
-      L_HARD + 23: i = call(L_FP12MUL);
+      // c = b^x b^p, Y still holds b after the exponentiation
+      L_HARD + 9:  i = call(L_EXPX);
+      L_HARD + 10: i = call(L_CONJ_X);
+      L_HARD + 11: i = call(L_FROB1);
+      L_HARD + 12: i = call(L_FP12MUL);
+      L_HARD + 13: i = set_pair(1);
+      L_HARD + 14: i = call(L_STORE_X);
 
       // d = c^(x^2) c^(p^2) conj(c)
-      L_HARD + 24: i = call(L_STORE_X);
-      L_HARD + 25: i = call(L_COPY_XY);
-      L_HARD + 26: i = call(L_EXPX);
-      L_HARD + 27: i = call(L_COPY_XY);
-      L_HARD + 28: i = call(L_EXPX);
-      L_HARD + 29: i = call(L_LOAD_Y);
-      L_HARD + 30: i = call(L_STORE_X);
-      L_HARD + 31: i = call(L_COPY_YX);
-      L_HARD + 32: i = call(L_FROB2);
-      L_HARD + 33: i = call(L_CONJ_Y);
-      L_HARD + 34: i = call(L_FP12MUL);
-      L_HARD + 35: i = call(L_LOAD_Y);
-      L_HARD + 36: i = call(L_FP12MUL);
+      L_HARD + 15: i = call(L_EXPX);
+      L_HARD + 16: i = call(L_EXPX);
+      L_HARD + 17: i = call(L_LOAD_Y);
+      L_HARD + 18: i = call(L_FROB2);
+      L_HARD + 19: i = call(L_FP12MUL);
+      L_HARD + 20: i = call(L_LOAD_Y);
+      L_HARD + 21: i = call(L_CONJ_Y);
+      L_HARD + 22: i = call(L_FP12MUL);
 
-      // d g^3, with Y = g
-      L_HARD + 37: i = set_pair(0);
-      L_HARD + 38: i = call(L_LOAD_Y);
-      L_HARD + 39: i = set_pair(1);
-      L_HARD + 40: i = call(L_STORE_X);
-      L_HARD + 41: i = call(L_COPY_YX);
-      L_HARD + 42: i = call(L_FP12MUL);
-      L_HARD + 43: i = call(L_FP12MUL);
-      L_HARD + 44: i = call(L_LOAD_Y);
-      L_HARD + 45: i = call(L_FP12MUL);
+      // d g^3
+      L_HARD + 23: i = set_pair(0);
+      L_HARD + 24: i = call(L_LOAD_Y);
+      L_HARD + 25: i = call(L_FP12MUL);
+      L_HARD + 26: i = call(L_FP12MUL);
+      L_HARD + 27: i = call(L_FP12MUL);
 
       // TEST FOR ONE
-      L_TEST + 0:  i = cond(mop3(MOP_SUB, W0, XA0, K_ONE), COND_ZERO, 3'd0);
-      L_TEST + 1:  i = cond(mop2(MOP_MOV, hi(W0), hi(XA0)), COND_ZERO, 3'd1);
-      L_TEST + 2:  i = cond(mop2(MOP_FP2_MOV, W1, XA1), COND_ZERO, 3'd2);
-      L_TEST + 3:  i = cond(mop2(MOP_FP2_MOV, W2, XA2), COND_ZERO, 3'd3);
-      L_TEST + 4:  i = cond(mop2(MOP_FP2_MOV, W3, XB0), COND_ZERO, 3'd4);
-      L_TEST + 5:  i = cond(mop2(MOP_FP2_MOV, W4, XB1), COND_ZERO, 3'd5);
-      L_TEST + 6:  i = cond(mop2(MOP_FP2_MOV, W5, XB2), COND_ZERO, 3'd6);
+      L_TEST + 0:  i = cond(mop3(MOP_SUB, TEST0, XA0, K_ONE), COND_ZERO, 3'd0);
+      L_TEST + 1:  i = cond(mop2(MOP_MOV, hi(TEST0), hi(XA0)), COND_ZERO, 3'd1);
+      L_TEST + 2:  i = cond(mop2(MOP_FP2_MOV, reg_opnd(26), XA1), COND_ZERO, 3'd2);
+      L_TEST + 3:  i = cond(mop2(MOP_FP2_MOV, reg_opnd(28), XA2), COND_ZERO, 3'd3);
+      L_TEST + 4:  i = cond(mop2(MOP_FP2_MOV, reg_opnd(30), XB0), COND_ZERO, 3'd4);
+      L_TEST + 5:  i = cond(mop2(MOP_FP2_MOV, reg_opnd(32), XB1), COND_ZERO, 3'd5);
+      L_TEST + 6:  i = cond(mop2(MOP_FP2_MOV, reg_opnd(34), XB2), COND_ZERO, 3'd6);
       L_TEST + 7:  i = flag_op(3'd0, 3'd0, 3'd1, TRUTH_AND);
       L_TEST + 8:  i = flag_op(3'd2, 3'd2, 3'd3, TRUTH_AND);
       L_TEST + 9:  i = flag_op(3'd4, 3'd4, 3'd5, TRUTH_AND);
@@ -668,47 +769,52 @@ module hbv_pair
       L_TEST + 14: i = done();
       L_TEST + 15: i = fail(ST_INVALID);
 
-      // X = Y^|x|, one cyclotomic squaring of X per bit, three Fp4 squarings each
-      L_EXPX + 0: i = call(L_COPY_YX);
-      L_EXPX + 1: i = exp_init(EXP_X_ABS);
-      L_EXPX + 2: i = exp_step(L_EXPX_END);
-      L_EXPX + 3: i = exp_step(L_EXPX_END);
-      L_CYCSQR + 0:  i = mop2(MOP_FP2_SQR, W0, XA0);
-      L_CYCSQR + 1:  i = mop2(MOP_FP2_SQR, W1, XB1);
-      L_CYCSQR + 2:  i = mop3(MOP_FP2_MUL, W2, XA0, XB1);
-      L_CYCSQR + 3:  i = mop2(MOP_FP2_SQR, W3, XB0);
-      L_CYCSQR + 4:  i = mop2(MOP_FP2_SQR, W4, XA2);
-      L_CYCSQR + 5:  i = mop3(MOP_FP2_MUL, W5, XB0, XA2);
-      L_CYCSQR + 6:  i = mop2(MOP_FP2_SQR, V0, XA1);
-      L_CYCSQR + 7:  i = mop2(MOP_FP2_SQR, V1, XB2);
-      L_CYCSQR + 8:  i = mop3(MOP_FP2_MUL, V2, XA1, XB2);
-      L_CYCSQR + 9:  i = mop2(MOP_FP2_MUL_XI, W1, W1);
-      L_CYCSQR + 10: i = mop3(MOP_FP2_ADD, W0, W0, W1);
-      L_CYCSQR + 11: i = mop2(MOP_FP2_MUL_XI, W4, W4);
-      L_CYCSQR + 12: i = mop3(MOP_FP2_ADD, W3, W3, W4);
-      L_CYCSQR + 13: i = mop2(MOP_FP2_MUL_XI, V1, V1);
-      L_CYCSQR + 14: i = mop3(MOP_FP2_ADD, V0, V0, V1);
-      L_CYCSQR + 15: i = mop3(MOP_FP2_SUB, XA0, W0, XA0);
+      // X = X^|x| with Y = X, one cyclotomic squaring of X per bit, three Fp4 squarings each
+      L_EXPX + 0: i = mop2(MOP_FP2_MOV, YA0, XA0);
+      L_EXPX + 1: i = mop2(MOP_FP2_MOV, YA1, XA1);
+      L_EXPX + 2: i = mop2(MOP_FP2_MOV, YA2, XA2);
+      L_EXPX + 3: i = mop2(MOP_FP2_MOV, YB0, XB0);
+      L_EXPX + 4: i = mop2(MOP_FP2_MOV, YB1, XB1);
+      L_EXPX + 5: i = mop2(MOP_FP2_MOV, YB2, XB2);
+      L_EXPX + 6: i = exp_init(EXP_X_ABS);
+      L_EXPX + 7: i = exp_step(L_EXPX_END);
+      L_EXPX_ENTRY: i = exp_step(L_EXPX_END);
+      L_CYCSQR + 0:  i = mop2(MOP_FP2_SQR, CW0, XA0);
+      L_CYCSQR + 1:  i = mop2(MOP_FP2_SQR, CW1, XB1);
+      L_CYCSQR + 2:  i = mop3(MOP_FP2_MUL, CW2, XA0, XB1);
+      L_CYCSQR + 3:  i = mop2(MOP_FP2_SQR, CW3, XB0);
+      L_CYCSQR + 4:  i = mop2(MOP_FP2_SQR, CW4, XA2);
+      L_CYCSQR + 5:  i = mop3(MOP_FP2_MUL, CW5, XB0, XA2);
+      L_CYCSQR + 6:  i = mop2(MOP_FP2_SQR, CV0, XA1);
+      L_CYCSQR + 7:  i = mop2(MOP_FP2_SQR, CV1, XB2);
+      L_CYCSQR + 8:  i = mop3(MOP_FP2_MUL, CV2, XA1, XB2);
+      L_CYCSQR + 9:  i = mop2(MOP_FP2_MUL_XI, CW1, CW1);
+      L_CYCSQR + 10: i = mop3(MOP_FP2_ADD, CW0, CW0, CW1);
+      L_CYCSQR + 11: i = mop2(MOP_FP2_MUL_XI, CW4, CW4);
+      L_CYCSQR + 12: i = mop3(MOP_FP2_ADD, CW3, CW3, CW4);
+      L_CYCSQR + 13: i = mop2(MOP_FP2_MUL_XI, CV1, CV1);
+      L_CYCSQR + 14: i = mop3(MOP_FP2_ADD, CV0, CV0, CV1);
+      L_CYCSQR + 15: i = mop3(MOP_FP2_SUB, XA0, CW0, XA0);
       L_CYCSQR + 16: i = mop2(MOP_FP2_X2, XA0, XA0);
-      L_CYCSQR + 17: i = mop3(MOP_FP2_ADD, XA0, XA0, W0);
-      L_CYCSQR + 18: i = mop2(MOP_FP2_X3, W2, W2);
-      L_CYCSQR + 19: i = mop3(MOP_FP2_ADD, XB1, XB1, W2);
+      L_CYCSQR + 17: i = mop3(MOP_FP2_ADD, XA0, XA0, CW0);
+      L_CYCSQR + 18: i = mop2(MOP_FP2_X3, CW2, CW2);
+      L_CYCSQR + 19: i = mop3(MOP_FP2_ADD, XB1, XB1, CW2);
       L_CYCSQR + 20: i = mop2(MOP_FP2_X2, XB1, XB1);
-      L_CYCSQR + 21: i = mop3(MOP_FP2_SUB, XA1, W3, XA1);
+      L_CYCSQR + 21: i = mop3(MOP_FP2_SUB, XA1, CW3, XA1);
       L_CYCSQR + 22: i = mop2(MOP_FP2_X2, XA1, XA1);
-      L_CYCSQR + 23: i = mop3(MOP_FP2_ADD, XA1, XA1, W3);
-      L_CYCSQR + 24: i = mop2(MOP_FP2_X3, W5, W5);
-      L_CYCSQR + 25: i = mop3(MOP_FP2_ADD, XB2, XB2, W5);
+      L_CYCSQR + 23: i = mop3(MOP_FP2_ADD, XA1, XA1, CW3);
+      L_CYCSQR + 24: i = mop2(MOP_FP2_X3, CW5, CW5);
+      L_CYCSQR + 25: i = mop3(MOP_FP2_ADD, XB2, XB2, CW5);
       L_CYCSQR + 26: i = mop2(MOP_FP2_X2, XB2, XB2);
-      L_CYCSQR + 27: i = mop2(MOP_FP2_MUL_XI, V2, V2);
-      L_CYCSQR + 28: i = mop2(MOP_FP2_X3, V2, V2);
-      L_CYCSQR + 29: i = mop3(MOP_FP2_ADD, XB0, XB0, V2);
+      L_CYCSQR + 27: i = mop2(MOP_FP2_MUL_XI, CV2, CV2);
+      L_CYCSQR + 28: i = mop2(MOP_FP2_X3, CV2, CV2);
+      L_CYCSQR + 29: i = mop3(MOP_FP2_ADD, XB0, XB0, CV2);
       L_CYCSQR + 30: i = mop2(MOP_FP2_X2, XB0, XB0);
-      L_CYCSQR + 31: i = mop3(MOP_FP2_SUB, XA2, V0, XA2);
+      L_CYCSQR + 31: i = mop3(MOP_FP2_SUB, XA2, CV0, XA2);
       L_CYCSQR + 32: i = mop2(MOP_FP2_X2, XA2, XA2);
-      L_CYCSQR + 33: i = loop(mop3(MOP_FP2_ADD, XA2, XA2, V0), 1'b0, L_CYCSQR);
+      L_CYCSQR + 33: i = loop(mop3(MOP_FP2_ADD, XA2, XA2, CV0), 1'b0, L_CYCSQR);
       L_CYCSQR + 34: i = skip_zero(call(L_FP12MUL));
-      L_CYCSQR + 35: i = jump(L_EXPX + 3);
+      L_CYCSQR + 35: i = jump(L_EXPX_ENTRY);
       L_EXPX_END: i = ret();
 
       // MOVES OF X AND Y
@@ -719,14 +825,6 @@ module hbv_pair
       L_COPY_XY + 4: i = mop2(MOP_FP2_MOV, YB1, XB1);
       L_COPY_XY + 5: i = mop2(MOP_FP2_MOV, YB2, XB2);
       L_COPY_XY + 6: i = ret();
-
-      L_COPY_YX + 0: i = mop2(MOP_FP2_MOV, XA0, YA0);
-      L_COPY_YX + 1: i = mop2(MOP_FP2_MOV, XA1, YA1);
-      L_COPY_YX + 2: i = mop2(MOP_FP2_MOV, XA2, YA2);
-      L_COPY_YX + 3: i = mop2(MOP_FP2_MOV, XB0, YB0);
-      L_COPY_YX + 4: i = mop2(MOP_FP2_MOV, XB1, YB1);
-      L_COPY_YX + 5: i = mop2(MOP_FP2_MOV, XB2, YB2);
-      L_COPY_YX + 6: i = ret();
 
       L_STORE_X + 0: i = pair_store(MOP_FP2_STORE, 0, XA0);
       L_STORE_X + 1: i = pair_store(MOP_FP2_STORE, 2, XA1);
@@ -754,65 +852,45 @@ module hbv_pair
       L_CONJ_Y + 2: i = mop2(MOP_FP2_NEG, YB2, YB2);
       L_CONJ_Y + 3: i = ret();
 
-      // FP12 PRODUCT X = X Y, Karatsuba over Fp6
-      L_FP12MUL + 0:  i = mop2(MOP_FP2_MOV, FA0, XA0);
-      L_FP12MUL + 1:  i = mop2(MOP_FP2_MOV, FA1, XA1);
-      L_FP12MUL + 2:  i = mop2(MOP_FP2_MOV, FA2, XA2);
-      L_FP12MUL + 3:  i = mop2(MOP_FP2_MOV, FB0, YA0);
-      L_FP12MUL + 4:  i = mop2(MOP_FP2_MOV, FB1, YA1);
-      L_FP12MUL + 5:  i = mop2(MOP_FP2_MOV, FB2, YA2);
-      L_FP12MUL + 6:  i = call(L_F6MUL);
-      L_FP12MUL + 7:  i = mop2(MOP_FP2_MOV, W0, R0);
-      L_FP12MUL + 8:  i = mop2(MOP_FP2_MOV, W1, R1);
-      L_FP12MUL + 9:  i = mop2(MOP_FP2_MOV, W2, R2);
-      L_FP12MUL + 10: i = mop2(MOP_FP2_MOV, FA0, XB0);
-      L_FP12MUL + 11: i = mop2(MOP_FP2_MOV, FA1, XB1);
-      L_FP12MUL + 12: i = mop2(MOP_FP2_MOV, FA2, XB2);
-      L_FP12MUL + 13: i = mop2(MOP_FP2_MOV, FB0, YB0);
-      L_FP12MUL + 14: i = mop2(MOP_FP2_MOV, FB1, YB1);
-      L_FP12MUL + 15: i = mop2(MOP_FP2_MOV, FB2, YB2);
-      L_FP12MUL + 16: i = call(L_F6MUL);
-      L_FP12MUL + 17: i = mop2(MOP_FP2_MOV, W3, R0);
-      L_FP12MUL + 18: i = mop2(MOP_FP2_MOV, W4, R1);
-      L_FP12MUL + 19: i = mop2(MOP_FP2_MOV, W5, R2);
-      L_FP12MUL + 20: i = mop3(MOP_FP2_ADD, FA0, XA0, XB0);
-      L_FP12MUL + 21: i = mop3(MOP_FP2_ADD, FA1, XA1, XB1);
-      L_FP12MUL + 22: i = mop3(MOP_FP2_ADD, FA2, XA2, XB2);
-      L_FP12MUL + 23: i = mop3(MOP_FP2_ADD, FB0, YA0, YB0);
-      L_FP12MUL + 24: i = mop3(MOP_FP2_ADD, FB1, YA1, YB1);
-      L_FP12MUL + 25: i = mop3(MOP_FP2_ADD, FB2, YA2, YB2);
-      L_FP12MUL + 26: i = call(L_F6MUL);
-      L_FP12MUL + 27: i = mop3(MOP_FP2_SUB, XB0, R0, W0);
-      L_FP12MUL + 28: i = mop3(MOP_FP2_SUB, XB0, XB0, W3);
-      L_FP12MUL + 29: i = mop3(MOP_FP2_SUB, XB1, R1, W1);
-      L_FP12MUL + 30: i = mop3(MOP_FP2_SUB, XB1, XB1, W4);
-      L_FP12MUL + 31: i = mop3(MOP_FP2_SUB, XB2, R2, W2);
-      L_FP12MUL + 32: i = mop3(MOP_FP2_SUB, XB2, XB2, W5);
-      L_FP12MUL + 33: i = mop2(MOP_FP2_MUL_XI, XA0, W5);
-      L_FP12MUL + 34: i = mop3(MOP_FP2_ADD, XA0, XA0, W0);
-      L_FP12MUL + 35: i = mop3(MOP_FP2_ADD, XA1, W1, W3);
-      L_FP12MUL + 36: i = mop3(MOP_FP2_ADD, XA2, W2, W4);
-      L_FP12MUL + 37: i = ret();
+      // FP12 PRODUCT X = X Y, Karatsuba over Fp6: XA YA + v XB YB and
+      // (XA + XB)(YA + YB) - XA YA - XB YB
+      L_FP12MUL + 0: i = mop3(MOP_FP2_ADD, SX0, XA0, XB0);
+      L_FP12MUL + 1: i = mop3(MOP_FP2_ADD, reg_opnd(28), XA1, XB1);
+      L_FP12MUL + 2: i = mop3(MOP_FP2_ADD, reg_opnd(32), XA2, XB2);
+      L_FP12MUL + 3: i = mop3(MOP_FP2_ADD, SY0, YA0, YB0);
+      L_FP12MUL + 4: i = mop3(MOP_FP2_ADD, reg_opnd(30), YA1, YB1);
+      L_FP12MUL + 5: i = mop3(MOP_FP2_ADD, reg_opnd(34), YA2, YB2);
+      L_FP12MUL_XA + 0:  i = mop2(MOP_FP2_MUL_XI, T12XI, T12);
+      L_FP12MUL_XA + 1:  i = mop3(MOP_FP2_ADD, XA0, T00, T12XI);
+      L_FP12MUL_XA + 2:  i = mop3(MOP_FP2_ADD, XA1, T01, T10);
+      L_FP12MUL_XA + 3:  i = mop3(MOP_FP2_ADD, XA2, T02, T11);
+      L_FP12MUL_XB + 0:  i = mop3(MOP_FP2_SUB, ST0, ST0, T10);
+      L_FP12MUL_XB + 1:  i = mop3(MOP_FP2_SUB, XB0, ST0, T00);
+      L_FP12MUL_XB + 2:  i = mop3(MOP_FP2_SUB, SD1, ST1, T11);
+      L_FP12MUL_XB + 3:  i = mop3(MOP_FP2_SUB, XB1, SD1, T01);
+      L_FP12MUL_XB + 4:  i = mop3(MOP_FP2_SUB, SD2, ST2, T12);
+      L_FP12MUL_XB + 5:  i = mop3(MOP_FP2_SUB, XB2, SD2, T02);
+      L_FP12MUL_XB + 6:  i = ret();
 
-      // FROBENIUS of X, conj^k of every coefficient times gamma(k, j)
-      L_FROB1 + 0:  i = mop2(MOP_FP2_CONJ, XA0, XA0);
-      L_FROB1 + 1:  i = mop2(MOP_FP2_CONJ, XB0, XB0);
-      L_FROB1 + 2:  i = mop2(MOP_FP2_CONJ, XA1, XA1);
-      L_FROB1 + 3:  i = mop2(MOP_FP2_CONJ, XB1, XB1);
-      L_FROB1 + 4:  i = mop2(MOP_FP2_CONJ, XA2, XA2);
-      L_FROB1 + 5:  i = mop2(MOP_FP2_CONJ, XB2, XB2);
-      L_FROB1 + 6:  i = mop3(MOP_FP2_MUL, XB0, XB0, frob(1, 1));
-      L_FROB1 + 7:  i = mop3(MOP_FP2_MUL, XA1, XA1, frob(1, 2));
-      L_FROB1 + 8:  i = mop3(MOP_FP2_MUL, XB1, XB1, frob(1, 3));
-      L_FROB1 + 9:  i = mop3(MOP_FP2_MUL, XA2, XA2, frob(1, 4));
-      L_FROB1 + 10: i = mop3(MOP_FP2_MUL, XB2, XB2, frob(1, 5));
+      // FROBENIUS of Y, conj^k of every coefficient times gamma(k, j)
+      L_FROB1 + 0:  i = mop2(MOP_FP2_CONJ, YA0, YA0);
+      L_FROB1 + 1:  i = mop2(MOP_FP2_CONJ, YB0, YB0);
+      L_FROB1 + 2:  i = mop2(MOP_FP2_CONJ, YA1, YA1);
+      L_FROB1 + 3:  i = mop2(MOP_FP2_CONJ, YB1, YB1);
+      L_FROB1 + 4:  i = mop2(MOP_FP2_CONJ, YA2, YA2);
+      L_FROB1 + 5:  i = mop2(MOP_FP2_CONJ, YB2, YB2);
+      L_FROB1 + 6:  i = mop3(MOP_FP2_MUL, YB0, YB0, frob(1, 1));
+      L_FROB1 + 7:  i = mop3(MOP_FP2_MUL, YA1, YA1, frob(1, 2));
+      L_FROB1 + 8:  i = mop3(MOP_FP2_MUL, YB1, YB1, frob(1, 3));
+      L_FROB1 + 9:  i = mop3(MOP_FP2_MUL, YA2, YA2, frob(1, 4));
+      L_FROB1 + 10: i = mop3(MOP_FP2_MUL, YB2, YB2, frob(1, 5));
       L_FROB1 + 11: i = ret();
 
-      L_FROB2 + 0: i = mop3(MOP_FP2_MUL_FP, XB0, XB0, frob(2, 1));
-      L_FROB2 + 1: i = mop3(MOP_FP2_MUL_FP, XA1, XA1, frob(2, 2));
-      L_FROB2 + 2: i = mop3(MOP_FP2_MUL_FP, XB1, XB1, frob(2, 3));
-      L_FROB2 + 3: i = mop3(MOP_FP2_MUL_FP, XA2, XA2, frob(2, 4));
-      L_FROB2 + 4: i = mop3(MOP_FP2_MUL_FP, XB2, XB2, frob(2, 5));
+      L_FROB2 + 0: i = mop3(MOP_FP2_MUL_FP, YB0, YB0, frob(2, 1));
+      L_FROB2 + 1: i = mop3(MOP_FP2_MUL_FP, YA1, YA1, frob(2, 2));
+      L_FROB2 + 2: i = mop3(MOP_FP2_MUL_FP, YB1, YB1, frob(2, 3));
+      L_FROB2 + 3: i = mop3(MOP_FP2_MUL_FP, YA2, YA2, frob(2, 4));
+      L_FROB2 + 4: i = mop3(MOP_FP2_MUL_FP, YB2, YB2, frob(2, 5));
       L_FROB2 + 5: i = ret();
 
       default: begin
@@ -824,6 +902,15 @@ module hbv_pair
         if (a >= L_ADD_SPARSE && a < L_ADD_END) begin
           i = sparse(a - L_ADD_SPARSE);
           if (a == L_ADD_END - 1) i = loop(i, 1'b1, L_ADD_PAIR);
+        end
+        if (a >= L_FP12MUL_XAYA && a < L_FP12MUL_XBYB) begin
+          i = f6_product(a - L_FP12MUL_XAYA, 32'(XA0.index), 32'(YA0.index), SetXAYA);
+        end
+        if (a >= L_FP12MUL_XBYB && a < L_FP12MUL_XA) begin
+          i = f6_product(a - L_FP12MUL_XBYB, 32'(XB0.index), 32'(YB0.index), SetXBYB);
+        end
+        if (a >= L_FP12MUL_SUM && a < L_FP12MUL_XB) begin
+          i = f6_product(a - L_FP12MUL_SUM, 32'(SX0.index), 32'(SY0.index), SetSum);
         end
       end
     endcase

@@ -194,8 +194,9 @@ module tb_pair;
     return (k % 2 == 0) ? 12 + k : 17 + k;
   endfunction
 
+  // f0..f5 of the final value, coefficient k in register pair 2k
   function automatic int unsigned final_reg(int unsigned k);
-    return (k % 2 == 0) ? 40 + k : 45 + k;
+    return 2 * k;
   endfunction
 
   // The Miller value may differ from the model by a factor in Fp2, which the final exponentiation
