@@ -8,9 +8,9 @@ module tb_pair;
   localparam int unsigned MaxWorkers = 4;
 
   // Cycle limits of one routine, from runs on this engine with about a third to spare.
-  localparam longint unsigned MillerBase = 40_000;
-  localparam longint unsigned MillerPerPair = 28_000;
-  localparam longint unsigned FinalLimit = 100_000;
+  localparam longint unsigned MillerBase = 20_000;
+  localparam longint unsigned MillerPerPair = 26_000;
+  localparam longint unsigned FinalLimit = 90_000;
   localparam longint unsigned PageLimit = 1_000;  // the cases never wait for a released page
 
   logic clk;
