@@ -111,7 +111,10 @@ with the context's page list, which hbv_pair keeps, so the routines never see
 physical slots. A pair slot holds T at words 0 to 5 (homogeneous projective on
 the twist), Q at 6 to 9 (affine on the twist) and P at 10 and 11 (affine in
 G1), all in Montgomery form. hbv_g1 stores P, hbv_g2 stores Q, and hbv_pair
-sets T from Q when the Miller loop starts.
+sets T from Q when the Miller loop starts. The Miller loop also replaces P.x by
+−3·P.x, which its doubling line uses, and the final exponentiation spills into
+pairs 0 and 1, so a job's pair store holds its inputs only until the loop
+starts.
 
 A STORE to a pool slot lands only when its page is held by the STORE's context
 and generation. A STORE from an older generation never lands in any slot.
