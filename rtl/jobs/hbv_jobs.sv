@@ -169,7 +169,7 @@ module hbv_jobs
   logic        count_bad;
 
   always_comb begin
-    uses_keys = stage_q.job inside {JOB_VERIFY_FAST, JOB_VERIFY_AGG, JOB_CHECK_G1};
+    uses_keys = stage_q.job inside {JOB_VERIFY_FAST, JOB_VERIFY_AGG};
     uses_count = stage_q.job inside {JOB_VERIFY_FAST, JOB_VERIFY_AGG};
     uses_message = stage_q.job inside {JOB_HASH_G2, JOB_VERIFY_FAST};
     hashes = stage_q.job inside {JOB_HASH_G2, JOB_VERIFY_FAST, JOB_VERIFY_AGG};
@@ -271,7 +271,9 @@ module hbv_jobs
       stage_q.known <= opcode_decoded[JOB_W];
       stage_q.job <= hbv_job_e'(opcode_decoded[JOB_W-1:0]);
       stage_q.tag <= desc_i.tag;
-      stage_q.kfmt_affine <= (desc_i.kfmt == KFMT_AFFINE_TRUSTED);
+      // CHECK_G1 always reads a compressed key, so only VERIFY jobs take the key format.
+      stage_q.kfmt_affine <= (desc_i.kfmt == KFMT_AFFINE_TRUSTED) &&
+          (hbv_job_e'(opcode_decoded[JOB_W-1:0]) inside {JOB_VERIFY_FAST, JOB_VERIFY_AGG});
       stage_q.kfmt_bad <= (desc_i.kfmt > KFMT_AFFINE_TRUSTED);
       stage_q.count <= desc_i.count;
       stage_q.dst_slot <= desc_i.dst_slot;
@@ -303,7 +305,7 @@ module hbv_jobs
   always_comb begin
     case (stage_q.job)
       JOB_HASH_G2: budget_bytes = BudgetW'(stage_q.msg_len);
-      JOB_CHECK_G1: budget_bytes = stage_q.kfmt_affine ? BudgetW'(32'd192) : BudgetW'(32'd96);
+      JOB_CHECK_G1: budget_bytes = BudgetW'(32'd96);
       JOB_CHECK_G2: budget_bytes = BudgetW'(32'd192);
       JOB_VERIFY_FAST: budget_bytes = BudgetW'(32'd192) + key_bytes + BudgetW'(stage_q.msg_len);
       default:

@@ -189,6 +189,11 @@ module tb_hbv_jobs;
     phase.parse_sig = sig;
   endfunction
 
+  // Only the VERIFY opcodes take kfmt.
+  function automatic bit affine_keys(hbv_desc_t d);
+    return d.opcode inside {OPC_VERIFY_FAST, OPC_VERIFY_AGG} && d.kfmt == KFMT_AFFINE_TRUSTED;
+  endfunction
+
   // Phases of one job, from the phase table of the architecture.
   function automatic void phases_of(hbv_desc_t d, ref ref_phase_t list[$]);
     ref_phase_t phase;
@@ -208,12 +213,13 @@ module tb_hbv_jobs;
         phase.out = 1;
         list.push_back(phase);
       end
+      // The key of CHECK_G1 is compressed whatever kfmt says.
       OPC_CHECK_G1: begin
-        phase = make_phase(affine ? NoUnit : 2, RT_G1_SCREEN, 1);
-        add_parse(phase, key_enc, 0, 1, 0);
+        phase = make_phase(2, RT_G1_SCREEN, 1);
+        add_parse(phase, ENC_G1_COMPRESSED, 0, 1, 0);
         list.push_back(phase);
         phase = make_phase(2, RT_G1_DECOMP, 1);
-        add_parse(phase, key_enc, 1, 1, 0);
+        add_parse(phase, ENC_G1_COMPRESSED, 1, 1, 0);
         list.push_back(phase);
         list.push_back(make_phase(2, RT_G1_SUBGROUP, 1));
       end
@@ -276,7 +282,7 @@ module tb_hbv_jobs;
     longint n = longint'(d.count);
     case (d.opcode)
       OPC_HASH_G2: return longint'(d.msg_len);
-      OPC_CHECK_G1: return 2 * key;
+      OPC_CHECK_G1: return 2 * 48;
       OPC_CHECK_G2: return 2 * 96;
       OPC_VERIFY_FAST: return 2 * (96 + n * key) + longint'(d.msg_len);
       default: return 2 * (96 + n * (32 + key)) + n * MSG_MAX_BYTES;
@@ -659,7 +665,7 @@ module tb_hbv_jobs;
           bit fail = chance(p_routine_fail);
           if (phase.unit != u || start[u].routine != phase.routine ||
               int'(start[u].count) != phase.routine_count ||
-              start[u].kfmt_affine != (jobs[id].desc.kfmt == KFMT_AFFINE_TRUSTED))
+              start[u].kfmt_affine != affine_keys(jobs[id].desc))
             error($sformatf(
                   "job %0d start %s to unit %0d, expected %s",
                   id,

@@ -17,7 +17,7 @@ package tb_jobs_ref_pkg;
       OPC_CHECK_G1: known = cfg.has_g1;
       default: known = 0;
     endcase
-    keys = d.opcode inside {OPC_VERIFY_FAST, OPC_VERIFY_AGG, OPC_CHECK_G1};
+    keys = d.opcode inside {OPC_VERIFY_FAST, OPC_VERIFY_AGG};
     counted = d.opcode inside {OPC_VERIFY_FAST, OPC_VERIFY_AGG};
     message = d.opcode inside {OPC_HASH_G2, OPC_VERIFY_FAST};
     hashing = d.opcode inside {OPC_HASH_G2, OPC_VERIFY_FAST, OPC_VERIFY_AGG};
