@@ -135,12 +135,14 @@ module hbv_g2
   localparam hbv_opnd_t K_PSI2_Y = const_opnd(C_PSI2_Y);
   localparam hbv_opnd_t K_R2 = const_opnd(C_R2);
   localparam hbv_opnd_t K_B_G2 = const_opnd(C_B_G2);
+  localparam hbv_opnd_t K_G1_X = const_opnd(C_G1_X);
+  localparam hbv_opnd_t K_G1_Y = const_opnd(C_G1_Y);
 
   // ROUTINE LAYOUT
   localparam int unsigned L_CLEAR = 0;
   localparam int unsigned L_INV_LOOP = L_CLEAR + 68;
   localparam int unsigned L_INV_END = L_CLEAR + 71;
-  localparam int unsigned L_LADDER = L_CLEAR + 82;
+  localparam int unsigned L_LADDER = L_INV_END + 5;
   localparam int unsigned L_ADDJ = L_LADDER + 16;
   localparam int unsigned L_DBL = L_ADDJ + 14;
   localparam int unsigned L_ADD = L_DBL + 19;
@@ -148,12 +150,21 @@ module hbv_g2
   localparam int unsigned L_DECOMP = L_SCREEN + 12;
   localparam int unsigned L_POW2 = L_DECOMP + 38;
   localparam int unsigned L_SUBGROUP = L_POW2 + 10;
+  localparam int unsigned L_HASH_OUT = L_SUBGROUP + 24;
+  localparam int unsigned L_HASH_PAIR = L_HASH_OUT + 8;
+  localparam int unsigned L_SIG_CHECK = L_HASH_PAIR + 4;
+  localparam int unsigned L_SIG_PAIR = L_SIG_CHECK + 2;
+
+  // Fp2 STORE to the current pair of the job
+  function automatic hbv_seq_instr_t store_pair(int unsigned word, hbv_opnd_t source);
+    return offset(mop2(MOP_FP2_STORE, pair_opnd(word), source), OFS_PAIR, OFS_NONE, OFS_NONE);
+  endfunction
 
   // MICROCODE
   function automatic hbv_seq_instr_t g2_rom(logic [PC_W-1:0] pc);
     hbv_seq_instr_t i;
     case (32'(pc))
-      // CLEAR COFACTOR: t1 = [x]P, x negative
+      // CLEAR COFACTOR: t1 = [x]P, x negative, then the affine point in OX and OY
       L_CLEAR + 0: i = mop2(MOP_FP2_MOV, AX2, PX);
       L_CLEAR + 1: i = mop2(MOP_FP2_MOV, AY2, PY);
       L_CLEAR + 2: i = mop2(MOP_FP2_MOV, AZ2, PZ);
@@ -250,15 +261,7 @@ module hbv_g2
       L_INV_END + 1:  i = mop3(MOP_FP2_MUL_FP, ZI, ZI, EACC);
       L_INV_END + 2:  i = mop3(MOP_FP2_MUL, OX, AX3, ZI);
       L_INV_END + 3:  i = mop3(MOP_FP2_MUL, OY, AY3, ZI);
-
-      // OUTPUT, canonical x.c1, x.c0, y.c1, y.c0
-      L_INV_END + 4:  i = mop3(MOP_FP2_MUL_FP, OX, OX, K_RAW_ONE);
-      L_INV_END + 5:  i = mop3(MOP_FP2_MUL_FP, OY, OY, K_RAW_ONE);
-      L_INV_END + 6:  i = mop2(MOP_STORE, out_opnd(0), hi(OX));
-      L_INV_END + 7:  i = mop2(MOP_STORE, out_opnd(1), OX);
-      L_INV_END + 8:  i = mop2(MOP_STORE, out_opnd(2), hi(OY));
-      L_INV_END + 9:  i = mop2(MOP_STORE, out_opnd(3), OY);
-      L_INV_END + 10: i = done();
+      L_INV_END + 4:  i = ret();
 
       // LADDER: Jacobian [|x|] of the base (AX2, AY2, AZ2)
       L_LADDER + 0:  i = mop2(MOP_FP2_SQR, S0, AZ2);
@@ -458,8 +461,37 @@ module hbv_g2
       L_SUBGROUP + 19: i = flag_op(F_EQX, F_EQX, F_EQY, TRUTH_AND);
       L_SUBGROUP + 20: i = flag_op(F_EQX, F_EQX, F_ZINF, TRUTH_AND_NOT);
       L_SUBGROUP + 21: i = branch(F_EQX, 1'b0, L_SUBGROUP + 23);
-      L_SUBGROUP + 22: i = done();
+      L_SUBGROUP + 22: i = ret();
       L_SUBGROUP + 23: i = fail(ST_NOT_IN_SUBGROUP);
+
+      // HASH OUTPUT, canonical x.c1, x.c0, y.c1, y.c0
+      L_HASH_OUT + 0: i = call(L_CLEAR);
+      L_HASH_OUT + 1: i = mop3(MOP_FP2_MUL_FP, OX, OX, K_RAW_ONE);
+      L_HASH_OUT + 2: i = mop3(MOP_FP2_MUL_FP, OY, OY, K_RAW_ONE);
+      L_HASH_OUT + 3: i = mop2(MOP_STORE, out_opnd(0), hi(OX));
+      L_HASH_OUT + 4: i = mop2(MOP_STORE, out_opnd(1), OX);
+      L_HASH_OUT + 5: i = mop2(MOP_STORE, out_opnd(2), hi(OY));
+      L_HASH_OUT + 6: i = mop2(MOP_STORE, out_opnd(3), OY);
+      L_HASH_OUT + 7: i = done();
+
+      // HASH AS Q OF THE PAIR, Montgomery form
+      L_HASH_PAIR + 0: i = call(L_CLEAR);
+      L_HASH_PAIR + 1: i = store_pair(PW_QX, OX);
+      L_HASH_PAIR + 2: i = store_pair(PW_QY, OY);
+      L_HASH_PAIR + 3: i = done();
+
+      // SIGNATURE CHECK
+      L_SIG_CHECK + 0: i = call(L_SUBGROUP);
+      L_SIG_CHECK + 1: i = done();
+
+      // SIGNATURE PAIR: Q = signature (Z is one), P = -g1
+      L_SIG_PAIR + 0: i = call(L_SUBGROUP);
+      L_SIG_PAIR + 1: i = store_pair(PW_QX, QX);
+      L_SIG_PAIR + 2: i = store_pair(PW_QY, QY);
+      L_SIG_PAIR + 3: i = mop2(MOP_MOV, S0, K_G1_X);
+      L_SIG_PAIR + 4: i = mop2(MOP_NEG, hi(S0), K_G1_Y);
+      L_SIG_PAIR + 5: i = store_pair(PW_PX, S0);
+      L_SIG_PAIR + 6: i = done();
 
       default: i = fail(ST_INVALID);
     endcase
@@ -471,8 +503,10 @@ module hbv_g2
     case (routine)
       RT_G2_SCREEN: return PC_W'(L_SCREEN);
       RT_G2_DECOMP: return PC_W'(L_DECOMP);
-      RT_G2_SUBGROUP: return PC_W'(L_SUBGROUP);
-      default: return PC_W'(L_CLEAR);
+      RT_G2_SUBGROUP: return PC_W'(L_SIG_CHECK);
+      RT_G2_SIG_PAIR: return PC_W'(L_SIG_PAIR);
+      RT_G2_CLEAR_PAIR: return PC_W'(L_HASH_PAIR);
+      default: return PC_W'(L_HASH_OUT);
     endcase
   endfunction
 
@@ -484,7 +518,7 @@ module hbv_g2
       .Cfg       (Cfg),
       .start_t   (start_t),
       .push_t    (push_t),
-      .StackDepth(3)
+      .StackDepth(4)
   ) u_core (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -513,7 +547,7 @@ module hbv_g2
   a_routine :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       start_valid_i |-> start_i.routine inside {RT_G2_CLEAR_OUT, RT_G2_SCREEN, RT_G2_DECOMP,
-                                                RT_G2_SUBGROUP});
+                                                RT_G2_SUBGROUP, RT_G2_SIG_PAIR, RT_G2_CLEAR_PAIR});
 `endif
 
 endmodule

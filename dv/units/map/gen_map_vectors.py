@@ -12,7 +12,7 @@ from hbv_model import consts as cs  # noqa: E402
 from hbv_model import field as fd  # noqa: E402
 from hbv_model import encoding as enc  # noqa: E402
 from hbv_model import hash_to_curve as h2c  # noqa: E402
-from hbv_model.curve import E2, g2_clear_cofactor, g2_subgroup_by_psi  # noqa: E402
+from hbv_model.curve import E2, G1, G1_GEN, g2_clear_cofactor, g2_subgroup_by_psi  # noqa: E402
 from hbv_model.field import P, R_ORDER, X_PARAM  # noqa: E402
 
 RECORD_WORDS = 32
@@ -53,10 +53,13 @@ def record(words, table, full_hash):
         flags |= infinity << (bit + 1)
         body += coords
     out = [0, 0, 0, 0]
+    pair_q = [0, 0, 0, 0]
     if full_hash:
-        encoded = enc.g2_uncompressed(g2_clear_cofactor(total))
+        cleared = g2_clear_cofactor(total)
+        encoded = enc.g2_uncompressed(cleared)
         out = [int.from_bytes(encoded[48 * k:48 * (k + 1)], "big") for k in range(4)]
-    rec = list(words) + [flags] + body + out
+        pair_q, _ = affine_words(cleared)
+    rec = list(words) + [flags] + body + out + pair_q
     return rec + [0] * (RECORD_WORDS - len(rec))
 
 
@@ -210,6 +213,10 @@ def main():
         for rec in sig_records:
             handle.write("\n".join(f"{word:096x}" for word in rec) + "\n")
     (args.out / "sig_names.txt").write_text("\n".join(sig_names) + "\n")
+
+    # P = -g1 of the signature pair, Montgomery form
+    minus_g1 = G1.neg(G1_GEN)
+    (args.out / "minus_g1.hex").write_text("".join(f"{fd.to_mont(v):096x}\n" for v in minus_g1))
 
     with (args.out / "cases.hex").open("w") as handle:
         for rec in records:

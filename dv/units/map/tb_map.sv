@@ -11,8 +11,14 @@ module tb_map;
   localparam int unsigned RecFlags = 8;
   localparam int unsigned RecPoints = 9;  // Q0, Q1, sum: x0 x1 y0 y1 each
   localparam int unsigned RecOut = 21;
+  localparam int unsigned RecPairQ = 25;  // Montgomery x0 x1 y0 y1 of the hash
   localparam int unsigned SigWords = 16;
   localparam int unsigned SigSlot = 8;
+  localparam fp_t Filler = fp_t'({12{32'hdeadbeef}});
+
+  // pair numbers of the hash and signature pair cases, private slots and pool pages
+  localparam int unsigned HashPairs[3] = '{1, 2, 17};
+  localparam int unsigned SigPairs[2] = '{0, 26};
 
   logic clk;
   logic rst_n;
@@ -37,6 +43,15 @@ module tb_map;
   logic          [MAX_CONTEXTS*NUM_FLAGS-1:0] flags;
   logic          [          MAX_CONTEXTS-1:0] flag_busy;
   logic          [ MAX_CONTEXTS*LB_SLOTS-1:0] lb_valid;
+  hbv_page_map_t                              page_map;
+
+  // Every context holds all 16 pages in its own order, and the four workers' contexts
+  // (0, 5, 10, 15) map their first pages to different ones.
+  for (genvar c = 0; c < MAX_CONTEXTS; c++) begin : g_pages
+    for (genvar k = 0; k < POOL_PAGES; k++) begin : g_page
+      assign page_map[c][k] = PAGE_W'(c ^ k);
+    end
+  end
 
   hbv_map u_map (
       .clk_i        (clk),
@@ -53,7 +68,7 @@ module tb_map;
       .flags_i      (flags),
       .flag_busy_i  (flag_busy),
       .lb_valid_i   (lb_valid),
-      .page_map_i   ('0)
+      .page_map_i   (page_map)
   );
 
   hbv_g2 u_g2 (
@@ -71,7 +86,7 @@ module tb_map;
       .flags_i      (flags),
       .flag_busy_i  (flag_busy),
       .lb_valid_i   (lb_valid),
-      .page_map_i   ('0)
+      .page_map_i   (page_map)
   );
 
   tb_field_exec #(
@@ -103,6 +118,7 @@ module tb_map;
   fp_t             loaded     [          NUM_CONSTS];
   string           names      [            MaxCases];
   fp_t             sigs       [   MaxCases*SigWords];
+  fp_t             minus_g1   [                   2];
   string           sig_names  [            MaxCases];
   int unsigned     num_sigs;
   int unsigned     num_cases;
@@ -159,16 +175,26 @@ module tb_map;
     end
   endtask
 
-  task automatic start_routine(int unsigned ctx, hbv_routine_e routine, logic on_g2);
+  task automatic start_routine(int unsigned ctx, hbv_routine_e routine, logic on_g2,
+                               int unsigned pair = 0);
+    hbv_start_t start;
     while (start_lock) @(posedge clk);
     start_lock = 1'b1;
     @(negedge clk);
+    start = '{
+        ctx: CTX_W'(ctx),
+        gen: '0,
+        routine: routine,
+        count: '0,
+        kfmt_affine: 1'b0,
+        pair: PAIR_SLOT_W'(pair)
+    };
     if (on_g2) begin
       g2_start_valid = 1'b1;
-      g2_start = '{ctx: CTX_W'(ctx), gen: '0, routine: routine, count: '0, kfmt_affine: 1'b0, pair: '0};
+      g2_start = start;
     end else begin
       map_start_valid = 1'b1;
-      map_start = '{ctx: CTX_W'(ctx), gen: '0, routine: routine, count: '0, kfmt_affine: 1'b0, pair: '0};
+      map_start = start;
     end
     do @(posedge clk); while (!(on_g2 ? g2_start_ready : map_start_ready));
     @(negedge clk);
@@ -193,12 +219,34 @@ module tb_map;
     while (u_exec.barriers[ctx] < count) @(posedge clk);
   endtask
 
+  // PAIR STORE
+  function automatic int unsigned slot_of(int unsigned ctx, int unsigned pair);
+    return int'(hbv_pair_slot(CTX_W'(ctx), PAIR_SLOT_W'(pair), page_map));
+  endfunction
+
+  function automatic void fill_pair(int unsigned slot);
+    for (int unsigned w = 0; w < PAIR_WORDS; w++) u_exec.pair_store[slot][w] = Filler + fp_t'(w);
+  endfunction
+
+  // Words first..first+count-1 hold the expected values and every other word its filler.
+  function automatic logic pair_holds(int unsigned slot, int unsigned first, fp_t expected[$]);
+    for (int unsigned w = 0; w < PAIR_WORDS; w++) begin
+      fp_t want;
+      want = (w >= first && w < first + expected.size()) ? expected[w-first] : Filler + fp_t'(w);
+      if (u_exec.pair_store[slot][w] != want) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   // One job: load buffer, map routine and, for full hashes, the g2 routine.
   task automatic run_case(int unsigned index, int unsigned ctx, logic report);
     int unsigned barriers;
     logic full_hash;
     int unsigned map_products;
     int unsigned map_linear;
+    int unsigned pair;
+    int unsigned slot;
+    fp_t expected[$];
     full_hash = word(index, RecFlags) [0];
     u_exec.clear_context(ctx);
     for (int unsigned s = 0; s < 8; s++) u_exec.write_lb(ctx, s, word(index, s), 1'b0, 1'b0);
@@ -229,6 +277,18 @@ module tb_map;
         $display("HASH_G2 total: %0d products, %0d linear operations", u_exec.products[ctx],
                  u_exec.linear[ctx]);
       end
+
+      // the same point again, stored as Q of a pair
+      pair = HashPairs[index%3];
+      slot = slot_of(ctx, pair);
+      fill_pair(slot);
+      start_routine(ctx, RT_G2_CLEAR_PAIR, 1'b1, pair);
+      wait_barrier(ctx, barriers + 3);
+      check(!u_exec.barrier_fail[ctx], "g2 pair routine failed", index, ctx);
+      expected = {};
+      for (int unsigned w = 0; w < 4; w++) expected.push_back(word(index, RecPairQ + w));
+      check(pair_holds(slot, PW_QX, expected), $sformatf("Q of pair %0d (slot %0d)", pair, slot),
+            index, ctx);
     end
     flush_context(ctx);
   endtask
@@ -313,16 +373,19 @@ module tb_map;
     end
   endtask
 
-  task automatic run_routine(int unsigned ctx, hbv_routine_e routine);
+  task automatic run_routine(int unsigned ctx, hbv_routine_e routine, int unsigned pair = 0);
     int unsigned barriers;
     barriers = u_exec.barriers[ctx];
-    start_routine(ctx, routine, 1'b1);
+    start_routine(ctx, routine, 1'b1, pair);
     wait_barrier(ctx, barriers + 1);
   endtask
 
   // Screen, decompression and subgroup check of one compressed signature.
   task automatic run_signature(int unsigned index, int unsigned ctx, logic report);
     hbv_status_e status;
+    int unsigned pair;
+    int unsigned slot;
+    fp_t expected[$];
     u_exec.clear_context(ctx);
     load_signature(index, ctx);
     run_routine(ctx, RT_G2_SCREEN);
@@ -358,6 +421,23 @@ module tb_map;
         $display("subgroup check: %0d products, %0d linear operations", u_exec.products[ctx],
                  u_exec.linear[ctx]);
       end
+
+      // The signature pair is written only when the check passes.
+      pair = SigPairs[index%2];
+      slot = slot_of(ctx, pair);
+      fill_pair(slot);
+      run_routine(ctx, RT_G2_SIG_PAIR, pair);
+      status = u_exec.barrier_fail[ctx] ? u_exec.barrier_status[ctx] : ST_OK;
+      sig_check(status == hbv_status_e'(sig_word(index, 5) [3:0]), $sformatf(
+                "signature pair status %s", status.name()), index, ctx);
+      expected = {};
+      if (status == ST_OK) begin
+        for (int unsigned w = 0; w < 4; w++) expected.push_back(sig_word(index, 6 + w));
+        expected.push_back(minus_g1[0]);
+        expected.push_back(minus_g1[1]);
+      end
+      sig_check(pair_holds(slot, PW_QX, expected), $sformatf(
+                "signature pair %0d (slot %0d)", pair, slot), index, ctx);
     end
     flush_context(ctx);
   endtask
@@ -398,6 +478,7 @@ module tb_map;
     $readmemh({dir, "/cases.hex"}, cases);
     $readmemh({dir, "/consts.hex"}, loaded);
     $readmemh({dir, "/sigs.hex"}, sigs);
+    $readmemh({dir, "/minus_g1.hex"}, minus_g1);
     num_cases = read_names({dir, "/case_names.txt"}, names);
     num_sigs = read_names({dir, "/sig_names.txt"}, sig_names);
 
