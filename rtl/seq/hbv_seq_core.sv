@@ -171,7 +171,9 @@ module hbv_seq_core
   logic           [  CTX_W-1:0] ctx;
   logic           [   PC_W-1:0] pc;
   logic           [    SpW-1:0] sp;
+  /* verilator lint_off UNUSEDSIGNAL */  // the top bit when StackDepth is a power of two
   logic           [    SpW-1:0] sp_prev;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic           [DIGIT_W-1:0] digit;
   logic           [ LOOP_W-1:0] loop_count;
   logic                         second;
