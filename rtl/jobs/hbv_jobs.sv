@@ -482,7 +482,8 @@ module hbv_jobs
               routine: issue_phase_q.routine_id,
               count: routine_count,
               kfmt_affine: affine_q[issue_ctx_q],
-              pair: PAIR_SLOT_W'(PAIR_SIG)
+              pair: (issue_phase_q.pair == PAIR_NUMBER_FIRST_DATA) ? PAIR_SLOT_W'(PAIR_FIRST_DATA) :
+                                                                     PAIR_SLOT_W'(PAIR_SIG)
           };
         end
       end

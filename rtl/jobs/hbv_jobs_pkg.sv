@@ -33,20 +33,27 @@ package hbv_jobs_pkg;
     SOURCE_RECORD
   } hbv_source_e;
 
+  // pair number of a routine that STOREs to the pair store
+  typedef enum logic [1:0] {
+    PAIR_NUMBER_SIG,
+    PAIR_NUMBER_FIRST_DATA
+  } hbv_pair_number_e;
+
   typedef struct packed {
-    logic         routine;
-    logic         screen;         // skipped for trusted affine keys
-    hbv_unit_e    unit;
-    hbv_routine_e routine_id;
-    hbv_amount_e  routine_count;
-    logic         xmd;
-    logic         parse;
-    hbv_source_e  parse_source;
-    logic         parse_pass2;
-    hbv_amount_e  parse_count;
-    logic         out;
-    logic         no_return;      // the result write follows this row
-    logic         last;
+    logic             routine;
+    logic             screen;         // skipped for trusted affine keys
+    hbv_unit_e        unit;
+    hbv_routine_e     routine_id;
+    hbv_amount_e      routine_count;
+    hbv_pair_number_e pair;
+    logic             xmd;
+    logic             parse;
+    hbv_source_e      parse_source;
+    logic             parse_pass2;
+    hbv_amount_e      parse_count;
+    logic             out;
+    logic             no_return;      // the result write follows this row
+    logic             last;
   } hbv_phase_t;
 
   // completion fields of one finished job
@@ -145,7 +152,7 @@ package hbv_jobs_pkg;
             row_phase.parse_count = AMOUNT_N;
           end
 
-          // signature
+          // signature into pair 0
           4'd2: begin
             row_phase.unit = UNIT_G2;
             row_phase.routine_id = RT_G2_DECOMP;
@@ -155,10 +162,10 @@ package hbv_jobs_pkg;
           end
           4'd3: begin
             row_phase.unit = UNIT_G2;
-            row_phase.routine_id = RT_G2_SUBGROUP;
+            row_phase.routine_id = RT_G2_SIG_PAIR;
+            row_phase.pair = PAIR_NUMBER_SIG;
           end
 
-          // keys, hash and pairing
           default: begin
             if (job == JOB_VERIFY_AGG) begin
               row_phase.unit = UNIT_PAIR;
@@ -175,6 +182,7 @@ package hbv_jobs_pkg;
               end
             end else begin
               case (row)
+                // aggregate key and hash into pair 1
                 4'd4: begin
                   row_phase.unit = UNIT_G1;
                   row_phase.routine_id = RT_G1_AGGREGATE;
@@ -187,6 +195,7 @@ package hbv_jobs_pkg;
                 4'd5: begin
                   row_phase.unit = UNIT_G1;
                   row_phase.routine_id = RT_G1_AFFINE;
+                  row_phase.pair = PAIR_NUMBER_FIRST_DATA;
                 end
                 4'd6: begin
                   row_phase.unit = UNIT_MAP;
@@ -195,8 +204,11 @@ package hbv_jobs_pkg;
                 end
                 4'd7: begin
                   row_phase.unit = UNIT_G2;
-                  row_phase.routine_id = RT_G2_CLEAR_OUT;
+                  row_phase.routine_id = RT_G2_CLEAR_PAIR;
+                  row_phase.pair = PAIR_NUMBER_FIRST_DATA;
                 end
+
+                // pairing
                 4'd8: begin
                   row_phase.unit = UNIT_PAIR;
                   row_phase.routine_id = RT_PAIR_MILLER;

@@ -152,6 +152,7 @@ module tb_hbv_jobs;
     int           unit;           // NoUnit when the phase starts no routine
     hbv_routine_e routine;
     int           routine_count;
+    int           pair;           // pair number of the start
     bit           xmd;
     bit           parse;
     hbv_enc_e     enc;
@@ -168,6 +169,7 @@ module tb_hbv_jobs;
     phase.unit = unit;
     phase.routine = routine;
     phase.routine_count = routine_count;
+    phase.pair = 0;
     phase.xmd = 0;
     phase.parse = 0;
     phase.enc = ENC_G1_COMPRESSED;
@@ -243,7 +245,9 @@ module tb_hbv_jobs;
         phase = make_phase(1, RT_G2_DECOMP, 1);
         add_parse(phase, ENC_G2_COMPRESSED, 1, 1, 1);
         list.push_back(phase);
-        list.push_back(make_phase(1, RT_G2_SUBGROUP, 1));
+        phase = make_phase(1, RT_G2_SIG_PAIR, 1);
+        phase.pair = PAIR_SIG;
+        list.push_back(phase);
         if (agg) begin
           phase = make_phase(3, RT_PAIR_MILLER, n + 1);
           add_parse(phase, ENC_PAIR_RECORD, 1, n, 0);
@@ -252,11 +256,15 @@ module tb_hbv_jobs;
           phase = make_phase(2, RT_G1_AGGREGATE, n);
           add_parse(phase, key_enc, 1, n, 0);
           list.push_back(phase);
-          list.push_back(make_phase(2, RT_G1_AFFINE, 1));
+          phase = make_phase(2, RT_G1_AFFINE, 1);
+          phase.pair = PAIR_FIRST_DATA;
+          list.push_back(phase);
           phase = make_phase(0, RT_HASH_MAP, 1);
           phase.xmd = 1;
           list.push_back(phase);
-          list.push_back(make_phase(1, RT_G2_CLEAR_OUT, 1));
+          phase = make_phase(1, RT_G2_CLEAR_PAIR, 1);
+          phase.pair = PAIR_FIRST_DATA;
+          list.push_back(phase);
           list.push_back(make_phase(3, RT_PAIR_MILLER, 2));
         end
         list.push_back(make_phase(3, RT_PAIR_FINAL, 1));
@@ -664,7 +672,7 @@ module tb_hbv_jobs;
           ref_phase_t phase = job_phases[id][jobs[id].phase];
           bit fail = chance(p_routine_fail);
           if (phase.unit != u || start[u].routine != phase.routine ||
-              int'(start[u].count) != phase.routine_count ||
+              int'(start[u].count) != phase.routine_count || int'(start[u].pair) != phase.pair ||
               start[u].kfmt_affine != affine_keys(jobs[id].desc))
             error($sformatf(
                   "job %0d start %s to unit %0d, expected %s",
