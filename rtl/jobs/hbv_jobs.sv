@@ -13,7 +13,8 @@ module hbv_jobs
     parameter type done_t = hbv_done_t,
     parameter type parse_cmd_t = hbv_parse_cmd_t,
     parameter type out_req_t = hbv_out_req_t,
-    parameter type out_done_t = hbv_out_done_t
+    parameter type out_done_t = hbv_out_done_t,
+    parameter type page_req_t = hbv_page_req_t
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -83,6 +84,13 @@ module hbv_jobs
     input  logic       out_done_valid_i,
     input  out_done_t  out_done_i,
 
+    // Pool pages, released by the flush of the context
+    output logic      page_req_valid_o,
+    input  logic      page_req_ready_i,
+    output page_req_t page_req_o,
+    input  logic      page_grant_valid_i,
+    input  done_t     page_grant_i,
+
     // Read budget
     output logic             budget_valid_o,
     output logic [CTX_W-1:0] budget_ctx_o,
@@ -122,7 +130,8 @@ module hbv_jobs
   localparam int unsigned CmdXmd = 1;
   localparam int unsigned CmdParse = 2;
   localparam int unsigned CmdOut = 3;
-  localparam int unsigned NumCmds = 4;
+  localparam int unsigned CmdPages = 4;
+  localparam int unsigned NumCmds = 5;
 
   // output ports, the four microcode units first in unit order
   localparam int unsigned PortMap = 0;
@@ -132,7 +141,8 @@ module hbv_jobs
   localparam int unsigned PortXmd = 4;
   localparam int unsigned PortParse = 5;
   localparam int unsigned PortOut = 6;
-  localparam int unsigned NumPorts = 7;
+  localparam int unsigned PortPages = 7;
+  localparam int unsigned NumPorts = 8;
   localparam int unsigned PortW = 3;
 
   // descriptor addresses, kept in the parameter RAM
@@ -216,6 +226,7 @@ module hbv_jobs
   for (genvar c = 0; c < MAX_CONTEXTS; c++) begin : g_context
     assign phase[c] = hbv_job_phase(job_q[c], row_q[c]);
     assign commands[c] = {
+      phase[c].pages && hbv_pages_for(count_q[c]) != '0,
       phase[c].out,
       phase[c].parse,
       phase[c].xmd,
@@ -249,7 +260,7 @@ module hbv_jobs
   assign reject = stage_valid_q && !stage_rejected_q && ((check_status != ST_OK) || stage_abort);
   assign admit = stage_valid_q && !stage_rejected_q && (check_status == ST_OK) && !stage_abort &&
       (|free);
-  assign opcode_decoded = hbv_job_decode(desc_i.opcode, Cfg.has_pairing, Cfg.has_g1);
+  assign opcode_decoded = hbv_job_decode(desc_i.opcode, desc_i.kfmt, Cfg.has_pairing, Cfg.has_g1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -367,8 +378,10 @@ module hbv_jobs
   xmd_start_t                                 xmd_q;
   parse_cmd_t                                 parse_q;
   out_req_t                                   out_q;
+  page_req_t                                  page_q;
 
   assign port_ready = {
+    page_req_ready_i,
     out_ready_i,
     parse_cmd_ready_i,
     xmd_start_ready_i,
@@ -388,9 +401,11 @@ module hbv_jobs
   assign port_ctx[PortXmd]   = xmd_q.ctx;
   assign port_ctx[PortParse] = parse_q.ctx;
   assign port_ctx[PortOut]   = out_q.ctx;
+  assign port_ctx[PortPages] = page_q.ctx;
 
   for (genvar c = 0; c < MAX_CONTEXTS; c++) begin : g_issuable
     assign issuable[c] = pending_q[c] & {
+      port_free[PortPages],
       port_free[PortOut],
       port_free[PortParse],
       port_free[PortXmd],
@@ -421,6 +436,7 @@ module hbv_jobs
       issue_command[CmdXmd]: issue_port = PortW'(PortXmd);
       issue_command[CmdParse]: issue_port = PortW'(PortParse);
       issue_command[CmdOut]: issue_port = PortW'(PortOut);
+      issue_command[CmdPages]: issue_port = PortW'(PortPages);
       default: issue_port = PortW'(phase[issue_ctx].unit);
     endcase
   end
@@ -522,6 +538,9 @@ module hbv_jobs
       if (issue_port_q == PortW'(PortOut)) begin
         out_q <= '{ctx: issue_ctx_q, gen: issue_gen, out_addr: params.out_addr};
       end
+      if (issue_port_q == PortW'(PortPages)) begin
+        page_q <= '{ctx: issue_ctx_q, gen: issue_gen, pages: hbv_pages_for(issue_n)};
+      end
     end
   end
 
@@ -539,6 +558,8 @@ module hbv_jobs
   assign xmd_start_o        = xmd_q;
   assign parse_cmd_o        = parse_q;
   assign out_o              = out_q;
+  assign page_req_valid_o   = port_valid_q[PortPages];
+  assign page_req_o         = page_q;
 
   // A context is held from flush while a command of it waits in the issue pipeline.
   logic [MAX_CONTEXTS-1:0] held;
@@ -567,6 +588,7 @@ module hbv_jobs
       logic xmd_hit;
       logic parse_hit;
       logic out_hit;
+      logic page_hit;
       logic row_done;
       logic dma_fail_hit;
       logic parse_fail_hit;
@@ -578,12 +600,14 @@ module hbv_jobs
       parse_hit = parse_done_valid_i && parse_done_i.ctx == CTX_W'(c) &&
           parse_done_i.gen == gen_q[c];
       out_hit = out_done_valid_i && out_done_i.ctx == CTX_W'(c) && out_done_i.gen == gen_q[c];
+      page_hit = page_grant_valid_i && page_grant_i.ctx == CTX_W'(c) &&
+          page_grant_i.gen == gen_q[c];
       dma_fail_hit = dma_fail_valid_i && dma_fail_i.ctx == CTX_W'(c) && dma_fail_i.gen == gen_q[c];
       parse_fail_hit = parse_fail_valid_i && parse_fail_i.ctx == CTX_W'(c) &&
           parse_fail_i.gen == gen_q[c];
       leg_fail_hit = leg_fail_valid_i && leg_fail_i.ctx == CTX_W'(c) && leg_fail_i.gen == gen_q[c];
 
-      wait_left[c] = wait_q[c] & ~{out_hit, parse_hit, xmd_hit, barrier_hit};
+      wait_left[c] = wait_q[c] & ~{page_hit, out_hit, parse_hit, xmd_hit, barrier_hit};
       row_done = running_q[c] && !fresh_q[c] && pending_q[c] == '0 && wait_left[c] == '0;
       abort_match[c] = abort_valid_i && running_q[c] && !no_return_q[c] &&
           tag_q[c] == abort_tag_i && !(row_done && phase[c].no_return);
@@ -817,6 +841,11 @@ module hbv_jobs
                              unit_idle[1][issue_ctx_q], unit_idle[0][issue_ctx_q]})));
   end
 
+  a_unit_built :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load |-> (Cfg.has_g1 || issue_port_q != PortW'(PortG1)) &&
+               (Cfg.has_pairing || !(issue_port_q inside {PortW'(PortPair), PortW'(PortPages)})));
+
   a_flush_not_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       flush_valid_o |-> !running_q[flush_ctx_o]);
@@ -845,6 +874,8 @@ module hbv_jobs
   assert property (p_stable(parse_cmd_valid_o, parse_cmd_ready_i, parse_cmd_o));
   a_out_stable :
   assert property (p_stable(out_valid_o, out_ready_i, out_o));
+  a_page_stable :
+  assert property (p_stable(page_req_valid_o, page_req_ready_i, page_req_o));
   a_cpl_stable :
   assert property (p_stable(cpl_valid_o, cpl_ready_i, cpl_o));
 `endif

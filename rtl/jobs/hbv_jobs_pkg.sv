@@ -52,6 +52,7 @@ package hbv_jobs_pkg;
     logic             parse_pass2;
     hbv_amount_e      parse_count;
     logic             out;
+    logic             pages;          // pool pages for the pairs beyond the private two
     logic             no_return;      // the result write follows this row
     logic             last;
   } hbv_phase_t;
@@ -230,13 +231,15 @@ package hbv_jobs_pkg;
     return row_phase;
   endfunction
 
-  // Opcode to job kind, with the known bit clear for an opcode the build lacks.
-  function automatic logic [JOB_W:0] hbv_job_decode(logic [7:0] opcode, logic has_pairing,
-                                                    logic has_g1);
+  // Opcode to job kind, with the known bit clear for an opcode the build lacks. Without G1 a
+  // VERIFY_AGG runs only on trusted affine keys, which the G2 unit checks and stores.
+  function automatic logic [JOB_W:0] hbv_job_decode(logic [7:0] opcode, logic [7:0] kfmt,
+                                                    logic has_pairing, logic has_g1);
     case (hbv_opcode_e'(opcode))
       OPC_HASH_G2: return {1'b1, JOB_HASH_G2};
       OPC_VERIFY_FAST: return {has_pairing && has_g1, JOB_VERIFY_FAST};
-      OPC_VERIFY_AGG: return {has_pairing && has_g1, JOB_VERIFY_AGG};
+      OPC_VERIFY_AGG:
+      return {has_pairing && (has_g1 || kfmt == KFMT_AFFINE_TRUSTED), JOB_VERIFY_AGG};
       OPC_CHECK_G1: return {has_g1, JOB_CHECK_G1};
       OPC_CHECK_G2: return {1'b1, JOB_CHECK_G2};
       default: return {1'b0, JOB_HASH_G2};

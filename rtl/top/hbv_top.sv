@@ -403,6 +403,16 @@ module hbv_top
       .out_o             (out_req),
       .out_done_valid_i  (out_done_valid),
       .out_done_i        (out_done),
+      /* verilator lint_off PINCONNECTEMPTY */
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wempty-output-connection"
+      .page_req_valid_o  (),
+      .page_req_ready_i  (1'b0),
+      .page_req_o        (),
+`pragma diagnostic pop
+      /* verilator lint_on PINCONNECTEMPTY */
+      .page_grant_valid_i(1'b0),
+      .page_grant_i      ('0),
       .budget_valid_o    (budget_valid),
       .budget_ctx_o      (budget_ctx),
       .budget_bytes_o    (budget_bytes),

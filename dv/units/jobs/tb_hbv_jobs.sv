@@ -59,6 +59,10 @@ module tb_hbv_jobs;
   hbv_out_req_t out_req;
   logic out_done_valid;
   hbv_out_done_t out_done;
+  logic page_req_valid, page_req_ready;
+  hbv_page_req_t page_req;
+  logic page_grant_valid;
+  hbv_done_t page_grant;
   logic budget_valid;
   logic [CTX_W-1:0] budget_ctx;
   logic [31:0] budget_bytes;
@@ -123,6 +127,11 @@ module tb_hbv_jobs;
       .out_o(out_req),
       .out_done_valid_i(out_done_valid),
       .out_done_i(out_done),
+      .page_req_valid_o(page_req_valid),
+      .page_req_ready_i(page_req_ready),
+      .page_req_o(page_req),
+      .page_grant_valid_i(page_grant_valid),
+      .page_grant_i(page_grant),
       .budget_valid_o(budget_valid),
       .budget_ctx_o(budget_ctx),
       .budget_bytes_o(budget_bytes),
@@ -147,6 +156,8 @@ module tb_hbv_jobs;
   localparam int KindXmd = 1;
   localparam int KindParse = 2;
   localparam int KindOut = 3;
+  localparam int KindPages = 4;
+  localparam int NumKinds = 5;
 
   typedef struct {
     int           unit;           // NoUnit when the phase starts no routine
@@ -160,6 +171,7 @@ module tb_hbv_jobs;
     int           parse_count;
     bit           parse_sig;      // address is sig_addr, else key_addr
     bit           out;
+    int           pages;          // pool pages requested, 0 for none
     bit           no_return;
     bit           last;
   } ref_phase_t;
@@ -177,6 +189,7 @@ module tb_hbv_jobs;
     phase.parse_count = 1;
     phase.parse_sig = 0;
     phase.out = 0;
+    phase.pages = 0;
     phase.no_return = 0;
     phase.last = 0;
     return phase;
@@ -274,12 +287,13 @@ module tb_hbv_jobs;
     if (list.size() != 0) list[list.size()-1].last = 1;
   endfunction
 
-  function automatic bit [3:0] kinds_of(ref_phase_t phase);
-    bit [3:0] kinds;
+  function automatic bit [NumKinds-1:0] kinds_of(ref_phase_t phase);
+    bit [NumKinds-1:0] kinds;
     kinds[KindRoutine] = (phase.unit != NoUnit);
     kinds[KindXmd] = phase.xmd;
     kinds[KindParse] = phase.parse;
     kinds[KindOut] = phase.out;
+    kinds[KindPages] = (phase.pages != 0);
     return kinds;
   endfunction
 
@@ -305,8 +319,8 @@ module tb_hbv_jobs;
     int          ctx;
     int          gen;
     int          phase;
-    bit [3:0]    accepted;
-    bit [3:0]    waiting;
+    bit [NumKinds-1:0] accepted;
+    bit [NumKinds-1:0] waiting;
     bit          committed;
     hbv_status_e status;
     longint      commit_cycle;
@@ -374,11 +388,12 @@ module tb_hbv_jobs;
     EV_PARSE_DONE,
     EV_PARSE_FAIL,
     EV_OUT_DONE,
+    EV_PAGE_GRANT,
     EV_DMA_FAIL,
     EV_LEG_FAIL,
     EV_ABORT
   } event_kind_e;
-  localparam int NumEventKinds = 8;
+  localparam int NumEventKinds = 9;
 
   typedef struct {
     longint      due;
@@ -458,6 +473,7 @@ module tb_hbv_jobs;
     bit          parse;
     bit          out;
     bit          out_err;
+    bit          pages;
     bit          dma_fail;
     hbv_status_e dma_status;
     bit          parse_fail;
@@ -476,6 +492,7 @@ module tb_hbv_jobs;
     ev.parse = 0;
     ev.out = 0;
     ev.out_err = 0;
+    ev.pages = 0;
     ev.dma_fail = 0;
     ev.dma_status = ST_OK;
     ev.parse_fail = 0;
@@ -488,7 +505,7 @@ module tb_hbv_jobs;
 
   // Returns whether an abort of this cycle matched the job before its point of no return.
   function automatic bit apply_events(int id, job_events_t ev);
-    bit [3:0] left;
+    bit [NumKinds-1:0] left;
     bit done;
     ref_phase_t phase;
     bit matched;
@@ -499,6 +516,7 @@ module tb_hbv_jobs;
     if (ev.xmd) left[KindXmd] = 0;
     if (ev.parse) left[KindParse] = 0;
     if (ev.out) left[KindOut] = 0;
+    if (ev.pages) left[KindPages] = 0;
     done = (jobs[id].accepted == kinds_of(phase)) && left == 0;
     matched = ev.abort && !jobs[id].no_return && !(done && phase.no_return);
 
@@ -596,6 +614,7 @@ module tb_hbv_jobs;
   int expect_log[$];
   bit desc_offered = 0;
   bit abort_pending[MaxJobs];
+  bit pages_held[MAX_CONTEXTS];
 
   function automatic int gen_of(int ctx);
     return int'(ctx_gen[ctx*GEN_W+:GEN_W]);
@@ -755,6 +774,21 @@ module tb_hbv_jobs;
       end
     end
 
+    // pool pages, held until the flush of the context
+    if (page_req_valid && page_req_ready) begin
+      int id = take_command(int'(page_req.ctx), int'(page_req.gen), KindPages, "page request");
+      if (id >= 0) begin
+        ref_phase_t phase = job_phases[id][jobs[id].phase];
+        if (int'(page_req.pages) != phase.pages)
+          error($sformatf("job %0d requests %0d pages, expected %0d", id, page_req.pages,
+                          phase.pages));
+        hold(IdleMap + 3, int'(page_req.ctx));
+        pages_held[page_req.ctx] = 1;
+        schedule(EV_PAGE_GRANT, int'(page_req.ctx), int'(page_req.gen), 0, ST_OK, 0, 0,
+                 random_delay());
+      end
+    end
+
     // budget
     if (budget_valid) begin
       int id = ctx_job[budget_ctx];
@@ -824,6 +858,11 @@ module tb_hbv_jobs;
         gen: GEN_W'(driven[EV_LEG_FAIL].gen),
         status: driven[EV_LEG_FAIL].status
     };
+    page_grant_valid = driven_valid[EV_PAGE_GRANT];
+    page_grant = '{
+        ctx: CTX_W'(driven[EV_PAGE_GRANT].ctx),
+        gen: GEN_W'(driven[EV_PAGE_GRANT].gen)
+    };
     abort_valid = driven_valid[EV_ABORT];
     abort_tag = driven[EV_ABORT].tag;
   endtask
@@ -840,7 +879,7 @@ module tb_hbv_jobs;
       ev[c].barrier_fail = driven[EV_BARRIER].fail;
       ev[c].barrier_status = driven[EV_BARRIER].status;
       for (int u = 0; u < NumUnits; u++) begin
-        if (active[IdleMap+u][c]) release_after(IdleMap + u, c, 0);
+        if (active[IdleMap+u][c] && !(u == 3 && pages_held[c])) release_after(IdleMap + u, c, 0);
       end
     end
     if (driven_valid[EV_XMD_DONE]) release_after(IdleXmd, driven[EV_XMD_DONE].ctx, 0);
@@ -862,6 +901,9 @@ module tb_hbv_jobs;
         ev[c].out = 1;
         ev[c].out_err = driven[EV_OUT_DONE].err;
       end
+      if (driven_valid[EV_PAGE_GRANT] && driven[EV_PAGE_GRANT].ctx == c &&
+          driven[EV_PAGE_GRANT].gen == jobs[id].gen)
+        ev[c].pages = 1;
       if (driven_valid[EV_DMA_FAIL] && driven[EV_DMA_FAIL].ctx == c &&
           driven[EV_DMA_FAIL].gen == jobs[id].gen) begin
         ev[c].dma_fail   = 1;
@@ -920,6 +962,7 @@ module tb_hbv_jobs;
           if (queue[k][i].unit_owned && queue[k][i].ctx == c) queue[k].delete(i);
         end
       end
+      pages_held[c] = 0;
       for (int v = 0; v < IdleVectors; v++) release_after(v, c, $urandom_range(idle_lag_max, 0));
     end
   endtask
@@ -1062,6 +1105,7 @@ module tb_hbv_jobs;
       xmd_start_ready = ($urandom_range(99, 0) < p_start_ready);
       parse_cmd_ready = ($urandom_range(99, 0) < p_start_ready);
       out_ready = ($urandom_range(99, 0) < p_start_ready);
+      page_req_ready = ($urandom_range(99, 0) < p_start_ready);
       cpl_ready = !hold_completions && ($urandom_range(99, 0) < p_cpl_ready);
       offer_descriptor();
       #1;
@@ -1370,6 +1414,7 @@ module tb_hbv_jobs;
     for (int c = 0; c < MAX_CONTEXTS; c++) begin
       ctx_job[c]  = -1;
       gen_seen[c] = '0;
+      pages_held[c] = 0;
     end
     active = '0;
     idle = '1;
@@ -1397,6 +1442,9 @@ module tb_hbv_jobs;
     out_ready = 0;
     out_done_valid = 0;
     out_done = '0;
+    page_req_ready = 0;
+    page_grant_valid = 0;
+    page_grant = '0;
     const_locked = 1;
     dst_committed = 8'b1011_0111;
     dst_valid = dst_committed;

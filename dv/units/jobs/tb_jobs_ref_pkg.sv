@@ -13,7 +13,7 @@ package tb_jobs_ref_pkg;
     case (d.opcode)
       OPC_HASH_G2, OPC_CHECK_G2: known = 1;
       OPC_VERIFY_FAST: known = cfg.has_pairing && cfg.has_g1;
-      OPC_VERIFY_AGG: known = cfg.has_pairing && cfg.has_g1;
+      OPC_VERIFY_AGG: known = cfg.has_pairing && (cfg.has_g1 || d.kfmt == KFMT_AFFINE_TRUSTED);
       OPC_CHECK_G1: known = cfg.has_g1;
       default: known = 0;
     endcase
