@@ -1,4 +1,4 @@
-// G2 unit: signature screen, decompression and subgroup check, and cofactor clearing of hashes.
+// G2 unit: signature checks, cofactor clearing of hashes, and trusted keys in builds without G1.
 module hbv_g2
   import hbv_pkg::*;
   import hbv_seq_pkg::*;
@@ -105,6 +105,12 @@ module hbv_g2
   localparam hbv_opnd_t SN = reg_opnd(4);
   localparam hbv_opnd_t SN1 = reg_opnd(5);
 
+  // trusted affine key, x and y in one register pair for the store
+  localparam hbv_opnd_t KX = reg_opnd(0);
+  localparam hbv_opnd_t KY = reg_opnd(1);
+  localparam hbv_opnd_t KR = reg_opnd(2);
+  localparam hbv_opnd_t KL = reg_opnd(3);
+
   // signature point, homogeneous projective, in the registers of P
   localparam hbv_opnd_t QX = PX;
   localparam hbv_opnd_t QY = PY;
@@ -112,6 +118,9 @@ module hbv_g2
 
   // Compressed signatures arrive with x.c0 in this slot and x.c1 in the next.
   localparam int unsigned SigSlot = 8;
+
+  // A trusted affine key arrives with x in this slot and y in the next.
+  localparam int unsigned KeySlot = 8;
 
   // FLAGS
   localparam logic [FLAG_W-1:0] F_INF = 3'd0;
@@ -135,6 +144,7 @@ module hbv_g2
   localparam hbv_opnd_t K_PSI2_Y = const_opnd(C_PSI2_Y);
   localparam hbv_opnd_t K_R2 = const_opnd(C_R2);
   localparam hbv_opnd_t K_B_G2 = const_opnd(C_B_G2);
+  localparam hbv_opnd_t K_B_G1 = const_opnd(C_B_G1);
   localparam hbv_opnd_t K_G1_X = const_opnd(C_G1_X);
   localparam hbv_opnd_t K_G1_Y = const_opnd(C_G1_Y);
 
@@ -154,6 +164,7 @@ module hbv_g2
   localparam int unsigned L_HASH_PAIR = L_HASH_OUT + 8;
   localparam int unsigned L_SIG_CHECK = L_HASH_PAIR + 4;
   localparam int unsigned L_SIG_PAIR = L_SIG_CHECK + 2;
+  localparam int unsigned L_KEY_PAIR = L_SIG_PAIR + 7;
 
   // Fp2 STORE to the current pair of the job
   function automatic hbv_seq_instr_t store_pair(int unsigned word, hbv_opnd_t source);
@@ -493,6 +504,23 @@ module hbv_g2
       L_SIG_PAIR + 5: i = store_pair(PW_PX, S0);
       L_SIG_PAIR + 6: i = done();
 
+      // TRUSTED KEY AS P OF THE PAIR, for builds without the G1 unit
+      L_KEY_PAIR + 0:  i = cond(mop2(MOP_LOAD, KX, lb_opnd(KeySlot)), COND_INF, F_INF);
+      L_KEY_PAIR + 1:  i = mop2(MOP_LOAD, KY, lb_opnd(KeySlot + 1));
+      L_KEY_PAIR + 2:  i = branch(F_INF, 1'b1, L_KEY_PAIR + 13);
+      L_KEY_PAIR + 3:  i = mop3(MOP_MUL, KX, KX, K_R2);
+      L_KEY_PAIR + 4:  i = mop3(MOP_MUL, KY, KY, K_R2);
+      L_KEY_PAIR + 5:  i = mop3(MOP_MUL_SD, KR, KX, K_ZERO);
+      L_KEY_PAIR + 6:  i = mop3(MOP_MUL, KR, KR, KX);
+      L_KEY_PAIR + 7:  i = mop3(MOP_ADD, KR, KR, K_B_G1);
+      L_KEY_PAIR + 8:  i = mop3(MOP_MUL_SD, KL, KY, K_ZERO);
+      L_KEY_PAIR + 9:  i = cond(mop3(MOP_SUB, KL, KL, KR), COND_ZERO, F_OK);
+      L_KEY_PAIR + 10: i = branch(F_OK, 1'b0, L_KEY_PAIR + 14);
+      L_KEY_PAIR + 11: i = store_pair(PW_PX, KX);
+      L_KEY_PAIR + 12: i = done();
+      L_KEY_PAIR + 13: i = fail(ST_INFINITY);
+      L_KEY_PAIR + 14: i = fail(ST_NOT_ON_CURVE);
+
       default: i = fail(ST_INVALID);
     endcase
     return i;
@@ -506,6 +534,7 @@ module hbv_g2
       RT_G2_SUBGROUP: return PC_W'(L_SIG_CHECK);
       RT_G2_SIG_PAIR: return PC_W'(L_SIG_PAIR);
       RT_G2_CLEAR_PAIR: return PC_W'(L_HASH_PAIR);
+      RT_G1_PAIR_KEY: return PC_W'(L_KEY_PAIR);
       default: return PC_W'(L_HASH_OUT);
     endcase
   endfunction
@@ -547,7 +576,11 @@ module hbv_g2
   a_routine :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       start_valid_i |-> start_i.routine inside {RT_G2_CLEAR_OUT, RT_G2_SCREEN, RT_G2_DECOMP,
-                                                RT_G2_SUBGROUP, RT_G2_SIG_PAIR, RT_G2_CLEAR_PAIR});
+                                                RT_G2_SUBGROUP, RT_G2_SIG_PAIR, RT_G2_CLEAR_PAIR,
+                                                RT_G1_PAIR_KEY});
+  a_key_trusted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_valid_i && start_i.routine == RT_G1_PAIR_KEY |-> start_i.kfmt_affine);
 `endif
 
 endmodule

@@ -17,6 +17,7 @@ from hbv_model.field import P, R_ORDER, X_PARAM  # noqa: E402
 
 RECORD_WORDS = 32
 SIG_WORDS = 16
+KEY_WORDS = 8
 RUN_G2 = 1
 DST = b"HODDER-BLS-V01-CS02-with-BLS12381G2_XMD:SHA-256_SSWU_RO_"
 
@@ -144,6 +145,41 @@ def signature_cases(rng, table):
     return records, names
 
 
+def key_record(data):
+    """Raw x, y and infinity bit of a trusted affine key, its status and its Montgomery P."""
+    infinity = bool(data[0] & enc.FLAG_I)
+    body = bytearray(data)
+    body[0] &= 0x1F
+    x, y = (int.from_bytes(body[48 * k:48 * (k + 1)], "big") for k in range(2))
+    try:
+        point = enc.decode_g1_key(bytes(data), True)
+        status = enc.Status.OK
+        words = [fd.to_mont(v) for v in point]
+    except enc.DecodeError as error:
+        status = error.status
+        words = [0, 0]
+    rec = [x, y, int(infinity), status] + words
+    return rec + [0] * (KEY_WORDS - len(rec))
+
+
+def key_cases(rng):
+    rows = []
+    for k in (1, 2, rng.randrange(1, 2**64)):
+        rows.append((f"[{k}]g1", enc.g1_uncompressed(G1.mul(G1_GEN, k))))
+    while True:
+        x = rng.randrange(P)
+        y = fd.fp_sqrt(G1.rhs(x))
+        if y is not None and not G1.in_subgroup((x, y)):
+            break
+    rows.append(("on the curve, outside G1", enc.g1_uncompressed((x, y))))
+    x, y = rng.randrange(P), rng.randrange(P)
+    assert not G1.on_curve((x, y))
+    rows.append(("off the curve", enc.g1_uncompressed((x, y))))
+    rows.append(("y off by one", enc.g1_uncompressed((G1_GEN[0], (G1_GEN[1] + 1) % P))))
+    rows.append(("infinity", enc.g1_uncompressed(None)))
+    return [key_record(data) for _, data in rows], [name for name, _ in rows]
+
+
 def main():
     parser = argparse.ArgumentParser(description="Writes the map unit test cases with expected values from the reference model.")
     parser.add_argument("--consts", type=Path, default=REPO / "dv" / "tests" / "cases" / "loaded_consts.hex")
@@ -214,6 +250,12 @@ def main():
             handle.write("\n".join(f"{word:096x}" for word in rec) + "\n")
     (args.out / "sig_names.txt").write_text("\n".join(sig_names) + "\n")
 
+    key_records, key_names = key_cases(rng)
+    with (args.out / "keys.hex").open("w") as handle:
+        for rec in key_records:
+            handle.write("\n".join(f"{word:096x}" for word in rec) + "\n")
+    (args.out / "key_names.txt").write_text("\n".join(key_names) + "\n")
+
     # P = -g1 of the signature pair, Montgomery form
     minus_g1 = G1.neg(G1_GEN)
     (args.out / "minus_g1.hex").write_text("".join(f"{fd.to_mont(v):096x}\n" for v in minus_g1))
@@ -225,7 +267,8 @@ def main():
     with (args.out / "consts.hex").open("w") as handle:
         for index in range(cs.NUM_CONSTS):
             handle.write(f"{loaded.get(index, 0):096x}\n")
-    print(f"{len(records)} hash cases and {len(sig_records)} signature cases written to {args.out}")
+    print(f"{len(records)} hash cases, {len(sig_records)} signature cases and {len(key_records)} key cases "
+          f"written to {args.out}")
 
 
 if __name__ == "__main__":

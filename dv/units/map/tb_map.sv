@@ -13,12 +13,14 @@ module tb_map;
   localparam int unsigned RecOut = 21;
   localparam int unsigned RecPairQ = 25;  // Montgomery x0 x1 y0 y1 of the hash
   localparam int unsigned SigWords = 16;
+  localparam int unsigned KeyWords = 8;
   localparam int unsigned SigSlot = 8;
   localparam fp_t Filler = fp_t'({12{32'hdeadbeef}});
 
   // pair numbers of the hash and signature pair cases, private slots and pool pages
   localparam int unsigned HashPairs[3] = '{1, 2, 17};
   localparam int unsigned SigPairs[2] = '{0, 26};
+  localparam int unsigned KeyPairs[3] = '{1, 3, 40};
 
   logic clk;
   logic rst_n;
@@ -119,6 +121,9 @@ module tb_map;
   string           names      [            MaxCases];
   fp_t             sigs       [   MaxCases*SigWords];
   fp_t             minus_g1   [                   2];
+  fp_t             keys       [   MaxCases*KeyWords];
+  string           key_names  [            MaxCases];
+  int unsigned     num_keys;
   string           sig_names  [            MaxCases];
   int unsigned     num_sigs;
   int unsigned     num_cases;
@@ -186,7 +191,7 @@ module tb_map;
         gen: '0,
         routine: routine,
         count: '0,
-        kfmt_affine: 1'b0,
+        kfmt_affine: routine == RT_G1_PAIR_KEY,
         pair: PAIR_SLOT_W'(pair)
     };
     if (on_g2) begin
@@ -442,14 +447,46 @@ module tb_map;
     flush_context(ctx);
   endtask
 
+  // A trusted affine key checked on the curve and stored as P, as builds without G1 do.
+  task automatic run_key(int unsigned index, int unsigned ctx);
+    hbv_status_e status;
+    int unsigned pair;
+    int unsigned slot;
+    fp_t expected[$];
+    fp_t record[KeyWords];
+    for (int unsigned w = 0; w < KeyWords; w++) record[w] = keys[index*KeyWords+w];
+    u_exec.clear_context(ctx);
+    u_exec.write_lb(ctx, SigSlot, record[0], 1'b0, record[2][0]);
+    u_exec.write_lb(ctx, SigSlot + 1, record[1], 1'b0, record[2][0]);
+    pair = KeyPairs[index%3];
+    slot = slot_of(ctx, pair);
+    fill_pair(slot);
+    run_routine(ctx, RT_G1_PAIR_KEY, pair);
+    status = u_exec.barrier_fail[ctx] ? u_exec.barrier_status[ctx] : ST_OK;
+    expected = {};
+    if (status == ST_OK) begin
+      expected.push_back(record[4]);
+      expected.push_back(record[5]);
+    end
+    if (status == hbv_status_e'(record[3][3:0]) && pair_holds(slot, PW_PX, expected)) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL key %0d (%s) context %0d: status %s, pair %0d (slot %0d)", index,
+               key_names[index], ctx, status.name(), pair, slot);
+    end
+    flush_context(ctx);
+  endtask
+
   task automatic worker(int unsigned ctx);
     int unsigned index;
     forever begin
-      if (next_case >= num_cases + num_sigs) break;
+      if (next_case >= num_cases + num_sigs + num_keys) break;
       index = next_case;
       next_case++;
       if (index < num_cases) run_case(index, ctx, index == num_cases - 1);
-      else run_signature(index - num_cases, ctx, index == num_cases);
+      else if (index < num_cases + num_sigs) run_signature(index - num_cases, ctx, index == num_cases);
+      else run_key(index - num_cases - num_sigs, ctx);
     end
   endtask
 
@@ -479,6 +516,8 @@ module tb_map;
     $readmemh({dir, "/consts.hex"}, loaded);
     $readmemh({dir, "/sigs.hex"}, sigs);
     $readmemh({dir, "/minus_g1.hex"}, minus_g1);
+    $readmemh({dir, "/keys.hex"}, keys);
+    num_keys = read_names({dir, "/key_names.txt"}, key_names);
     num_cases = read_names({dir, "/case_names.txt"}, names);
     num_sigs = read_names({dir, "/sig_names.txt"}, sig_names);
 
