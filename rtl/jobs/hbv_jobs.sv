@@ -14,7 +14,8 @@ module hbv_jobs
     parameter type parse_cmd_t = hbv_parse_cmd_t,
     parameter type out_req_t = hbv_out_req_t,
     parameter type out_done_t = hbv_out_done_t,
-    parameter type page_req_t = hbv_page_req_t
+    parameter type page_req_t = hbv_page_req_t,
+    parameter type record_msg_t = hbv_record_msg_t
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -73,16 +74,18 @@ module hbv_jobs
     input  done_t      xmd_done_i,
 
     // Parser commands and result write
-    output logic       parse_cmd_valid_o,
-    input  logic       parse_cmd_ready_i,
-    output parse_cmd_t parse_cmd_o,
-    input  logic       parse_done_valid_i,
-    input  done_t      parse_done_i,
-    output logic       out_valid_o,
-    input  logic       out_ready_i,
-    output out_req_t   out_o,
-    input  logic       out_done_valid_i,
-    input  out_done_t  out_done_i,
+    output logic        parse_cmd_valid_o,
+    input  logic        parse_cmd_ready_i,
+    output parse_cmd_t  parse_cmd_o,
+    input  logic        parse_done_valid_i,
+    input  done_t       parse_done_i,
+    input  logic        record_msg_valid_i,
+    input  record_msg_t record_msg_i,
+    output logic        out_valid_o,
+    input  logic        out_ready_i,
+    output out_req_t    out_o,
+    input  logic        out_done_valid_i,
+    input  out_done_t   out_done_i,
 
     // Pool pages, released by the flush of the context
     output logic      page_req_valid_o,
@@ -216,6 +219,9 @@ module hbv_jobs
   logic        [MAX_CONTEXTS-1:0][     TAG_W-1:0] tag_q;
   logic        [MAX_CONTEXTS-1:0][RING_IDX_W-1:0] ring_index_q;
   logic        [MAX_CONTEXTS-1:0][ MSG_LEN_W-1:0] msg_len_q;
+  logic        [MAX_CONTEXTS-1:0][AXI_ADDR_W-1:0] record_addr_q;  // message of the current record
+  logic        [MAX_CONTEXTS-1:0][   COUNT_W-1:0] record_q;
+  logic        [MAX_CONTEXTS-1:0]                 record_seen_q;
   logic        [MAX_CONTEXTS-1:0][DST_SLOT_W-1:0] dst_slot_q;
 
   hbv_phase_t  [MAX_CONTEXTS-1:0]                 phase;
@@ -224,7 +230,7 @@ module hbv_jobs
   logic        [MAX_CONTEXTS-1:0]                 free;
 
   for (genvar c = 0; c < MAX_CONTEXTS; c++) begin : g_context
-    assign phase[c] = hbv_job_phase(job_q[c], row_q[c]);
+    assign phase[c] = hbv_job_phase(job_q[c], row_q[c], Cfg.has_g1);
     assign commands[c] = {
       phase[c].pages && hbv_pages_for(count_q[c]) != '0,
       phase[c].out,
@@ -301,9 +307,10 @@ module hbv_jobs
   end
 
   // READ BUDGET
-  // Pass 1 and pass 2 each read every encoding and record once. A VERIFY_AGG message length
-  // comes from its record, so the budget allows the longest message for each pair.
-  localparam int unsigned BudgetW = 20;  // 192 + 127 * 4352 at most
+  // Pass 1 and pass 2 each read every encoding and record once. A VERIFY_AGG reads each record
+  // and its key a third time to check every key before it takes pages, and its message length
+  // comes from the record, so the budget allows the longest message for each pair.
+  localparam int unsigned BudgetW = 20;  // 192 + 127 * 4480 at most
 
   logic [BudgetW-1:0] budget_bytes;
   logic [BudgetW-1:0] key_bytes;
@@ -320,7 +327,8 @@ module hbv_jobs
       JOB_CHECK_G2: budget_bytes = BudgetW'(32'd192);
       JOB_VERIFY_FAST: budget_bytes = BudgetW'(32'd192) + key_bytes + BudgetW'(stage_q.msg_len);
       default:
-      budget_bytes = BudgetW'(32'd192) + key_bytes + (count_wide << 12) + (count_wide << 6);
+      budget_bytes = BudgetW'(32'd192) + key_bytes + (key_bytes >> 1) + (count_wide << 12) +
+          (count_wide << 6) + (count_wide << 5);
     endcase
   end
 
@@ -463,11 +471,21 @@ module hbv_jobs
   logic [  GEN_W-1:0] issue_gen;
   logic [COUNT_W-1:0] issue_n;
 
+  logic [AXI_ADDR_W-1:0] record_offset;
+
   assign load = issue_valid_q && running_q[issue_ctx_q];
+  assign record_offset = AXI_ADDR_W'(record_q[issue_ctx_q]) << 5;
   assign issue_gen = gen_q[issue_ctx_q];
   assign issue_n = count_q[issue_ctx_q];
 
+  logic [PAIR_SLOT_W-1:0] start_pair;
+
   always_comb begin
+    case (issue_phase_q.pair)
+      PAIR_NUMBER_FIRST_DATA: start_pair = PAIR_SLOT_W'(PAIR_FIRST_DATA);
+      PAIR_NUMBER_RECORD: start_pair = record_q[issue_ctx_q] + 1'b1;
+      default: start_pair = PAIR_SLOT_W'(PAIR_SIG);
+    endcase
     case (issue_phase_q.routine_count)
       AMOUNT_ONE: routine_count = COUNT_W'(1'b1);
       AMOUNT_TWO: routine_count = COUNT_W'(2'd2);
@@ -498,8 +516,7 @@ module hbv_jobs
               routine: issue_phase_q.routine_id,
               count: routine_count,
               kfmt_affine: affine_q[issue_ctx_q],
-              pair: (issue_phase_q.pair == PAIR_NUMBER_FIRST_DATA) ? PAIR_SLOT_W'(PAIR_FIRST_DATA) :
-                                                                     PAIR_SLOT_W'(PAIR_SIG)
+              pair: start_pair
           };
         end
       end
@@ -507,7 +524,7 @@ module hbv_jobs
         xmd_q <= '{
             ctx: issue_ctx_q,
             gen: issue_gen,
-            msg_addr: params.msg_addr,
+            msg_addr: issue_phase_q.per_record ? record_addr_q[issue_ctx_q] : params.msg_addr,
             msg_len: msg_len_q[issue_ctx_q],
             dst_slot: dst_slot_q[issue_ctx_q]
         };
@@ -518,7 +535,7 @@ module hbv_jobs
         // A screen reads the first pass from the load buffer, so that pass writes it too.
         parse_q.pass2 <= issue_phase_q.parse_pass2 ||
             (issue_phase_q.routine && !(issue_phase_q.screen && affine_q[issue_ctx_q]));
-        parse_q.count <= parse_count;
+        parse_q.count <= issue_phase_q.per_record ? COUNT_W'(1'b1) : parse_count;
         parse_q.slot  <= FirstPointSlot;
         case (issue_phase_q.parse_source)
           SOURCE_SIG: begin
@@ -531,7 +548,8 @@ module hbv_jobs
           end
           default: begin
             parse_q.enc  <= ENC_PAIR_RECORD;
-            parse_q.addr <= params.key_addr;
+            parse_q.addr <= issue_phase_q.per_record ? params.key_addr + record_offset :
+                                                        params.key_addr;
           end
         endcase
       end
@@ -710,6 +728,8 @@ module hbv_jobs
       flush_due_q <= '0;
       gen_q <= '0;
       row_q <= '0;
+      record_q <= '0;
+      record_seen_q <= '0;
       pending_q <= '0;
       wait_q <= '0;
       settle_q <= '0;
@@ -725,9 +745,25 @@ module hbv_jobs
           if (issue_grant && issue_ctx == CTX_W'(c)) pending_q[c] <= pending_q[c] & ~issue_command;
         end
         if (advance[c]) begin
-          row_q[c]   <= row_q[c] + 1'b1;
           fresh_q[c] <= 1'b1;
           if (phase[c].no_return) no_return_q[c] <= 1'b1;
+          if (phase[c].loop_end && record_q[c] + 1'b1 < count_q[c]) begin
+            row_q[c]    <= phase[c].loop_start;
+            record_q[c] <= record_q[c] + 1'b1;
+          end else begin
+            row_q[c] <= row_q[c] + 1'b1;
+            if (phase[c].loop_end) record_q[c] <= '0;
+          end
+        end
+
+        // message of the current record
+        if (record_msg_valid_i && record_msg_i.ctx == CTX_W'(c) && record_msg_i.gen == gen_q[c] &&
+            running_q[c]) begin
+          record_seen_q[c] <= 1'b1;
+        end
+        if (issue_grant && issue_ctx == CTX_W'(c) && issue_command[CmdParse] &&
+            phase[c].per_record) begin
+          record_seen_q[c] <= 1'b0;
         end
 
         // commit
@@ -758,6 +794,8 @@ module hbv_jobs
           no_return_q[c] <= 1'b0;
           gen_q[c] <= gen_q[c] + 1'b1;
           row_q[c] <= '0;
+          record_q[c] <= '0;
+          record_seen_q[c] <= 1'b0;
           pending_q[c] <= '0;
           wait_q[c] <= '0;
         end
@@ -776,6 +814,10 @@ module hbv_jobs
         ring_index_q[c] <= stage_q.ring_index;
         msg_len_q[c] <= stage_q.msg_len;
         dst_slot_q[c] <= stage_q.dst_slot[DST_SLOT_W-1:0];
+      end else if (record_msg_valid_i && record_msg_i.ctx == CTX_W'(c) &&
+                   record_msg_i.gen == gen_q[c] && running_q[c]) begin
+        msg_len_q[c] <= record_msg_i.msg_len;
+        record_addr_q[c] <= record_msg_i.msg_addr;
       end
     end
   end
@@ -827,19 +869,34 @@ module hbv_jobs
   a_end_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (end_now & open[MAX_CONTEXTS-1:0]) == '0);
 
-  // A routine starts only for a running job whose row names that unit, and while no other
-  // microcode unit holds the context.
+  // A routine starts only for a running job whose row names that unit, and while no microcode
+  // unit holds the context. Pool pages keep the pairing unit busy until the flush.
   logic [3:0][MAX_CONTEXTS-1:0] unit_idle;
-  assign unit_idle = {pair_idle_i, g1_idle_i, g2_idle_i, map_idle_i};
+  logic [MAX_CONTEXTS-1:0] pages_taken_q;
+
+  assign unit_idle = {pair_idle_i | pages_taken_q, g1_idle_i, g2_idle_i, map_idle_i};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pages_taken_q <= '0;
+    end else begin
+      if (load && issue_command_q[CmdPages]) pages_taken_q[issue_ctx_q] <= 1'b1;
+      if (admit) pages_taken_q[admit_ctx] <= 1'b0;
+    end
+  end
 
   for (genvar u = 0; u < 4; u++) begin : g_owner
     a_start_owner :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         load && int'(issue_port_q) == u |->
-        busy_q[issue_ctx_q] && issue_command_q[CmdRoutine] &&
-        (&(~(4'b0001 << u) | {unit_idle[3][issue_ctx_q], unit_idle[2][issue_ctx_q],
-                             unit_idle[1][issue_ctx_q], unit_idle[0][issue_ctx_q]})));
+        busy_q[issue_ctx_q] && issue_command_q[CmdRoutine] && unit_idle[0][issue_ctx_q] &&
+        unit_idle[1][issue_ctx_q] && unit_idle[2][issue_ctx_q] && unit_idle[3][issue_ctx_q]);
   end
+
+  // The message of a record is reported before its parse command completes.
+  a_record_seen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load && issue_command_q[CmdXmd] && issue_phase_q.per_record |-> record_seen_q[issue_ctx_q]);
 
   a_unit_built :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

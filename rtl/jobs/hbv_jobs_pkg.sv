@@ -36,25 +36,37 @@ package hbv_jobs_pkg;
   // pair number of a routine that STOREs to the pair store
   typedef enum logic [1:0] {
     PAIR_NUMBER_SIG,
-    PAIR_NUMBER_FIRST_DATA
+    PAIR_NUMBER_FIRST_DATA,
+    PAIR_NUMBER_RECORD       // the current record's pair, record index + 1
   } hbv_pair_number_e;
 
+  // message of one VERIFY_AGG pair record, reported by the parser before its command completes
   typedef struct packed {
-    logic             routine;
-    logic             screen;         // skipped for trusted affine keys
-    hbv_unit_e        unit;
-    hbv_routine_e     routine_id;
-    hbv_amount_e      routine_count;
-    hbv_pair_number_e pair;
-    logic             xmd;
-    logic             parse;
-    hbv_source_e      parse_source;
-    logic             parse_pass2;
-    hbv_amount_e      parse_count;
-    logic             out;
-    logic             pages;          // pool pages for the pairs beyond the private two
-    logic             no_return;      // the result write follows this row
-    logic             last;
+    logic [CTX_W-1:0]      ctx;
+    logic [GEN_W-1:0]      gen;
+    logic [AXI_ADDR_W-1:0] msg_addr;
+    logic [MSG_LEN_W-1:0]  msg_len;
+  } hbv_record_msg_t;
+
+  typedef struct packed {
+    logic                 routine;
+    logic                 screen;         // skipped for trusted affine keys
+    hbv_unit_e            unit;
+    hbv_routine_e         routine_id;
+    hbv_amount_e          routine_count;
+    hbv_pair_number_e     pair;
+    logic                 xmd;
+    logic                 parse;
+    hbv_source_e          parse_source;
+    logic                 parse_pass2;
+    hbv_amount_e          parse_count;
+    logic                 per_record;     // one pair record, the current one, and xmd on its message
+    logic                 loop_end;       // repeat from loop_start for every record
+    logic [JOB_ROW_W-1:0] loop_start;
+    logic                 out;
+    logic                 pages;          // pool pages for the pairs beyond the private two
+    logic                 no_return;      // the result write follows this row
+    logic                 last;
   } hbv_phase_t;
 
   // completion fields of one finished job
@@ -65,8 +77,10 @@ package hbv_jobs_pkg;
   } hbv_cpl_entry_t;
 
   // Each opcode is a list of rows. A row starts its commands together and is complete when
-  // every one of them has reported, and the last row's completion commits the job.
-  function automatic hbv_phase_t hbv_job_phase(hbv_job_e job, logic [JOB_ROW_W-1:0] row);
+  // every one of them has reported, and the last row's completion commits the job. Without
+  // the G1 unit, the G2 unit takes trusted keys into their pairs.
+  function automatic hbv_phase_t hbv_job_phase(hbv_job_e job, logic [JOB_ROW_W-1:0] row,
+                                               logic has_g1);
     hbv_phase_t row_phase;
     row_phase = '0;
     row_phase.routine_id = RT_HASH_MAP;
@@ -169,18 +183,60 @@ package hbv_jobs_pkg;
 
           default: begin
             if (job == JOB_VERIFY_AGG) begin
-              row_phase.unit = UNIT_PAIR;
-              if (row == 4'd4) begin
-                row_phase.routine_id = RT_PAIR_MILLER;
-                row_phase.routine_count = AMOUNT_N_PLUS_ONE;
-                row_phase.parse = 1'b1;
-                row_phase.parse_source = SOURCE_RECORD;
-                row_phase.parse_pass2 = 1'b1;
-                row_phase.parse_count = AMOUNT_N;
-              end else begin
-                row_phase.routine_id = RT_PAIR_FINAL;
-                row_phase.last = 1'b1;
-              end
+              case (row)
+                // every key checked before pages are taken, pair 1 as scratch
+                4'd4: begin
+                  row_phase.unit = has_g1 ? UNIT_G1 : UNIT_G2;
+                  row_phase.routine_id = RT_G1_PAIR_KEY;
+                  row_phase.pair = PAIR_NUMBER_FIRST_DATA;
+                  row_phase.parse = 1'b1;
+                  row_phase.parse_source = SOURCE_RECORD;
+                  row_phase.parse_pass2 = 1'b1;
+                  row_phase.per_record = 1'b1;
+                  row_phase.loop_end = 1'b1;
+                  row_phase.loop_start = 4'd4;
+                end
+                4'd5: begin
+                  row_phase.routine = 1'b0;
+                  row_phase.pages = 1'b1;
+                end
+
+                // per pair: key, hash of its message, hash into the pair
+                4'd6: begin
+                  row_phase.unit = has_g1 ? UNIT_G1 : UNIT_G2;
+                  row_phase.routine_id = RT_G1_PAIR_KEY;
+                  row_phase.pair = PAIR_NUMBER_RECORD;
+                  row_phase.parse = 1'b1;
+                  row_phase.parse_source = SOURCE_RECORD;
+                  row_phase.parse_pass2 = 1'b1;
+                  row_phase.per_record = 1'b1;
+                end
+                4'd7: begin
+                  row_phase.unit = UNIT_MAP;
+                  row_phase.routine_id = RT_HASH_MAP;
+                  row_phase.xmd = 1'b1;
+                  row_phase.per_record = 1'b1;
+                end
+                4'd8: begin
+                  row_phase.unit = UNIT_G2;
+                  row_phase.routine_id = RT_G2_CLEAR_PAIR;
+                  row_phase.pair = PAIR_NUMBER_RECORD;
+                  row_phase.loop_end = 1'b1;
+                  row_phase.loop_start = 4'd6;
+                end
+
+                // pairing
+                4'd9: begin
+                  row_phase.unit = UNIT_PAIR;
+                  row_phase.routine_id = RT_PAIR_MILLER;
+                  row_phase.routine_count = AMOUNT_N_PLUS_ONE;
+                end
+                default: begin
+                  row_phase.unit = UNIT_PAIR;
+                  row_phase.routine_id = RT_PAIR_FINAL;
+                  row_phase.last = 1'b1;
+                end
+              endcase
             end else begin
               case (row)
                 // aggregate key and hash into pair 1

@@ -398,6 +398,9 @@ module hbv_top
       .parse_cmd_o       (parse_cmd),
       .parse_done_valid_i(parse_done_valid),
       .parse_done_i      (parse_done),
+      // The parser does not report pair records yet, so VERIFY_AGG cannot hash its messages.
+      .record_msg_valid_i(1'b0),
+      .record_msg_i      ('0),
       .out_valid_o       (out_valid),
       .out_ready_i       (out_ready),
       .out_o             (out_req),

@@ -55,6 +55,8 @@ module tb_hbv_jobs;
   hbv_parse_cmd_t parse_cmd;
   logic parse_done_valid;
   hbv_done_t parse_done;
+  logic record_msg_valid;
+  hbv_jobs_pkg::hbv_record_msg_t record_msg;
   logic out_valid, out_ready;
   hbv_out_req_t out_req;
   logic out_done_valid;
@@ -122,6 +124,8 @@ module tb_hbv_jobs;
       .parse_cmd_o(parse_cmd),
       .parse_done_valid_i(parse_done_valid),
       .parse_done_i(parse_done),
+      .record_msg_valid_i(record_msg_valid),
+      .record_msg_i(record_msg),
       .out_valid_o(out_valid),
       .out_ready_i(out_ready),
       .out_o(out_req),
@@ -172,6 +176,7 @@ module tb_hbv_jobs;
     bit           parse_sig;      // address is sig_addr, else key_addr
     bit           out;
     int           pages;          // pool pages requested, 0 for none
+    int           record;         // pair record of the parse and xmd commands, -1 for none
     bit           no_return;
     bit           last;
   } ref_phase_t;
@@ -190,6 +195,7 @@ module tb_hbv_jobs;
     phase.parse_sig = 0;
     phase.out = 0;
     phase.pages = 0;
+    phase.record = -1;
     phase.no_return = 0;
     phase.last = 0;
     return phase;
@@ -262,9 +268,35 @@ module tb_hbv_jobs;
         phase.pair = PAIR_SIG;
         list.push_back(phase);
         if (agg) begin
-          phase = make_phase(3, RT_PAIR_MILLER, n + 1);
-          add_parse(phase, ENC_PAIR_RECORD, 1, n, 0);
-          list.push_back(phase);
+          // every key checked into pair 1 before pages are taken, then pair by pair
+          int key_unit = Cfg.has_g1 ? 2 : 1;
+          for (int i = 0; i < n; i++) begin
+            phase = make_phase(key_unit, RT_G1_PAIR_KEY, 1);
+            phase.pair = PAIR_FIRST_DATA;
+            add_parse(phase, ENC_PAIR_RECORD, 1, 1, 0);
+            phase.record = i;
+            list.push_back(phase);
+          end
+          if (n > 1) begin
+            phase = make_phase(NoUnit, RT_HASH_MAP, 0);
+            phase.pages = (n - 1 + 7) / 8;
+            list.push_back(phase);
+          end
+          for (int i = 0; i < n; i++) begin
+            phase = make_phase(key_unit, RT_G1_PAIR_KEY, 1);
+            phase.pair = i + 1;
+            add_parse(phase, ENC_PAIR_RECORD, 1, 1, 0);
+            phase.record = i;
+            list.push_back(phase);
+            phase = make_phase(0, RT_HASH_MAP, 1);
+            phase.xmd = 1;
+            phase.record = i;
+            list.push_back(phase);
+            phase = make_phase(1, RT_G2_CLEAR_PAIR, 1);
+            phase.pair = i + 1;
+            list.push_back(phase);
+          end
+          list.push_back(make_phase(3, RT_PAIR_MILLER, n + 1));
         end else begin
           phase = make_phase(2, RT_G1_AGGREGATE, n);
           add_parse(phase, key_enc, 1, n, 0);
@@ -298,7 +330,8 @@ module tb_hbv_jobs;
   endfunction
 
 
-  // Bytes a job may read: each encoding and record in both passes, and its messages.
+  // Bytes a job may read: each encoding and record in both passes, and its messages. VERIFY_AGG
+  // reads its records and keys a third time, to check every key before it takes pages.
   function automatic longint budget_of(hbv_desc_t d);
     longint key = (d.kfmt == KFMT_AFFINE_TRUSTED) ? 96 : 48;
     longint n = longint'(d.count);
@@ -307,8 +340,17 @@ module tb_hbv_jobs;
       OPC_CHECK_G1: return 2 * 48;
       OPC_CHECK_G2: return 2 * 96;
       OPC_VERIFY_FAST: return 2 * (96 + n * key) + longint'(d.msg_len);
-      default: return 2 * (96 + n * (32 + key)) + n * MSG_MAX_BYTES;
+      default: return 2 * 96 + 3 * n * (32 + key) + n * MSG_MAX_BYTES;
     endcase
+  endfunction
+
+  // Message of pair record i of a job, as the parser model reports it.
+  function automatic logic [AXI_ADDR_W-1:0] record_addr(int id, int i);
+    return {32'h5000_0000 + 32'(id), 32'(i) << 12};
+  endfunction
+
+  function automatic logic [MSG_LEN_W-1:0] record_len(int id, int i);
+    return MSG_LEN_W'((id * 7 + i * 13) % (MSG_MAX_BYTES + 1));
   endfunction
 
   // JOB RECORDS
@@ -389,11 +431,12 @@ module tb_hbv_jobs;
     EV_PARSE_FAIL,
     EV_OUT_DONE,
     EV_PAGE_GRANT,
+    EV_RECORD,
     EV_DMA_FAIL,
     EV_LEG_FAIL,
     EV_ABORT
   } event_kind_e;
-  localparam int NumEventKinds = 9;
+  localparam int NumEventKinds = 10;
 
   typedef struct {
     longint      due;
@@ -404,6 +447,8 @@ module tb_hbv_jobs;
     bit          err;
     logic [7:0]  tag;
     bit          unit_owned;  // dropped by a flush of its context
+    int          record;      // EV_RECORD only
+    int          job;
   } event_t;
 
   event_t queue[NumEventKinds][$];
@@ -716,7 +761,14 @@ module tb_hbv_jobs;
       int id = take_command(int'(xmd_start.ctx), int'(xmd_start.gen), KindXmd, "xmd start");
       if (id >= 0) begin
         hbv_desc_t d = jobs[id].desc;
-        if (xmd_start.msg_addr != d.msg_addr || xmd_start.msg_len != d.msg_len ||
+        ref_phase_t phase = job_phases[id][jobs[id].phase];
+        logic [AXI_ADDR_W-1:0] addr = d.msg_addr;
+        logic [MSG_LEN_W-1:0] len = d.msg_len;
+        if (phase.record >= 0) begin
+          addr = record_addr(id, phase.record);
+          len  = record_len(id, phase.record);
+        end
+        if (xmd_start.msg_addr != addr || xmd_start.msg_len != len ||
             xmd_start.dst_slot != d.dst_slot[2:0])
           error($sformatf("job %0d xmd start fields", id));
         if (!jobs[id].budget_seen) error($sformatf("job %0d xmd start before its budget", id));
@@ -737,11 +789,30 @@ module tb_hbv_jobs;
       int id = take_command(int'(parse_cmd.ctx), int'(parse_cmd.gen), KindParse, "parse command");
       if (id >= 0) begin
         ref_phase_t phase = job_phases[id][jobs[id].phase];
-        hbv_desc_t  d = jobs[id].desc;
+        hbv_desc_t d = jobs[id].desc;
+        logic [AXI_ADDR_W-1:0] addr = phase.parse_sig ? d.sig_addr : d.key_addr;
+        int delay = random_delay();
+        if (phase.record >= 0) addr = d.key_addr + AXI_ADDR_W'(32 * phase.record);
         if (parse_cmd.enc != phase.enc || parse_cmd.pass2 != phase.pass2 ||
             int'(parse_cmd.count) != phase.parse_count || parse_cmd.slot != 4'd8 ||
-            parse_cmd.addr != (phase.parse_sig ? d.sig_addr : d.key_addr))
+            parse_cmd.addr != addr)
           error($sformatf("job %0d parse command fields", id));
+        if (phase.record >= 0) begin
+          event_t e;
+          e = '{
+              due: cycle + longint'(delay - $urandom_range(delay < 3 ? delay : 3, 0)),
+              ctx: int'(parse_cmd.ctx),
+              gen: int'(parse_cmd.gen),
+              fail: 0,
+              status: ST_OK,
+              err: 0,
+              tag: 0,
+              unit_owned: 1,
+              record: phase.record,
+              job: id
+          };
+          queue[EV_RECORD].push_back(e);
+        end
         if (!jobs[id].budget_seen) error($sformatf("job %0d parse before its budget", id));
         hold(IdleParse, int'(parse_cmd.ctx));
         if (chance(p_report_fail)) begin
@@ -749,8 +820,7 @@ module tb_hbv_jobs;
                    parse_fails[$urandom_range(parse_fails.size()-1, 0)], 0, 0, random_delay());
           report_failures++;
         end else begin
-          schedule(EV_PARSE_DONE, int'(parse_cmd.ctx), int'(parse_cmd.gen), 0, ST_OK, 0, 0,
-                   random_delay());
+          schedule(EV_PARSE_DONE, int'(parse_cmd.ctx), int'(parse_cmd.gen), 0, ST_OK, 0, 0, delay);
         end
       end
     end
@@ -806,11 +876,20 @@ module tb_hbv_jobs;
   event_t driven[NumEventKinds];
   bit driven_valid[NumEventKinds];
 
+  // A parse command reports the message of its record before it completes.
+  function automatic bit record_pending(event_t e);
+    foreach (queue[EV_RECORD][i]) begin
+      if (queue[EV_RECORD][i].ctx == e.ctx && queue[EV_RECORD][i].gen == e.gen) return 1;
+    end
+    return 0;
+  endfunction
+
   task automatic drive_events();
     for (int k = 0; k < NumEventKinds; k++) begin
       int best = -1;
       driven_valid[k] = 0;
       for (int i = 0; i < queue[k].size(); i++) begin
+        if (k == EV_PARSE_DONE && record_pending(queue[k][i])) continue;
         if (queue[k][i].due <= cycle && (best < 0 || queue[k][i].due < queue[k][best].due))
           best = i;
       end
@@ -857,6 +936,13 @@ module tb_hbv_jobs;
         ctx: CTX_W'(driven[EV_LEG_FAIL].ctx),
         gen: GEN_W'(driven[EV_LEG_FAIL].gen),
         status: driven[EV_LEG_FAIL].status
+    };
+    record_msg_valid = driven_valid[EV_RECORD];
+    record_msg = '{
+        ctx: CTX_W'(driven[EV_RECORD].ctx),
+        gen: GEN_W'(driven[EV_RECORD].gen),
+        msg_addr: record_addr(driven[EV_RECORD].job, driven[EV_RECORD].record),
+        msg_len: record_len(driven[EV_RECORD].job, driven[EV_RECORD].record)
     };
     page_grant_valid = driven_valid[EV_PAGE_GRANT];
     page_grant = '{
@@ -1053,7 +1139,9 @@ module tb_hbv_jobs;
             status: ST_NOT_IN_SUBGROUP,
             err: 0,
             tag: 0,
-            unit_owned: 0
+            unit_owned: 0,
+            record: 0,
+            job: id
         };
         queue[EV_DMA_FAIL].push_back(e);
         late_reports++;
@@ -1382,6 +1470,13 @@ module tb_hbv_jobs;
     finish_test("full completion ring");
   endtask
 
+  int oldest = 0;
+
+  function automatic int oldest_open();
+    while (oldest < submitted && jobs[oldest].completions != 0) oldest++;
+    return oldest;
+  endfunction
+
   task automatic test_random(int count);
     defaults();
     p_start_ready = 60;
@@ -1404,7 +1499,8 @@ module tb_hbv_jobs;
         repeat (400) step();
         hold_completions = 0;
       end
-      while (submit_queue.size() > 20) step();
+      // A long VERIFY_AGG must not see its ring index reused by later descriptors.
+      while (submit_queue.size() > 20 || submitted - oldest_open() > 240) step();
     end
     wait_all(1000000);
     finish_test("random");
@@ -1443,6 +1539,8 @@ module tb_hbv_jobs;
     out_done_valid = 0;
     out_done = '0;
     page_req_ready = 0;
+    record_msg_valid = 0;
+    record_msg = '0;
     page_grant_valid = 0;
     page_grant = '0;
     const_locked = 1;

@@ -82,6 +82,8 @@ module tb_jobs_build #(
       .parse_cmd_o(parse_cmd),
       .parse_done_valid_i(1'b0),
       .parse_done_i('0),
+      .record_msg_valid_i(1'b0),
+      .record_msg_i('0),
       .out_valid_o(out_valid),
       .out_ready_i(1'b1),
       .out_o(out_req),
