@@ -93,6 +93,50 @@ bubble. Every array above 4,096 bits sits behind ``hbv_ram_1r1w``, which maps it
 onto the platform's register-file macros. The fixed constant table is a
 generated ROM, committed with its generator.
 
+Pair store
+~~~~~~~~~~
+
+A job numbers its pairs from 0. Pairs 0 and 1 sit in the two private slots of
+its context. Pair k from 2 up sits in slot (k − 2) mod 8 of the ((k − 2) / 8)-th
+pool page granted to the job. Both verify commands put (−g1, signature) in pair
+0 and their data pairs from pair 1 up, so VERIFY_FAST never needs the pool and
+VERIFY_AGG with n records needs ⌈(n − 1) / 8⌉ pages.
+
+Microcode addresses a pair word by the pair number held in the sequencer and
+the word offset. The sequencer turns the pair number into the physical slot
+with the context's page list, which hbv_pair keeps, so the routines never see
+physical slots. A pair slot holds T at words 0 to 5 (homogeneous projective on
+the twist), Q at 6 to 9 (affine on the twist) and P at 10 and 11 (affine in
+G1), all in Montgomery form. hbv_g1 stores P, hbv_g2 stores Q, and hbv_pair
+sets T from Q when the Miller loop starts.
+
+A STORE to a pool slot lands only when its page is held by the STORE's context
+and generation. A STORE from an older generation never lands in any slot.
+
+Pool pages
+~~~~~~~~~~
+
+``hbv_pair_pages`` in hbv_pair grants the 16 pool pages. A job asks once, for 1
+to 16 pages, after every key of the job has been checked, and only while it
+holds no page and has no request waiting. A job that needs no page does not ask.
+
+* Requests are granted whole and strictly in the order they were taken, at most
+  one per cycle. A younger request that would fit waits behind an older one
+  that does not, so no request starves.
+* A request taken in cycle t can be granted from cycle t + 1. The owner table
+  and the page list show the new pages from the cycle after the grant. The k-th
+  page of a job is its k-th granted page, in ascending page number.
+* The flush of a context at the end of its job (commit, failure or abort)
+  releases every page it holds and withdraws its waiting request wherever it
+  sits in the queue. Released pages can be granted in the next cycle. A flush of
+  a context that holds nothing has no effect.
+* When the head request would be granted in the cycle its own context is
+  flushed, the flush wins and no page is taken.
+
+A job that holds pages never waits on the pool, so the pool cannot deadlock.
+If H is the longest time a job holds its pages, from grant to flush, a request
+that finds k older requests waiting is granted within (k + 1)(H + 1) cycles.
+
 Scheduler
 ---------
 
