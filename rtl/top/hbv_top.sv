@@ -61,15 +61,6 @@ module hbv_top
     output logic                    irq_o
 );
 
-  // The key and pairing units are not built yet, so the job table and the
-  // registers see every build as one without them.
-  localparam hbv_cfg_t BuiltCfg = '{
-      num_contexts: Cfg.num_contexts,
-      num_pairs: Cfg.num_pairs,
-      has_pairing: 1'b0,
-      has_g1: 1'b0
-  };
-
   localparam int unsigned ClientRing = 0;
   localparam int unsigned ClientParse = 1;
   localparam int unsigned ClientXmd = 2;
@@ -138,6 +129,12 @@ module hbv_top
   logic                             g2_start_valid;
   logic                             g2_start_ready;
   hbv_start_t                       g2_start;
+  logic                             g1_start_valid;
+  logic                             g1_start_ready;
+  hbv_start_t                       g1_start;
+  logic                             pair_start_valid;
+  logic                             pair_start_ready;
+  hbv_start_t                       pair_start;
   logic                             barrier_valid;
   logic                             barrier_ready;
   hbv_barrier_t                     barrier;
@@ -160,6 +157,11 @@ module hbv_top
   hbv_out_req_t                     out_req;
   logic                             out_done_valid;
   hbv_out_done_t                    out_done;
+  logic                             page_req_valid;
+  logic                             page_req_ready;
+  hbv_page_req_t                    page_req;
+  logic                             page_grant_valid;
+  hbv_done_t                        page_grant;
 
   logic [MAX_CONTEXTS-1:0] sched_idle;
   logic [MAX_CONTEXTS-1:0] orf_idle;
@@ -169,12 +171,20 @@ module hbv_top
   logic [MAX_CONTEXTS-1:0] xmd_idle;
   logic [MAX_CONTEXTS-1:0] map_idle;
   logic [MAX_CONTEXTS-1:0] g2_idle;
+  logic [MAX_CONTEXTS-1:0] g1_idle;
+  logic [MAX_CONTEXTS-1:0] pair_idle;
 
   // FIELD ENGINE SIGNALS
   logic                                map_mop_valid;
   hbv_mop_push_t                       map_mop;
   logic                                g2_mop_valid;
   hbv_mop_push_t                       g2_mop;
+  logic                                g1_mop_valid;
+  hbv_mop_push_t                       g1_mop;
+  logic                                pair_mop_valid;
+  hbv_mop_push_t                       pair_mop;
+  hbv_page_map_t                       page_map;
+  hbv_page_owner_t [   POOL_PAGES-1:0] page_owner;
   logic          [    MAX_CONTEXTS-1:0] mop_space;
   logic          [MAX_CONTEXTS*NUM_FLAGS-1:0] flags;
   logic          [    MAX_CONTEXTS-1:0] flag_busy;
@@ -209,7 +219,7 @@ module hbv_top
 
   // REGISTERS AND RINGS
   hbv_csr #(
-      .Cfg(BuiltCfg)
+      .Cfg(Cfg)
   ) u_csr (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
@@ -342,7 +352,7 @@ module hbv_top
 
   // JOB TABLE
   hbv_jobs #(
-      .Cfg(BuiltCfg)
+      .Cfg(Cfg)
   ) u_jobs (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
@@ -367,18 +377,12 @@ module hbv_top
       .g2_start_valid_o  (g2_start_valid),
       .g2_start_ready_i  (g2_start_ready),
       .g2_start_o        (g2_start),
-      // Never raised while the key and pairing units are not built.
-      /* verilator lint_off PINCONNECTEMPTY */
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wempty-output-connection"
-      .g1_start_valid_o  (),
-      .g1_start_ready_i  (1'b0),
-      .g1_start_o        (),
-      .pair_start_valid_o(),
-      .pair_start_ready_i(1'b0),
-      .pair_start_o      (),
-`pragma diagnostic pop
-      /* verilator lint_on PINCONNECTEMPTY */
+      .g1_start_valid_o  (g1_start_valid),
+      .g1_start_ready_i  (g1_start_ready),
+      .g1_start_o        (g1_start),
+      .pair_start_valid_o(pair_start_valid),
+      .pair_start_ready_i(pair_start_ready),
+      .pair_start_o      (pair_start),
       .barrier_valid_i   (barrier_valid),
       .barrier_ready_o   (barrier_ready),
       .barrier_i         (barrier),
@@ -406,16 +410,11 @@ module hbv_top
       .out_o             (out_req),
       .out_done_valid_i  (out_done_valid),
       .out_done_i        (out_done),
-      /* verilator lint_off PINCONNECTEMPTY */
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wempty-output-connection"
-      .page_req_valid_o  (),
-      .page_req_ready_i  (1'b0),
-      .page_req_o        (),
-`pragma diagnostic pop
-      /* verilator lint_on PINCONNECTEMPTY */
-      .page_grant_valid_i(1'b0),
-      .page_grant_i      ('0),
+      .page_req_valid_o  (page_req_valid),
+      .page_req_ready_i  (page_req_ready),
+      .page_req_o        (page_req),
+      .page_grant_valid_i(page_grant_valid),
+      .page_grant_i      (page_grant),
       .budget_valid_o    (budget_valid),
       .budget_ctx_o      (budget_ctx),
       .budget_bytes_o    (budget_bytes),
@@ -429,8 +428,8 @@ module hbv_top
       .xmd_idle_i        (xmd_idle),
       .map_idle_i        (map_idle),
       .g2_idle_i         (g2_idle),
-      .g1_idle_i         ('1),
-      .pair_idle_i       ('1),
+      .g1_idle_i         (g1_idle),
+      .pair_idle_i       (pair_idle),
       .ctx_gen_o         (ctx_gen)
   );
 
@@ -545,8 +544,88 @@ module hbv_top
       .flags_i      (flags),
       .flag_busy_i  (flag_busy),
       .lb_valid_i   (lb_valid),
-      .page_map_i   ('0)
+      .page_map_i   (page_map)
   );
+
+  if (Cfg.has_g1) begin : g_g1
+    hbv_g1 #(
+        .Cfg(Cfg)
+    ) u_g1 (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_n),
+        .start_valid_i(g1_start_valid),
+        .start_ready_o(g1_start_ready),
+        .start_i      (g1_start),
+        .flush_valid_i(flush_valid),
+        .flush_ctx_i  (flush_ctx),
+        .idle_o       (g1_idle),
+        .mop_valid_o  (g1_mop_valid),
+        .mop_o        (g1_mop),
+        .mop_space_i  (mop_space),
+        .flags_i      (flags),
+        .flag_busy_i  (flag_busy),
+        .lb_valid_i   (lb_valid),
+        .page_map_i   (page_map)
+    );
+  end else begin : g_no_g1
+    // The job table never starts a unit the build lacks.
+    /* verilator lint_off UNUSEDSIGNAL */
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-but-set-variable"
+    logic unused_start;
+`pragma diagnostic pop
+    assign unused_start = ^{g1_start_valid, g1_start};
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign g1_start_ready = 1'b0;
+    assign g1_idle        = '1;
+    assign g1_mop_valid   = 1'b0;
+    assign g1_mop         = '0;
+  end
+
+  if (Cfg.has_pairing) begin : g_pair
+    hbv_pair #(
+        .Cfg(Cfg)
+    ) u_pair (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_n),
+        .start_valid_i     (pair_start_valid),
+        .start_ready_o     (pair_start_ready),
+        .start_i           (pair_start),
+        .flush_valid_i     (flush_valid),
+        .flush_ctx_i       (flush_ctx),
+        .idle_o            (pair_idle),
+        .mop_valid_o       (pair_mop_valid),
+        .mop_o             (pair_mop),
+        .mop_space_i       (mop_space),
+        .flags_i           (flags),
+        .flag_busy_i       (flag_busy),
+        .lb_valid_i        (lb_valid),
+        .page_req_valid_i  (page_req_valid),
+        .page_req_ready_o  (page_req_ready),
+        .page_req_i        (page_req),
+        .page_grant_valid_o(page_grant_valid),
+        .page_grant_o      (page_grant),
+        .page_map_o        (page_map),
+        .page_owner_o      (page_owner)
+    );
+  end else begin : g_no_pair
+    /* verilator lint_off UNUSEDSIGNAL */
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-but-set-variable"
+    logic unused_start;
+`pragma diagnostic pop
+    assign unused_start = ^{pair_start_valid, pair_start, page_req_valid, page_req};
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign pair_start_ready = 1'b0;
+    assign pair_idle        = '1;
+    assign pair_mop_valid   = 1'b0;
+    assign pair_mop         = '0;
+    assign page_req_ready   = 1'b0;
+    assign page_grant_valid = 1'b0;
+    assign page_grant       = '0;
+    assign page_map         = '0;
+    assign page_owner       = '0;
+  end
 
   // SCHEDULER
   hbv_sched #(
@@ -558,10 +637,10 @@ module hbv_top
       .map_mop_i        (map_mop),
       .g2_mop_valid_i   (g2_mop_valid),
       .g2_mop_i         (g2_mop),
-      .g1_mop_valid_i   (1'b0),
-      .g1_mop_i         ('0),
-      .pair_mop_valid_i (1'b0),
-      .pair_mop_i       ('0),
+      .g1_mop_valid_i   (g1_mop_valid),
+      .g1_mop_i         (g1_mop),
+      .pair_mop_valid_i (pair_mop_valid),
+      .pair_mop_i       (pair_mop),
       .mop_space_o      (mop_space),
       .mul_issue_valid_o(mul_issue_valid),
       .mul_issue_o      (mul_issue),
@@ -623,7 +702,7 @@ module hbv_top
       .const_wr_valid_i (const_wr_valid),
       .const_wr_i       (const_wr),
       .ctx_gen_i        (ctx_gen),
-      .page_owner_i     ('0),
+      .page_owner_i     (page_owner),
       .flush_valid_i    (flush_valid),
       .flush_ctx_i      (flush_ctx),
       .idle_o           (orf_idle)
