@@ -108,8 +108,8 @@ module hbv_g2
   // trusted affine key, x and y in one register pair for the store
   localparam hbv_opnd_t KX = reg_opnd(0);
   localparam hbv_opnd_t KY = reg_opnd(1);
-  localparam hbv_opnd_t KR = reg_opnd(2);
-  localparam hbv_opnd_t KL = reg_opnd(3);
+  localparam hbv_opnd_t KRHS = reg_opnd(2);
+  localparam hbv_opnd_t KLHS = reg_opnd(3);
 
   // signature point, homogeneous projective, in the registers of P
   localparam hbv_opnd_t QX = PX;
@@ -510,11 +510,11 @@ module hbv_g2
       L_KEY_PAIR + 2:  i = branch(F_INF, 1'b1, L_KEY_PAIR + 13);
       L_KEY_PAIR + 3:  i = mop3(MOP_MUL, KX, KX, K_R2);
       L_KEY_PAIR + 4:  i = mop3(MOP_MUL, KY, KY, K_R2);
-      L_KEY_PAIR + 5:  i = mop3(MOP_MUL_SD, KR, KX, K_ZERO);
-      L_KEY_PAIR + 6:  i = mop3(MOP_MUL, KR, KR, KX);
-      L_KEY_PAIR + 7:  i = mop3(MOP_ADD, KR, KR, K_B_G1);
-      L_KEY_PAIR + 8:  i = mop3(MOP_MUL_SD, KL, KY, K_ZERO);
-      L_KEY_PAIR + 9:  i = cond(mop3(MOP_SUB, KL, KL, KR), COND_ZERO, F_OK);
+      L_KEY_PAIR + 5:  i = mop3(MOP_MUL_SD, KRHS, KX, K_ZERO);
+      L_KEY_PAIR + 6:  i = mop3(MOP_MUL, KRHS, KRHS, KX);
+      L_KEY_PAIR + 7:  i = mop3(MOP_ADD, KRHS, KRHS, K_B_G1);
+      L_KEY_PAIR + 8:  i = mop3(MOP_MUL_SD, KLHS, KY, K_ZERO);
+      L_KEY_PAIR + 9:  i = cond(mop3(MOP_SUB, KLHS, KLHS, KRHS), COND_ZERO, F_OK);
       L_KEY_PAIR + 10: i = branch(F_OK, 1'b0, L_KEY_PAIR + 14);
       L_KEY_PAIR + 11: i = store_pair(PW_PX, KX);
       L_KEY_PAIR + 12: i = done();
