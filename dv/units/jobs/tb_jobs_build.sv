@@ -1,7 +1,8 @@
-// Descriptor checks of one reduced build, with every unit failing the first command it takes.
+// Descriptor checks and job flow of one reduced build, with units that fail some of their commands.
 module tb_jobs_build #(
     parameter hbv_pkg::hbv_cfg_t Cfg = hbv_pkg::HBV_CFG_NO_PAIRING,
-    parameter int unsigned Descriptors = 400
+    parameter int unsigned Descriptors = 400,
+    parameter int unsigned FailPerMille = 30
 ) (
     input  logic clk_i,
     input  logic rst_ni,
@@ -9,9 +10,13 @@ module tb_jobs_build #(
     output int   errors_o
 );
   import hbv_pkg::*;
+  import hbv_jobs_pkg::*;
   import tb_jobs_ref_pkg::*;
 
   localparam hbv_status_e FailStatus = ST_NOT_IN_SUBGROUP;
+  localparam int unsigned UnitG2 = 1;
+  localparam int unsigned UnitG1 = 2;
+  localparam int unsigned UnitPair = 3;
 
   logic desc_valid, desc_ready;
   hbv_desc_t desc;
@@ -23,12 +28,18 @@ module tb_jobs_build #(
   hbv_start_t start[4];
   logic barrier_valid;
   hbv_barrier_t barrier;
-  logic xmd_start_valid, parse_cmd_valid, out_valid;
+  logic xmd_start_valid, parse_cmd_valid, out_valid, page_req_valid;
   hbv_xmd_start_t xmd_start;
   hbv_parse_cmd_t parse_cmd;
-  hbv_out_req_t   out_req;
+  hbv_out_req_t out_req;
+  hbv_page_req_t page_req;
   logic dma_fail_valid, parse_fail_valid;
   hbv_fail_t dma_fail, parse_fail;
+  logic xmd_done_valid, parse_done_valid, page_grant_valid, record_msg_valid, out_done_valid;
+  hbv_done_t xmd_done, parse_done, page_grant;
+  hbv_record_msg_t record_msg;
+  hbv_out_done_t out_done;
+  logic [MAX_CONTEXTS*GEN_W-1:0] ctx_gen;
   logic [DST_SLOTS-1:0] dst_valid = 8'b0111_1111;
 
   hbv_jobs #(
@@ -75,25 +86,25 @@ module tb_jobs_build #(
       .xmd_start_valid_o(xmd_start_valid),
       .xmd_start_ready_i(1'b1),
       .xmd_start_o(xmd_start),
-      .xmd_done_valid_i(1'b0),
-      .xmd_done_i('0),
+      .xmd_done_valid_i(xmd_done_valid),
+      .xmd_done_i(xmd_done),
       .parse_cmd_valid_o(parse_cmd_valid),
       .parse_cmd_ready_i(1'b1),
       .parse_cmd_o(parse_cmd),
-      .parse_done_valid_i(1'b0),
-      .parse_done_i('0),
-      .record_msg_valid_i(1'b0),
-      .record_msg_i('0),
+      .parse_done_valid_i(parse_done_valid),
+      .parse_done_i(parse_done),
+      .record_msg_valid_i(record_msg_valid),
+      .record_msg_i(record_msg),
       .out_valid_o(out_valid),
       .out_ready_i(1'b1),
       .out_o(out_req),
-      .out_done_valid_i(1'b0),
-      .out_done_i('0),
-      .page_req_valid_o(),
+      .out_done_valid_i(out_done_valid),
+      .out_done_i(out_done),
+      .page_req_valid_o(page_req_valid),
       .page_req_ready_i(1'b1),
-      .page_req_o(),
-      .page_grant_valid_i(1'b0),
-      .page_grant_i('0),
+      .page_req_o(page_req),
+      .page_grant_valid_i(page_grant_valid),
+      .page_grant_i(page_grant),
       .budget_valid_o(),
       .budget_ctx_o(),
       .budget_bytes_o(),
@@ -109,31 +120,109 @@ module tb_jobs_build #(
       .g2_idle_i('1),
       .g1_idle_i('1),
       .pair_idle_i('1),
-      .ctx_gen_o()
+      .ctx_gen_o(ctx_gen)
   );
 
-  // FAILING UNITS
-  // Each command is answered in the next cycle by a failure of its job. Only one start
-  // is issued per cycle, so one barrier port is enough.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // JOBS OF EACH CONTEXT
+  // Valid descriptors are admitted in order, and a new generation of a context names its job.
+  hbv_status_e expected[int];
+  bit failed[int];
+  int admit_queue[$];
+  int ring_of_ctx[MAX_CONTEXTS];
+  logic [GEN_W-1:0] gen_seen[MAX_CONTEXTS];
+  int trusted_keys_on_g2 = 0;
+  int finished_ok = 0;
+
+  function automatic void error(string text);
+    errors_o++;
+    if (errors_o < 10) $display("ERROR build check: %s", text);
+  endfunction
+
+  always @(negedge clk_i) begin
+    if (rst_ni) begin
+      for (int c = 0; c < MAX_CONTEXTS; c++) begin
+        if (ctx_gen[c*GEN_W+:GEN_W] != gen_seen[c]) begin
+          gen_seen[c] = ctx_gen[c*GEN_W+:GEN_W];
+          if (admit_queue.size() == 0) error("admission without a valid descriptor");
+          else ring_of_ctx[c] = admit_queue.pop_front();
+        end
+      end
+    end
+  end
+
+  // UNITS
+  // Each command is answered in the next cycle, by a failure of its job now and then. Only one
+  // command is issued per cycle, so one answer port of each kind is enough.
+  function automatic bit fails(int ctx);
+    bit fail = ($urandom_range(999, 0) < FailPerMille);
+    if (fail) failed[ring_of_ctx[ctx]] = 1;
+    return fail;
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       barrier_valid <= 1'b0;
       dma_fail_valid <= 1'b0;
       parse_fail_valid <= 1'b0;
+      xmd_done_valid <= 1'b0;
+      parse_done_valid <= 1'b0;
+      record_msg_valid <= 1'b0;
+      out_done_valid <= 1'b0;
+      page_grant_valid <= 1'b0;
     end else begin
       barrier_valid <= |start_valid;
       for (int u = 0; u < 4; u++) begin
-        if (start_valid[u]) barrier <= '{ctx: start[u].ctx, fail: 1'b1, status: FailStatus};
+        if (start_valid[u]) begin
+          barrier <= '{ctx: start[u].ctx, fail: fails(int'(start[u].ctx)), status: FailStatus};
+          if ((u == UnitG1 && !Cfg.has_g1) || (u == UnitPair && !Cfg.has_pairing))
+            error($sformatf("%s started on unit %0d, which the build lacks",
+                            start[u].routine.name(), u));
+          if (start[u].routine == RT_G1_PAIR_KEY && !Cfg.has_g1) begin
+            if (u != UnitG2 || !start[u].kfmt_affine)
+              error($sformatf("key routine on unit %0d without G1", u));
+            trusted_keys_on_g2++;
+          end
+        end
       end
-      dma_fail_valid <= xmd_start_valid;
-      dma_fail <= '{ctx: xmd_start.ctx, gen: xmd_start.gen, status: FailStatus};
-      parse_fail_valid <= parse_cmd_valid;
-      parse_fail <= '{ctx: parse_cmd.ctx, gen: parse_cmd.gen, status: FailStatus};
+
+      xmd_done_valid <= 1'b0;
+      dma_fail_valid <= 1'b0;
+      if (xmd_start_valid) begin
+        xmd_done <= '{ctx: xmd_start.ctx, gen: xmd_start.gen};
+        dma_fail <= '{ctx: xmd_start.ctx, gen: xmd_start.gen, status: FailStatus};
+        if (fails(int'(xmd_start.ctx))) dma_fail_valid <= 1'b1;
+        else xmd_done_valid <= 1'b1;
+      end
+
+      parse_done_valid <= 1'b0;
+      parse_fail_valid <= 1'b0;
+      record_msg_valid <= 1'b0;
+      if (parse_cmd_valid) begin
+        parse_done <= '{ctx: parse_cmd.ctx, gen: parse_cmd.gen};
+        parse_fail <= '{ctx: parse_cmd.ctx, gen: parse_cmd.gen, status: FailStatus};
+        record_msg <= '{
+            ctx: parse_cmd.ctx,
+            gen: parse_cmd.gen,
+            msg_addr: parse_cmd.addr,
+            msg_len: MSG_LEN_W'(32)
+        };
+        if (fails(int'(parse_cmd.ctx))) begin
+          parse_fail_valid <= 1'b1;
+        end else begin
+          parse_done_valid <= 1'b1;
+          record_msg_valid <= (parse_cmd.enc == ENC_PAIR_RECORD);
+        end
+      end
+
+      out_done_valid <= out_valid;
+      out_done <= '{ctx: out_req.ctx, gen: out_req.gen, err: 1'b0};
+      page_grant_valid <= page_req_valid;
+      page_grant <= '{ctx: page_req.ctx, gen: page_req.gen};
+      if (page_req_valid && !Cfg.has_pairing) error("page request in a build without pairing");
     end
   end
 
   // DESCRIPTORS AND COMPLETIONS
-  hbv_status_e expected[int];
   int sent = 0;
   bit taken = 0;
   int received = 0;
@@ -143,7 +232,7 @@ module tb_jobs_build #(
     d.opcode = 8'($urandom_range(6, 0));
     d.tag = 8'($urandom);
     d.kfmt = 8'($urandom_range(2, 0));
-    d.count = 16'($urandom_range(130, 0));
+    d.count = $urandom_range(3, 0) == 0 ? 16'($urandom_range(130, 0)) : 16'($urandom_range(4, 1));
     d.msg_len = $urandom_range(7, 0) == 0 ? 16'd4097 : 16'($urandom_range(4096, 0));
     d.dst_slot = 8'($urandom_range(8, 0));
     return d;
@@ -155,7 +244,12 @@ module tb_jobs_build #(
     desc_valid = 0;
     desc = '0;
     desc_index = '0;
+    for (int c = 0; c < MAX_CONTEXTS; c++) begin
+      ring_of_ctx[c] = -1;
+      gen_seen[c] = '0;
+    end
     @(posedge rst_ni);
+    for (int c = 0; c < MAX_CONTEXTS; c++) gen_seen[c] = ctx_gen[c*GEN_W+:GEN_W];
     while (sent < Descriptors || desc_valid) begin
       @(negedge clk_i);
       if (taken) begin
@@ -169,8 +263,11 @@ module tb_jobs_build #(
       end
       #1;
       if (desc_valid && desc_ready) begin
-        expected[sent%RING_ENTRIES] = validate(Cfg, desc, 1'b1, dst_valid);
-        if (expected[sent%RING_ENTRIES] == ST_OK) expected[sent%RING_ENTRIES] = FailStatus;
+        int index;
+        index = sent % RING_ENTRIES;
+        expected[index] = validate(Cfg, desc, 1'b1, dst_valid);
+        failed[index] = 0;
+        if (expected[index] == ST_OK) admit_queue.push_back(index);
         sent++;
         taken = 1;
       end
@@ -178,10 +275,11 @@ module tb_jobs_build #(
     desc_valid = 0;
     wait (received == Descriptors);
     repeat (20) @(posedge clk_i);
-    if (jobs_busy) begin
-      errors_o++;
-      $display("ERROR build check: job table still busy");
-    end
+    if (jobs_busy) error("job table still busy");
+    if (!Cfg.has_g1 && trusted_keys_on_g2 == 0) error("no trusted key reached the G2 unit");
+    if (finished_ok == 0) error("no job finished OK");
+    $display("build check: %0d jobs finished OK, %0d trusted keys on the G2 unit", finished_ok,
+             trusted_keys_on_g2);
     done_o = 1;
   end
 
@@ -190,19 +288,14 @@ module tb_jobs_build #(
       int index;
       index = int'(cpl.ring_index);
       if (!expected.exists(index)) begin
-        errors_o++;
-        $display("ERROR build check: completion for ring index %0d", index);
+        error($sformatf("completion for ring index %0d", index));
       end else begin
-        if (cpl.status != 8'(expected[index])) begin
-          errors_o++;
-          if (errors_o < 10)
-            $display(
-                "ERROR build check: ring index %0d status %0d, expected %s",
-                index,
-                cpl.status,
-                expected[index].name()
-            );
-        end
+        hbv_status_e want;
+        want = expected[index];
+        if (want == ST_OK && failed[index]) want = FailStatus;
+        if (want == ST_OK) finished_ok++;
+        if (cpl.status != 8'(want))
+          error($sformatf("ring index %0d status %0d, expected %s", index, cpl.status, want.name()));
         expected.delete(index);
       end
       received++;
