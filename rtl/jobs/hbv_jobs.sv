@@ -13,7 +13,9 @@ module hbv_jobs
     parameter type done_t = hbv_done_t,
     parameter type parse_cmd_t = hbv_parse_cmd_t,
     parameter type out_req_t = hbv_out_req_t,
-    parameter type out_done_t = hbv_out_done_t
+    parameter type out_done_t = hbv_out_done_t,
+    parameter type page_req_t = hbv_page_req_t,
+    parameter type record_msg_t = hbv_record_t
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -72,16 +74,25 @@ module hbv_jobs
     input  done_t      xmd_done_i,
 
     // Parser commands and result write
-    output logic       parse_cmd_valid_o,
-    input  logic       parse_cmd_ready_i,
-    output parse_cmd_t parse_cmd_o,
-    input  logic       parse_done_valid_i,
-    input  done_t      parse_done_i,
-    output logic       out_valid_o,
-    input  logic       out_ready_i,
-    output out_req_t   out_o,
-    input  logic       out_done_valid_i,
-    input  out_done_t  out_done_i,
+    output logic        parse_cmd_valid_o,
+    input  logic        parse_cmd_ready_i,
+    output parse_cmd_t  parse_cmd_o,
+    input  logic        parse_done_valid_i,
+    input  done_t       parse_done_i,
+    input  logic        record_msg_valid_i,
+    input  record_msg_t record_msg_i,
+    output logic        out_valid_o,
+    input  logic        out_ready_i,
+    output out_req_t    out_o,
+    input  logic        out_done_valid_i,
+    input  out_done_t   out_done_i,
+
+    // Pool pages, released by the flush of the context
+    output logic      page_req_valid_o,
+    input  logic      page_req_ready_i,
+    output page_req_t page_req_o,
+    input  logic      page_grant_valid_i,
+    input  done_t     page_grant_i,
 
     // Read budget
     output logic             budget_valid_o,
@@ -122,7 +133,8 @@ module hbv_jobs
   localparam int unsigned CmdXmd = 1;
   localparam int unsigned CmdParse = 2;
   localparam int unsigned CmdOut = 3;
-  localparam int unsigned NumCmds = 4;
+  localparam int unsigned CmdPages = 4;
+  localparam int unsigned NumCmds = 5;
 
   // output ports, the four microcode units first in unit order
   localparam int unsigned PortMap = 0;
@@ -132,7 +144,8 @@ module hbv_jobs
   localparam int unsigned PortXmd = 4;
   localparam int unsigned PortParse = 5;
   localparam int unsigned PortOut = 6;
-  localparam int unsigned NumPorts = 7;
+  localparam int unsigned PortPages = 7;
+  localparam int unsigned NumPorts = 8;
   localparam int unsigned PortW = 3;
 
   // descriptor addresses, kept in the parameter RAM
@@ -169,7 +182,7 @@ module hbv_jobs
   logic        count_bad;
 
   always_comb begin
-    uses_keys = stage_q.job inside {JOB_VERIFY_FAST, JOB_VERIFY_AGG, JOB_CHECK_G1};
+    uses_keys = stage_q.job inside {JOB_VERIFY_FAST, JOB_VERIFY_AGG};
     uses_count = stage_q.job inside {JOB_VERIFY_FAST, JOB_VERIFY_AGG};
     uses_message = stage_q.job inside {JOB_HASH_G2, JOB_VERIFY_FAST};
     hashes = stage_q.job inside {JOB_HASH_G2, JOB_VERIFY_FAST, JOB_VERIFY_AGG};
@@ -206,6 +219,9 @@ module hbv_jobs
   logic        [MAX_CONTEXTS-1:0][     TAG_W-1:0] tag_q;
   logic        [MAX_CONTEXTS-1:0][RING_IDX_W-1:0] ring_index_q;
   logic        [MAX_CONTEXTS-1:0][ MSG_LEN_W-1:0] msg_len_q;
+  logic        [MAX_CONTEXTS-1:0][AXI_ADDR_W-1:0] record_addr_q;  // message of the current record
+  logic        [MAX_CONTEXTS-1:0][   COUNT_W-1:0] record_q;
+  logic        [MAX_CONTEXTS-1:0]                 record_seen_q;
   logic        [MAX_CONTEXTS-1:0][DST_SLOT_W-1:0] dst_slot_q;
 
   hbv_phase_t  [MAX_CONTEXTS-1:0]                 phase;
@@ -214,12 +230,13 @@ module hbv_jobs
   logic        [MAX_CONTEXTS-1:0]                 free;
 
   for (genvar c = 0; c < MAX_CONTEXTS; c++) begin : g_context
-    assign phase[c] = hbv_job_phase(job_q[c], row_q[c]);
+    assign phase[c] = hbv_job_phase(job_q[c], row_q[c], Cfg.has_g1);
     assign commands[c] = {
+      phase[c].pages && hbv_pages_for(count_q[c]) != '0,
       phase[c].out,
       phase[c].parse,
       phase[c].xmd,
-      phase[c].routine && !(phase[c].screen && affine_q[c])
+      phase[c].routine && !(phase[c].screen && affine_q[c] && !Cfg.has_g1)
     };
     assign idle_all[c] = sched_idle_i[c] && orf_idle_i[c] && fmul_idle_i[c] && dma_idle_i[c] &&
         parse_idle_i[c] && xmd_idle_i[c] && map_idle_i[c] && g2_idle_i[c] && g1_idle_i[c] &&
@@ -249,7 +266,7 @@ module hbv_jobs
   assign reject = stage_valid_q && !stage_rejected_q && ((check_status != ST_OK) || stage_abort);
   assign admit = stage_valid_q && !stage_rejected_q && (check_status == ST_OK) && !stage_abort &&
       (|free);
-  assign opcode_decoded = hbv_job_decode(desc_i.opcode, Cfg.has_pairing, Cfg.has_g1);
+  assign opcode_decoded = hbv_job_decode(desc_i.opcode, desc_i.kfmt, Cfg.has_pairing, Cfg.has_g1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -271,7 +288,9 @@ module hbv_jobs
       stage_q.known <= opcode_decoded[JOB_W];
       stage_q.job <= hbv_job_e'(opcode_decoded[JOB_W-1:0]);
       stage_q.tag <= desc_i.tag;
-      stage_q.kfmt_affine <= (desc_i.kfmt == KFMT_AFFINE_TRUSTED);
+      // CHECK_G1 always reads a compressed key, so only VERIFY jobs take the key format.
+      stage_q.kfmt_affine <= (desc_i.kfmt == KFMT_AFFINE_TRUSTED) &&
+          (hbv_job_e'(opcode_decoded[JOB_W-1:0]) inside {JOB_VERIFY_FAST, JOB_VERIFY_AGG});
       stage_q.kfmt_bad <= (desc_i.kfmt > KFMT_AFFINE_TRUSTED);
       stage_q.count <= desc_i.count;
       stage_q.dst_slot <= desc_i.dst_slot;
@@ -288,9 +307,10 @@ module hbv_jobs
   end
 
   // READ BUDGET
-  // Pass 1 and pass 2 each read every encoding and record once. A VERIFY_AGG message length
-  // comes from its record, so the budget allows the longest message for each pair.
-  localparam int unsigned BudgetW = 20;  // 192 + 127 * 4352 at most
+  // Pass 1 and pass 2 each read every encoding and record once. A VERIFY_AGG reads each record
+  // and its key a third time to check every key before it takes pages, and its message length
+  // comes from the record, so the budget allows the longest message for each pair.
+  localparam int unsigned BudgetW = 20;  // 192 + 127 * 4480 at most
 
   logic [BudgetW-1:0] budget_bytes;
   logic [BudgetW-1:0] key_bytes;
@@ -303,11 +323,12 @@ module hbv_jobs
   always_comb begin
     case (stage_q.job)
       JOB_HASH_G2: budget_bytes = BudgetW'(stage_q.msg_len);
-      JOB_CHECK_G1: budget_bytes = stage_q.kfmt_affine ? BudgetW'(32'd192) : BudgetW'(32'd96);
+      JOB_CHECK_G1: budget_bytes = BudgetW'(32'd96);
       JOB_CHECK_G2: budget_bytes = BudgetW'(32'd192);
       JOB_VERIFY_FAST: budget_bytes = BudgetW'(32'd192) + key_bytes + BudgetW'(stage_q.msg_len);
       default:
-      budget_bytes = BudgetW'(32'd192) + key_bytes + (count_wide << 12) + (count_wide << 6);
+      budget_bytes = BudgetW'(32'd192) + key_bytes + (key_bytes >> 1) + (count_wide << 12) +
+          (count_wide << 6) + (count_wide << 5);
     endcase
   end
 
@@ -367,8 +388,10 @@ module hbv_jobs
   xmd_start_t                                 xmd_q;
   parse_cmd_t                                 parse_q;
   out_req_t                                   out_q;
+  page_req_t                                  page_q;
 
   assign port_ready = {
+    page_req_ready_i,
     out_ready_i,
     parse_cmd_ready_i,
     xmd_start_ready_i,
@@ -388,9 +411,11 @@ module hbv_jobs
   assign port_ctx[PortXmd]   = xmd_q.ctx;
   assign port_ctx[PortParse] = parse_q.ctx;
   assign port_ctx[PortOut]   = out_q.ctx;
+  assign port_ctx[PortPages] = page_q.ctx;
 
   for (genvar c = 0; c < MAX_CONTEXTS; c++) begin : g_issuable
     assign issuable[c] = pending_q[c] & {
+      port_free[PortPages],
       port_free[PortOut],
       port_free[PortParse],
       port_free[PortXmd],
@@ -421,6 +446,7 @@ module hbv_jobs
       issue_command[CmdXmd]: issue_port = PortW'(PortXmd);
       issue_command[CmdParse]: issue_port = PortW'(PortParse);
       issue_command[CmdOut]: issue_port = PortW'(PortOut);
+      issue_command[CmdPages]: issue_port = PortW'(PortPages);
       default: issue_port = PortW'(phase[issue_ctx].unit);
     endcase
   end
@@ -447,11 +473,21 @@ module hbv_jobs
   logic [  GEN_W-1:0] issue_gen;
   logic [COUNT_W-1:0] issue_n;
 
+  logic [AXI_ADDR_W-1:0] record_offset;
+
   assign load = issue_valid_q && running_q[issue_ctx_q];
+  assign record_offset = AXI_ADDR_W'(record_q[issue_ctx_q]) << 5;
   assign issue_gen = gen_q[issue_ctx_q];
   assign issue_n = count_q[issue_ctx_q];
 
+  logic [PAIR_SLOT_W-1:0] start_pair;
+
   always_comb begin
+    case (issue_phase_q.pair)
+      PAIR_NUMBER_FIRST_DATA: start_pair = PAIR_SLOT_W'(PAIR_FIRST_DATA);
+      PAIR_NUMBER_RECORD: start_pair = record_q[issue_ctx_q] + 1'b1;
+      default: start_pair = PAIR_SLOT_W'(PAIR_SIG);
+    endcase
     case (issue_phase_q.routine_count)
       AMOUNT_ONE: routine_count = COUNT_W'(1'b1);
       AMOUNT_TWO: routine_count = COUNT_W'(2'd2);
@@ -482,7 +518,7 @@ module hbv_jobs
               routine: issue_phase_q.routine_id,
               count: routine_count,
               kfmt_affine: affine_q[issue_ctx_q],
-              pair: PAIR_SLOT_W'(PAIR_SIG)
+              pair: start_pair
           };
         end
       end
@@ -490,7 +526,7 @@ module hbv_jobs
         xmd_q <= '{
             ctx: issue_ctx_q,
             gen: issue_gen,
-            msg_addr: params.msg_addr,
+            msg_addr: issue_phase_q.per_record ? record_addr_q[issue_ctx_q] : params.msg_addr,
             msg_len: msg_len_q[issue_ctx_q],
             dst_slot: dst_slot_q[issue_ctx_q]
         };
@@ -499,9 +535,9 @@ module hbv_jobs
         parse_q.ctx   <= issue_ctx_q;
         parse_q.gen   <= issue_gen;
         // A screen reads the first pass from the load buffer, so that pass writes it too.
-        parse_q.pass2 <= issue_phase_q.parse_pass2 ||
-            (issue_phase_q.routine && !(issue_phase_q.screen && affine_q[issue_ctx_q]));
-        parse_q.count <= parse_count;
+        parse_q.pass2 <= issue_phase_q.parse_pass2 || (issue_phase_q.routine &&
+            !(issue_phase_q.screen && affine_q[issue_ctx_q] && !Cfg.has_g1));
+        parse_q.count <= issue_phase_q.per_record ? COUNT_W'(1'b1) : parse_count;
         parse_q.slot  <= FirstPointSlot;
         parse_q.key_affine <= affine_q[issue_ctx_q];
         case (issue_phase_q.parse_source)
@@ -515,12 +551,16 @@ module hbv_jobs
           end
           default: begin
             parse_q.enc  <= ENC_PAIR_RECORD;
-            parse_q.addr <= params.key_addr;
+            parse_q.addr <= issue_phase_q.per_record ? params.key_addr + record_offset :
+                                                        params.key_addr;
           end
         endcase
       end
       if (issue_port_q == PortW'(PortOut)) begin
         out_q <= '{ctx: issue_ctx_q, gen: issue_gen, out_addr: params.out_addr};
+      end
+      if (issue_port_q == PortW'(PortPages)) begin
+        page_q <= '{ctx: issue_ctx_q, gen: issue_gen, pages: hbv_pages_for(issue_n)};
       end
     end
   end
@@ -539,6 +579,8 @@ module hbv_jobs
   assign xmd_start_o        = xmd_q;
   assign parse_cmd_o        = parse_q;
   assign out_o              = out_q;
+  assign page_req_valid_o   = port_valid_q[PortPages];
+  assign page_req_o         = page_q;
 
   // A context is held from flush while a command of it waits in the issue pipeline.
   logic [MAX_CONTEXTS-1:0] held;
@@ -567,6 +609,7 @@ module hbv_jobs
       logic xmd_hit;
       logic parse_hit;
       logic out_hit;
+      logic page_hit;
       logic row_done;
       logic dma_fail_hit;
       logic parse_fail_hit;
@@ -578,12 +621,14 @@ module hbv_jobs
       parse_hit = parse_done_valid_i && parse_done_i.ctx == CTX_W'(c) &&
           parse_done_i.gen == gen_q[c];
       out_hit = out_done_valid_i && out_done_i.ctx == CTX_W'(c) && out_done_i.gen == gen_q[c];
+      page_hit = page_grant_valid_i && page_grant_i.ctx == CTX_W'(c) &&
+          page_grant_i.gen == gen_q[c];
       dma_fail_hit = dma_fail_valid_i && dma_fail_i.ctx == CTX_W'(c) && dma_fail_i.gen == gen_q[c];
       parse_fail_hit = parse_fail_valid_i && parse_fail_i.ctx == CTX_W'(c) &&
           parse_fail_i.gen == gen_q[c];
       leg_fail_hit = leg_fail_valid_i && leg_fail_i.ctx == CTX_W'(c) && leg_fail_i.gen == gen_q[c];
 
-      wait_left[c] = wait_q[c] & ~{out_hit, parse_hit, xmd_hit, barrier_hit};
+      wait_left[c] = wait_q[c] & ~{page_hit, out_hit, parse_hit, xmd_hit, barrier_hit};
       row_done = running_q[c] && !fresh_q[c] && pending_q[c] == '0 && wait_left[c] == '0;
       abort_match[c] = abort_valid_i && running_q[c] && !no_return_q[c] &&
           tag_q[c] == abort_tag_i && !(row_done && phase[c].no_return);
@@ -686,6 +731,8 @@ module hbv_jobs
       flush_due_q <= '0;
       gen_q <= '0;
       row_q <= '0;
+      record_q <= '0;
+      record_seen_q <= '0;
       pending_q <= '0;
       wait_q <= '0;
       settle_q <= '0;
@@ -701,9 +748,25 @@ module hbv_jobs
           if (issue_grant && issue_ctx == CTX_W'(c)) pending_q[c] <= pending_q[c] & ~issue_command;
         end
         if (advance[c]) begin
-          row_q[c]   <= row_q[c] + 1'b1;
           fresh_q[c] <= 1'b1;
           if (phase[c].no_return) no_return_q[c] <= 1'b1;
+          if (phase[c].loop_end && record_q[c] + 1'b1 < count_q[c]) begin
+            row_q[c]    <= phase[c].loop_start;
+            record_q[c] <= record_q[c] + 1'b1;
+          end else begin
+            row_q[c] <= row_q[c] + 1'b1;
+            if (phase[c].loop_end) record_q[c] <= '0;
+          end
+        end
+
+        // message of the current record
+        if (record_msg_valid_i && record_msg_i.ctx == CTX_W'(c) && record_msg_i.gen == gen_q[c] &&
+            running_q[c]) begin
+          record_seen_q[c] <= 1'b1;
+        end
+        if (issue_grant && issue_ctx == CTX_W'(c) && issue_command[CmdParse] &&
+            phase[c].per_record) begin
+          record_seen_q[c] <= 1'b0;
         end
 
         // commit
@@ -734,6 +797,8 @@ module hbv_jobs
           no_return_q[c] <= 1'b0;
           gen_q[c] <= gen_q[c] + 1'b1;
           row_q[c] <= '0;
+          record_q[c] <= '0;
+          record_seen_q[c] <= 1'b0;
           pending_q[c] <= '0;
           wait_q[c] <= '0;
         end
@@ -752,6 +817,10 @@ module hbv_jobs
         ring_index_q[c] <= stage_q.ring_index;
         msg_len_q[c] <= stage_q.msg_len;
         dst_slot_q[c] <= stage_q.dst_slot[DST_SLOT_W-1:0];
+      end else if (record_msg_valid_i && record_msg_i.ctx == CTX_W'(c) &&
+                   record_msg_i.gen == gen_q[c] && running_q[c]) begin
+        msg_len_q[c] <= record_msg_i.msg_len;
+        record_addr_q[c] <= record_msg_i.msg_addr;
       end
     end
   end
@@ -803,19 +872,39 @@ module hbv_jobs
   a_end_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (end_now & open[MAX_CONTEXTS-1:0]) == '0);
 
-  // A routine starts only for a running job whose row names that unit, and while no other
-  // microcode unit holds the context.
+  // A routine starts only for a running job whose row names that unit, and while no microcode
+  // unit holds the context. Pool pages keep the pairing unit busy until the flush.
   logic [3:0][MAX_CONTEXTS-1:0] unit_idle;
-  assign unit_idle = {pair_idle_i, g1_idle_i, g2_idle_i, map_idle_i};
+  logic [MAX_CONTEXTS-1:0] pages_taken_q;
+
+  assign unit_idle = {pair_idle_i | pages_taken_q, g1_idle_i, g2_idle_i, map_idle_i};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pages_taken_q <= '0;
+    end else begin
+      if (load && issue_command_q[CmdPages]) pages_taken_q[issue_ctx_q] <= 1'b1;
+      if (admit) pages_taken_q[admit_ctx] <= 1'b0;
+    end
+  end
 
   for (genvar u = 0; u < 4; u++) begin : g_owner
     a_start_owner :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         load && int'(issue_port_q) == u |->
-        busy_q[issue_ctx_q] && issue_command_q[CmdRoutine] &&
-        (&(~(4'b0001 << u) | {unit_idle[3][issue_ctx_q], unit_idle[2][issue_ctx_q],
-                             unit_idle[1][issue_ctx_q], unit_idle[0][issue_ctx_q]})));
+        busy_q[issue_ctx_q] && issue_command_q[CmdRoutine] && unit_idle[0][issue_ctx_q] &&
+        unit_idle[1][issue_ctx_q] && unit_idle[2][issue_ctx_q] && unit_idle[3][issue_ctx_q]);
   end
+
+  // The message of a record is reported before its parse command completes.
+  a_record_seen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load && issue_command_q[CmdXmd] && issue_phase_q.per_record |-> record_seen_q[issue_ctx_q]);
+
+  a_unit_built :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load |-> (Cfg.has_g1 || issue_port_q != PortW'(PortG1)) &&
+               (Cfg.has_pairing || !(issue_port_q inside {PortW'(PortPair), PortW'(PortPages)})));
 
   a_flush_not_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -845,6 +934,8 @@ module hbv_jobs
   assert property (p_stable(parse_cmd_valid_o, parse_cmd_ready_i, parse_cmd_o));
   a_out_stable :
   assert property (p_stable(out_valid_o, out_ready_i, out_o));
+  a_page_stable :
+  assert property (p_stable(page_req_valid_o, page_req_ready_i, page_req_o));
   a_cpl_stable :
   assert property (p_stable(cpl_valid_o, cpl_ready_i, cpl_o));
 `endif

@@ -33,20 +33,32 @@ package hbv_jobs_pkg;
     SOURCE_RECORD
   } hbv_source_e;
 
+  // pair number of a routine that STOREs to the pair store
+  typedef enum logic [1:0] {
+    PAIR_NUMBER_SIG,
+    PAIR_NUMBER_FIRST_DATA,
+    PAIR_NUMBER_RECORD       // the current record's pair, record index + 1
+  } hbv_pair_number_e;
+
   typedef struct packed {
-    logic         routine;
-    logic         screen;         // skipped for trusted affine keys
-    hbv_unit_e    unit;
-    hbv_routine_e routine_id;
-    hbv_amount_e  routine_count;
-    logic         xmd;
-    logic         parse;
-    hbv_source_e  parse_source;
-    logic         parse_pass2;
-    hbv_amount_e  parse_count;
-    logic         out;
-    logic         no_return;      // the result write follows this row
-    logic         last;
+    logic                 routine;
+    logic                 screen;         // skipped for trusted affine keys without G1
+    hbv_unit_e            unit;
+    hbv_routine_e         routine_id;
+    hbv_amount_e          routine_count;
+    hbv_pair_number_e     pair;
+    logic                 xmd;
+    logic                 parse;
+    hbv_source_e          parse_source;
+    logic                 parse_pass2;
+    hbv_amount_e          parse_count;
+    logic                 per_record;     // one pair record, the current one, and xmd on its message
+    logic                 loop_end;       // repeat from loop_start for every record
+    logic [JOB_ROW_W-1:0] loop_start;
+    logic                 out;
+    logic                 pages;          // pool pages for the pairs beyond the private two
+    logic                 no_return;      // the result write follows this row
+    logic                 last;
   } hbv_phase_t;
 
   // completion fields of one finished job
@@ -57,8 +69,10 @@ package hbv_jobs_pkg;
   } hbv_cpl_entry_t;
 
   // Each opcode is a list of rows. A row starts its commands together and is complete when
-  // every one of them has reported, and the last row's completion commits the job.
-  function automatic hbv_phase_t hbv_job_phase(hbv_job_e job, logic [JOB_ROW_W-1:0] row);
+  // every one of them has reported, and the last row's completion commits the job. Without
+  // the G1 unit, the G2 unit takes trusted keys into their pairs.
+  function automatic hbv_phase_t hbv_job_phase(hbv_job_e job, logic [JOB_ROW_W-1:0] row,
+                                               logic has_g1);
     hbv_phase_t row_phase;
     row_phase = '0;
     row_phase.routine_id = RT_HASH_MAP;
@@ -145,7 +159,7 @@ package hbv_jobs_pkg;
             row_phase.parse_count = AMOUNT_N;
           end
 
-          // signature
+          // signature into pair 0
           4'd2: begin
             row_phase.unit = UNIT_G2;
             row_phase.routine_id = RT_G2_DECOMP;
@@ -155,26 +169,69 @@ package hbv_jobs_pkg;
           end
           4'd3: begin
             row_phase.unit = UNIT_G2;
-            row_phase.routine_id = RT_G2_SUBGROUP;
+            row_phase.routine_id = RT_G2_SIG_PAIR;
+            row_phase.pair = PAIR_NUMBER_SIG;
           end
 
-          // keys, hash and pairing
           default: begin
             if (job == JOB_VERIFY_AGG) begin
-              row_phase.unit = UNIT_PAIR;
-              if (row == 4'd4) begin
-                row_phase.routine_id = RT_PAIR_MILLER;
-                row_phase.routine_count = AMOUNT_N_PLUS_ONE;
-                row_phase.parse = 1'b1;
-                row_phase.parse_source = SOURCE_RECORD;
-                row_phase.parse_pass2 = 1'b1;
-                row_phase.parse_count = AMOUNT_N;
-              end else begin
-                row_phase.routine_id = RT_PAIR_FINAL;
-                row_phase.last = 1'b1;
-              end
+              case (row)
+                // every key checked before pages are taken, pair 1 as scratch
+                4'd4: begin
+                  row_phase.unit = has_g1 ? UNIT_G1 : UNIT_G2;
+                  row_phase.routine_id = RT_G1_PAIR_KEY;
+                  row_phase.pair = PAIR_NUMBER_FIRST_DATA;
+                  row_phase.parse = 1'b1;
+                  row_phase.parse_source = SOURCE_RECORD;
+                  row_phase.parse_pass2 = 1'b1;
+                  row_phase.per_record = 1'b1;
+                  row_phase.loop_end = 1'b1;
+                  row_phase.loop_start = 4'd4;
+                end
+                4'd5: begin
+                  row_phase.routine = 1'b0;
+                  row_phase.pages = 1'b1;
+                end
+
+                // per pair: key, hash of its message, hash into the pair
+                4'd6: begin
+                  row_phase.unit = has_g1 ? UNIT_G1 : UNIT_G2;
+                  row_phase.routine_id = RT_G1_PAIR_KEY;
+                  row_phase.pair = PAIR_NUMBER_RECORD;
+                  row_phase.parse = 1'b1;
+                  row_phase.parse_source = SOURCE_RECORD;
+                  row_phase.parse_pass2 = 1'b1;
+                  row_phase.per_record = 1'b1;
+                end
+                4'd7: begin
+                  row_phase.unit = UNIT_MAP;
+                  row_phase.routine_id = RT_HASH_MAP;
+                  row_phase.xmd = 1'b1;
+                  row_phase.per_record = 1'b1;
+                end
+                4'd8: begin
+                  row_phase.unit = UNIT_G2;
+                  row_phase.routine_id = RT_G2_CLEAR_PAIR;
+                  row_phase.pair = PAIR_NUMBER_RECORD;
+                  row_phase.loop_end = 1'b1;
+                  row_phase.loop_start = 4'd6;
+                end
+
+                // pairing
+                4'd9: begin
+                  row_phase.unit = UNIT_PAIR;
+                  row_phase.routine_id = RT_PAIR_MILLER;
+                  row_phase.routine_count = AMOUNT_N_PLUS_ONE;
+                end
+                default: begin
+                  row_phase.unit = UNIT_PAIR;
+                  row_phase.routine_id = RT_PAIR_FINAL;
+                  row_phase.last = 1'b1;
+                end
+              endcase
             end else begin
               case (row)
+                // aggregate key and hash into pair 1
                 4'd4: begin
                   row_phase.unit = UNIT_G1;
                   row_phase.routine_id = RT_G1_AGGREGATE;
@@ -187,6 +244,7 @@ package hbv_jobs_pkg;
                 4'd5: begin
                   row_phase.unit = UNIT_G1;
                   row_phase.routine_id = RT_G1_AFFINE;
+                  row_phase.pair = PAIR_NUMBER_FIRST_DATA;
                 end
                 4'd6: begin
                   row_phase.unit = UNIT_MAP;
@@ -195,8 +253,11 @@ package hbv_jobs_pkg;
                 end
                 4'd7: begin
                   row_phase.unit = UNIT_G2;
-                  row_phase.routine_id = RT_G2_CLEAR_OUT;
+                  row_phase.routine_id = RT_G2_CLEAR_PAIR;
+                  row_phase.pair = PAIR_NUMBER_FIRST_DATA;
                 end
+
+                // pairing
                 4'd8: begin
                   row_phase.unit = UNIT_PAIR;
                   row_phase.routine_id = RT_PAIR_MILLER;
@@ -218,13 +279,15 @@ package hbv_jobs_pkg;
     return row_phase;
   endfunction
 
-  // Opcode to job kind, with the known bit clear for an opcode the build lacks.
-  function automatic logic [JOB_W:0] hbv_job_decode(logic [7:0] opcode, logic has_pairing,
-                                                    logic has_g1);
+  // Opcode to job kind, with the known bit clear for an opcode the build lacks. Without G1 a
+  // VERIFY_AGG runs only on trusted affine keys, which the G2 unit checks and stores.
+  function automatic logic [JOB_W:0] hbv_job_decode(logic [7:0] opcode, logic [7:0] kfmt,
+                                                    logic has_pairing, logic has_g1);
     case (hbv_opcode_e'(opcode))
       OPC_HASH_G2: return {1'b1, JOB_HASH_G2};
       OPC_VERIFY_FAST: return {has_pairing && has_g1, JOB_VERIFY_FAST};
-      OPC_VERIFY_AGG: return {has_pairing && has_g1, JOB_VERIFY_AGG};
+      OPC_VERIFY_AGG:
+      return {has_pairing && (has_g1 || kfmt == KFMT_AFFINE_TRUSTED), JOB_VERIFY_AGG};
       OPC_CHECK_G1: return {has_g1, JOB_CHECK_G1};
       OPC_CHECK_G2: return {1'b1, JOB_CHECK_G2};
       default: return {1'b0, JOB_HASH_G2};

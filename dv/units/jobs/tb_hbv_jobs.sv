@@ -55,10 +55,16 @@ module tb_hbv_jobs;
   hbv_parse_cmd_t parse_cmd;
   logic parse_done_valid;
   hbv_done_t parse_done;
+  logic record_msg_valid;
+  hbv_record_t record_msg;
   logic out_valid, out_ready;
   hbv_out_req_t out_req;
   logic out_done_valid;
   hbv_out_done_t out_done;
+  logic page_req_valid, page_req_ready;
+  hbv_page_req_t page_req;
+  logic page_grant_valid;
+  hbv_done_t page_grant;
   logic budget_valid;
   logic [CTX_W-1:0] budget_ctx;
   logic [31:0] budget_bytes;
@@ -118,11 +124,18 @@ module tb_hbv_jobs;
       .parse_cmd_o(parse_cmd),
       .parse_done_valid_i(parse_done_valid),
       .parse_done_i(parse_done),
+      .record_msg_valid_i(record_msg_valid),
+      .record_msg_i(record_msg),
       .out_valid_o(out_valid),
       .out_ready_i(out_ready),
       .out_o(out_req),
       .out_done_valid_i(out_done_valid),
       .out_done_i(out_done),
+      .page_req_valid_o(page_req_valid),
+      .page_req_ready_i(page_req_ready),
+      .page_req_o(page_req),
+      .page_grant_valid_i(page_grant_valid),
+      .page_grant_i(page_grant),
       .budget_valid_o(budget_valid),
       .budget_ctx_o(budget_ctx),
       .budget_bytes_o(budget_bytes),
@@ -147,11 +160,14 @@ module tb_hbv_jobs;
   localparam int KindXmd = 1;
   localparam int KindParse = 2;
   localparam int KindOut = 3;
+  localparam int KindPages = 4;
+  localparam int NumKinds = 5;
 
   typedef struct {
     int           unit;           // NoUnit when the phase starts no routine
     hbv_routine_e routine;
     int           routine_count;
+    int           pair;           // pair number of the start
     bit           xmd;
     bit           parse;
     hbv_enc_e     enc;
@@ -159,6 +175,8 @@ module tb_hbv_jobs;
     int           parse_count;
     bit           parse_sig;      // address is sig_addr, else key_addr
     bit           out;
+    int           pages;          // pool pages requested, 0 for none
+    int           record;         // pair record of the parse and xmd commands, -1 for none
     bit           no_return;
     bit           last;
   } ref_phase_t;
@@ -168,6 +186,7 @@ module tb_hbv_jobs;
     phase.unit = unit;
     phase.routine = routine;
     phase.routine_count = routine_count;
+    phase.pair = 0;
     phase.xmd = 0;
     phase.parse = 0;
     phase.enc = ENC_G1_COMPRESSED;
@@ -175,6 +194,8 @@ module tb_hbv_jobs;
     phase.parse_count = 1;
     phase.parse_sig = 0;
     phase.out = 0;
+    phase.pages = 0;
+    phase.record = -1;
     phase.no_return = 0;
     phase.last = 0;
     return phase;
@@ -187,6 +208,11 @@ module tb_hbv_jobs;
     phase.pass2 = pass2 || (phase.unit != NoUnit);  // a screen reads the first pass
     phase.parse_count = count;
     phase.parse_sig = sig;
+  endfunction
+
+  // Only the VERIFY opcodes take kfmt.
+  function automatic bit affine_keys(hbv_desc_t d);
+    return d.opcode inside {OPC_VERIFY_FAST, OPC_VERIFY_AGG} && d.kfmt == KFMT_AFFINE_TRUSTED;
   endfunction
 
   // Phases of one job, from the phase table of the architecture.
@@ -208,12 +234,13 @@ module tb_hbv_jobs;
         phase.out = 1;
         list.push_back(phase);
       end
+      // The key of CHECK_G1 is compressed whatever kfmt says.
       OPC_CHECK_G1: begin
-        phase = make_phase(affine ? NoUnit : 2, RT_G1_SCREEN, 1);
-        add_parse(phase, key_enc, 0, 1, 0);
+        phase = make_phase(2, RT_G1_SCREEN, 1);
+        add_parse(phase, ENC_G1_COMPRESSED, 0, 1, 0);
         list.push_back(phase);
         phase = make_phase(2, RT_G1_DECOMP, 1);
-        add_parse(phase, key_enc, 1, 1, 0);
+        add_parse(phase, ENC_G1_COMPRESSED, 1, 1, 0);
         list.push_back(phase);
         list.push_back(make_phase(2, RT_G1_SUBGROUP, 1));
       end
@@ -231,26 +258,58 @@ module tb_hbv_jobs;
         phase = make_phase(1, RT_G2_SCREEN, 1);
         add_parse(phase, ENC_G2_COMPRESSED, 0, 1, 1);
         list.push_back(phase);
-        phase = make_phase(affine ? NoUnit : 2, RT_G1_SCREEN, n);
+        phase = make_phase((affine && !Cfg.has_g1) ? NoUnit : 2, RT_G1_SCREEN, n);
         add_parse(phase, agg ? ENC_PAIR_RECORD : key_enc, 0, n, 0);
         list.push_back(phase);
         phase = make_phase(1, RT_G2_DECOMP, 1);
         add_parse(phase, ENC_G2_COMPRESSED, 1, 1, 1);
         list.push_back(phase);
-        list.push_back(make_phase(1, RT_G2_SUBGROUP, 1));
+        phase = make_phase(1, RT_G2_SIG_PAIR, 1);
+        phase.pair = PAIR_SIG;
+        list.push_back(phase);
         if (agg) begin
-          phase = make_phase(3, RT_PAIR_MILLER, n + 1);
-          add_parse(phase, ENC_PAIR_RECORD, 1, n, 0);
-          list.push_back(phase);
+          // every key checked into pair 1 before pages are taken, then pair by pair
+          int key_unit = Cfg.has_g1 ? 2 : 1;
+          for (int i = 0; i < n; i++) begin
+            phase = make_phase(key_unit, RT_G1_PAIR_KEY, 1);
+            phase.pair = PAIR_FIRST_DATA;
+            add_parse(phase, ENC_PAIR_RECORD, 1, 1, 0);
+            phase.record = i;
+            list.push_back(phase);
+          end
+          if (n > 1) begin
+            phase = make_phase(NoUnit, RT_HASH_MAP, 0);
+            phase.pages = (n - 1 + 7) / 8;
+            list.push_back(phase);
+          end
+          for (int i = 0; i < n; i++) begin
+            phase = make_phase(key_unit, RT_G1_PAIR_KEY, 1);
+            phase.pair = i + 1;
+            add_parse(phase, ENC_PAIR_RECORD, 1, 1, 0);
+            phase.record = i;
+            list.push_back(phase);
+            phase = make_phase(0, RT_HASH_MAP, 1);
+            phase.xmd = 1;
+            phase.record = i;
+            list.push_back(phase);
+            phase = make_phase(1, RT_G2_CLEAR_PAIR, 1);
+            phase.pair = i + 1;
+            list.push_back(phase);
+          end
+          list.push_back(make_phase(3, RT_PAIR_MILLER, n + 1));
         end else begin
           phase = make_phase(2, RT_G1_AGGREGATE, n);
           add_parse(phase, key_enc, 1, n, 0);
           list.push_back(phase);
-          list.push_back(make_phase(2, RT_G1_AFFINE, 1));
+          phase = make_phase(2, RT_G1_AFFINE, 1);
+          phase.pair = PAIR_FIRST_DATA;
+          list.push_back(phase);
           phase = make_phase(0, RT_HASH_MAP, 1);
           phase.xmd = 1;
           list.push_back(phase);
-          list.push_back(make_phase(1, RT_G2_CLEAR_OUT, 1));
+          phase = make_phase(1, RT_G2_CLEAR_PAIR, 1);
+          phase.pair = PAIR_FIRST_DATA;
+          list.push_back(phase);
           list.push_back(make_phase(3, RT_PAIR_MILLER, 2));
         end
         list.push_back(make_phase(3, RT_PAIR_FINAL, 1));
@@ -260,27 +319,38 @@ module tb_hbv_jobs;
     if (list.size() != 0) list[list.size()-1].last = 1;
   endfunction
 
-  function automatic bit [3:0] kinds_of(ref_phase_t phase);
-    bit [3:0] kinds;
+  function automatic bit [NumKinds-1:0] kinds_of(ref_phase_t phase);
+    bit [NumKinds-1:0] kinds;
     kinds[KindRoutine] = (phase.unit != NoUnit);
     kinds[KindXmd] = phase.xmd;
     kinds[KindParse] = phase.parse;
     kinds[KindOut] = phase.out;
+    kinds[KindPages] = (phase.pages != 0);
     return kinds;
   endfunction
 
 
-  // Bytes a job may read: each encoding and record in both passes, and its messages.
+  // Bytes a job may read: each encoding and record in both passes, and its messages. VERIFY_AGG
+  // reads its records and keys a third time, to check every key before it takes pages.
   function automatic longint budget_of(hbv_desc_t d);
     longint key = (d.kfmt == KFMT_AFFINE_TRUSTED) ? 96 : 48;
     longint n = longint'(d.count);
     case (d.opcode)
       OPC_HASH_G2: return longint'(d.msg_len);
-      OPC_CHECK_G1: return 2 * key;
+      OPC_CHECK_G1: return 2 * 48;
       OPC_CHECK_G2: return 2 * 96;
       OPC_VERIFY_FAST: return 2 * (96 + n * key) + longint'(d.msg_len);
-      default: return 2 * (96 + n * (32 + key)) + n * MSG_MAX_BYTES;
+      default: return 2 * 96 + 3 * n * (32 + key) + n * MSG_MAX_BYTES;
     endcase
+  endfunction
+
+  // Message of pair record i of a job, as the parser model reports it.
+  function automatic logic [AXI_ADDR_W-1:0] record_addr(int id, int i);
+    return {32'h5000_0000 + 32'(id), 32'(i) << 12};
+  endfunction
+
+  function automatic logic [MSG_LEN_W-1:0] record_len(int id, int i);
+    return MSG_LEN_W'((id * 7 + i * 13) % (MSG_MAX_BYTES + 1));
   endfunction
 
   // JOB RECORDS
@@ -291,8 +361,8 @@ module tb_hbv_jobs;
     int          ctx;
     int          gen;
     int          phase;
-    bit [3:0]    accepted;
-    bit [3:0]    waiting;
+    bit [NumKinds-1:0] accepted;
+    bit [NumKinds-1:0] waiting;
     bit          committed;
     hbv_status_e status;
     longint      commit_cycle;
@@ -360,11 +430,13 @@ module tb_hbv_jobs;
     EV_PARSE_DONE,
     EV_PARSE_FAIL,
     EV_OUT_DONE,
+    EV_PAGE_GRANT,
+    EV_RECORD,
     EV_DMA_FAIL,
     EV_LEG_FAIL,
     EV_ABORT
   } event_kind_e;
-  localparam int NumEventKinds = 8;
+  localparam int NumEventKinds = 10;
 
   typedef struct {
     longint      due;
@@ -375,6 +447,8 @@ module tb_hbv_jobs;
     bit          err;
     logic [7:0]  tag;
     bit          unit_owned;  // dropped by a flush of its context
+    int          record;      // EV_RECORD only
+    int          job;
   } event_t;
 
   event_t queue[NumEventKinds][$];
@@ -444,6 +518,7 @@ module tb_hbv_jobs;
     bit          parse;
     bit          out;
     bit          out_err;
+    bit          pages;
     bit          dma_fail;
     hbv_status_e dma_status;
     bit          parse_fail;
@@ -462,6 +537,7 @@ module tb_hbv_jobs;
     ev.parse = 0;
     ev.out = 0;
     ev.out_err = 0;
+    ev.pages = 0;
     ev.dma_fail = 0;
     ev.dma_status = ST_OK;
     ev.parse_fail = 0;
@@ -474,7 +550,7 @@ module tb_hbv_jobs;
 
   // Returns whether an abort of this cycle matched the job before its point of no return.
   function automatic bit apply_events(int id, job_events_t ev);
-    bit [3:0] left;
+    bit [NumKinds-1:0] left;
     bit done;
     ref_phase_t phase;
     bit matched;
@@ -485,6 +561,7 @@ module tb_hbv_jobs;
     if (ev.xmd) left[KindXmd] = 0;
     if (ev.parse) left[KindParse] = 0;
     if (ev.out) left[KindOut] = 0;
+    if (ev.pages) left[KindPages] = 0;
     done = (jobs[id].accepted == kinds_of(phase)) && left == 0;
     matched = ev.abort && !jobs[id].no_return && !(done && phase.no_return);
 
@@ -582,6 +659,7 @@ module tb_hbv_jobs;
   int expect_log[$];
   bit desc_offered = 0;
   bit abort_pending[MaxJobs];
+  bit pages_held[MAX_CONTEXTS];
 
   function automatic int gen_of(int ctx);
     return int'(ctx_gen[ctx*GEN_W+:GEN_W]);
@@ -658,8 +736,8 @@ module tb_hbv_jobs;
           ref_phase_t phase = job_phases[id][jobs[id].phase];
           bit fail = chance(p_routine_fail);
           if (phase.unit != u || start[u].routine != phase.routine ||
-              int'(start[u].count) != phase.routine_count ||
-              start[u].kfmt_affine != (jobs[id].desc.kfmt == KFMT_AFFINE_TRUSTED))
+              int'(start[u].count) != phase.routine_count || int'(start[u].pair) != phase.pair ||
+              start[u].kfmt_affine != affine_keys(jobs[id].desc))
             error($sformatf(
                   "job %0d start %s to unit %0d, expected %s",
                   id,
@@ -683,7 +761,14 @@ module tb_hbv_jobs;
       int id = take_command(int'(xmd_start.ctx), int'(xmd_start.gen), KindXmd, "xmd start");
       if (id >= 0) begin
         hbv_desc_t d = jobs[id].desc;
-        if (xmd_start.msg_addr != d.msg_addr || xmd_start.msg_len != d.msg_len ||
+        ref_phase_t phase = job_phases[id][jobs[id].phase];
+        logic [AXI_ADDR_W-1:0] addr = d.msg_addr;
+        logic [MSG_LEN_W-1:0] len = d.msg_len;
+        if (phase.record >= 0) begin
+          addr = record_addr(id, phase.record);
+          len  = record_len(id, phase.record);
+        end
+        if (xmd_start.msg_addr != addr || xmd_start.msg_len != len ||
             xmd_start.dst_slot != d.dst_slot[2:0])
           error($sformatf("job %0d xmd start fields", id));
         if (!jobs[id].budget_seen) error($sformatf("job %0d xmd start before its budget", id));
@@ -704,11 +789,30 @@ module tb_hbv_jobs;
       int id = take_command(int'(parse_cmd.ctx), int'(parse_cmd.gen), KindParse, "parse command");
       if (id >= 0) begin
         ref_phase_t phase = job_phases[id][jobs[id].phase];
-        hbv_desc_t  d = jobs[id].desc;
+        hbv_desc_t d = jobs[id].desc;
+        logic [AXI_ADDR_W-1:0] addr = phase.parse_sig ? d.sig_addr : d.key_addr;
+        int delay = random_delay();
+        if (phase.record >= 0) addr = d.key_addr + AXI_ADDR_W'(32 * phase.record);
         if (parse_cmd.enc != phase.enc || parse_cmd.pass2 != phase.pass2 ||
             int'(parse_cmd.count) != phase.parse_count || parse_cmd.slot != 4'd8 ||
-            parse_cmd.addr != (phase.parse_sig ? d.sig_addr : d.key_addr))
+            parse_cmd.addr != addr)
           error($sformatf("job %0d parse command fields", id));
+        if (phase.record >= 0) begin
+          event_t e;
+          e = '{
+              due: cycle + longint'(delay - $urandom_range(delay < 3 ? delay : 3, 0)),
+              ctx: int'(parse_cmd.ctx),
+              gen: int'(parse_cmd.gen),
+              fail: 0,
+              status: ST_OK,
+              err: 0,
+              tag: 0,
+              unit_owned: 1,
+              record: phase.record,
+              job: id
+          };
+          queue[EV_RECORD].push_back(e);
+        end
         if (!jobs[id].budget_seen) error($sformatf("job %0d parse before its budget", id));
         hold(IdleParse, int'(parse_cmd.ctx));
         if (chance(p_report_fail)) begin
@@ -716,8 +820,7 @@ module tb_hbv_jobs;
                    parse_fails[$urandom_range(parse_fails.size()-1, 0)], 0, 0, random_delay());
           report_failures++;
         end else begin
-          schedule(EV_PARSE_DONE, int'(parse_cmd.ctx), int'(parse_cmd.gen), 0, ST_OK, 0, 0,
-                   random_delay());
+          schedule(EV_PARSE_DONE, int'(parse_cmd.ctx), int'(parse_cmd.gen), 0, ST_OK, 0, 0, delay);
         end
       end
     end
@@ -741,6 +844,21 @@ module tb_hbv_jobs;
       end
     end
 
+    // pool pages, held until the flush of the context
+    if (page_req_valid && page_req_ready) begin
+      int id = take_command(int'(page_req.ctx), int'(page_req.gen), KindPages, "page request");
+      if (id >= 0) begin
+        ref_phase_t phase = job_phases[id][jobs[id].phase];
+        if (int'(page_req.pages) != phase.pages)
+          error($sformatf("job %0d requests %0d pages, expected %0d", id, page_req.pages,
+                          phase.pages));
+        hold(IdleMap + 3, int'(page_req.ctx));
+        pages_held[page_req.ctx] = 1;
+        schedule(EV_PAGE_GRANT, int'(page_req.ctx), int'(page_req.gen), 0, ST_OK, 0, 0,
+                 random_delay());
+      end
+    end
+
     // budget
     if (budget_valid) begin
       int id = ctx_job[budget_ctx];
@@ -758,11 +876,20 @@ module tb_hbv_jobs;
   event_t driven[NumEventKinds];
   bit driven_valid[NumEventKinds];
 
+  // A parse command reports the message of its record before it completes.
+  function automatic bit record_pending(event_t e);
+    foreach (queue[EV_RECORD][i]) begin
+      if (queue[EV_RECORD][i].ctx == e.ctx && queue[EV_RECORD][i].gen == e.gen) return 1;
+    end
+    return 0;
+  endfunction
+
   task automatic drive_events();
     for (int k = 0; k < NumEventKinds; k++) begin
       int best = -1;
       driven_valid[k] = 0;
       for (int i = 0; i < queue[k].size(); i++) begin
+        if (k == EV_PARSE_DONE && record_pending(queue[k][i])) continue;
         if (queue[k][i].due <= cycle && (best < 0 || queue[k][i].due < queue[k][best].due))
           best = i;
       end
@@ -810,6 +937,18 @@ module tb_hbv_jobs;
         gen: GEN_W'(driven[EV_LEG_FAIL].gen),
         status: driven[EV_LEG_FAIL].status
     };
+    record_msg_valid = driven_valid[EV_RECORD];
+    record_msg = '{
+        ctx: CTX_W'(driven[EV_RECORD].ctx),
+        gen: GEN_W'(driven[EV_RECORD].gen),
+        msg_addr: record_addr(driven[EV_RECORD].job, driven[EV_RECORD].record),
+        msg_len: record_len(driven[EV_RECORD].job, driven[EV_RECORD].record)
+    };
+    page_grant_valid = driven_valid[EV_PAGE_GRANT];
+    page_grant = '{
+        ctx: CTX_W'(driven[EV_PAGE_GRANT].ctx),
+        gen: GEN_W'(driven[EV_PAGE_GRANT].gen)
+    };
     abort_valid = driven_valid[EV_ABORT];
     abort_tag = driven[EV_ABORT].tag;
   endtask
@@ -826,7 +965,7 @@ module tb_hbv_jobs;
       ev[c].barrier_fail = driven[EV_BARRIER].fail;
       ev[c].barrier_status = driven[EV_BARRIER].status;
       for (int u = 0; u < NumUnits; u++) begin
-        if (active[IdleMap+u][c]) release_after(IdleMap + u, c, 0);
+        if (active[IdleMap+u][c] && !(u == 3 && pages_held[c])) release_after(IdleMap + u, c, 0);
       end
     end
     if (driven_valid[EV_XMD_DONE]) release_after(IdleXmd, driven[EV_XMD_DONE].ctx, 0);
@@ -848,6 +987,9 @@ module tb_hbv_jobs;
         ev[c].out = 1;
         ev[c].out_err = driven[EV_OUT_DONE].err;
       end
+      if (driven_valid[EV_PAGE_GRANT] && driven[EV_PAGE_GRANT].ctx == c &&
+          driven[EV_PAGE_GRANT].gen == jobs[id].gen)
+        ev[c].pages = 1;
       if (driven_valid[EV_DMA_FAIL] && driven[EV_DMA_FAIL].ctx == c &&
           driven[EV_DMA_FAIL].gen == jobs[id].gen) begin
         ev[c].dma_fail   = 1;
@@ -906,6 +1048,7 @@ module tb_hbv_jobs;
           if (queue[k][i].unit_owned && queue[k][i].ctx == c) queue[k].delete(i);
         end
       end
+      pages_held[c] = 0;
       for (int v = 0; v < IdleVectors; v++) release_after(v, c, $urandom_range(idle_lag_max, 0));
     end
   endtask
@@ -996,7 +1139,9 @@ module tb_hbv_jobs;
             status: ST_NOT_IN_SUBGROUP,
             err: 0,
             tag: 0,
-            unit_owned: 0
+            unit_owned: 0,
+            record: 0,
+            job: id
         };
         queue[EV_DMA_FAIL].push_back(e);
         late_reports++;
@@ -1048,6 +1193,7 @@ module tb_hbv_jobs;
       xmd_start_ready = ($urandom_range(99, 0) < p_start_ready);
       parse_cmd_ready = ($urandom_range(99, 0) < p_start_ready);
       out_ready = ($urandom_range(99, 0) < p_start_ready);
+      page_req_ready = ($urandom_range(99, 0) < p_start_ready);
       cpl_ready = !hold_completions && ($urandom_range(99, 0) < p_cpl_ready);
       offer_descriptor();
       #1;
@@ -1324,6 +1470,13 @@ module tb_hbv_jobs;
     finish_test("full completion ring");
   endtask
 
+  int oldest = 0;
+
+  function automatic int oldest_open();
+    while (oldest < submitted && jobs[oldest].completions != 0) oldest++;
+    return oldest;
+  endfunction
+
   task automatic test_random(int count);
     defaults();
     p_start_ready = 60;
@@ -1346,7 +1499,8 @@ module tb_hbv_jobs;
         repeat (400) step();
         hold_completions = 0;
       end
-      while (submit_queue.size() > 20) step();
+      // A long VERIFY_AGG must not see its ring index reused by later descriptors.
+      while (submit_queue.size() > 20 || submitted - oldest_open() > 240) step();
     end
     wait_all(1000000);
     finish_test("random");
@@ -1356,6 +1510,7 @@ module tb_hbv_jobs;
     for (int c = 0; c < MAX_CONTEXTS; c++) begin
       ctx_job[c]  = -1;
       gen_seen[c] = '0;
+      pages_held[c] = 0;
     end
     active = '0;
     idle = '1;
@@ -1383,6 +1538,11 @@ module tb_hbv_jobs;
     out_ready = 0;
     out_done_valid = 0;
     out_done = '0;
+    page_req_ready = 0;
+    record_msg_valid = 0;
+    record_msg = '0;
+    page_grant_valid = 0;
+    page_grant = '0;
     const_locked = 1;
     dst_committed = 8'b1011_0111;
     dst_valid = dst_committed;

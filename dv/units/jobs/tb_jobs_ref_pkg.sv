@@ -13,11 +13,11 @@ package tb_jobs_ref_pkg;
     case (d.opcode)
       OPC_HASH_G2, OPC_CHECK_G2: known = 1;
       OPC_VERIFY_FAST: known = cfg.has_pairing && cfg.has_g1;
-      OPC_VERIFY_AGG: known = cfg.has_pairing && cfg.has_g1;
+      OPC_VERIFY_AGG: known = cfg.has_pairing && (cfg.has_g1 || d.kfmt == KFMT_AFFINE_TRUSTED);
       OPC_CHECK_G1: known = cfg.has_g1;
       default: known = 0;
     endcase
-    keys = d.opcode inside {OPC_VERIFY_FAST, OPC_VERIFY_AGG, OPC_CHECK_G1};
+    keys = d.opcode inside {OPC_VERIFY_FAST, OPC_VERIFY_AGG};
     counted = d.opcode inside {OPC_VERIFY_FAST, OPC_VERIFY_AGG};
     message = d.opcode inside {OPC_HASH_G2, OPC_VERIFY_FAST};
     hashing = d.opcode inside {OPC_HASH_G2, OPC_VERIFY_FAST, OPC_VERIFY_AGG};
