@@ -301,10 +301,11 @@ coordinates from slot 8 up, wrapping from 15 back to 8. A G1 affine key takes x
 then y, and a G2 x coordinate takes x.c0 then x.c1. Every slot of a point
 carries its sign and infinity bits. A LOAD clears its slot's valid bit.
 
-The read budget of a job is its message length for HASH_G2, twice the key size
-for CHECK_G1, 192 bytes for CHECK_G2, 192 bytes plus twice the key table plus
-the message for VERIFY_FAST, and 192 bytes plus n times (64 bytes, twice the
-key size and 4096 bytes) for VERIFY_AGG.
+The read budget of a job is its message length for HASH_G2, 96 bytes for
+CHECK_G1 (two readings of a 48-byte key whatever kfmt says), 192 bytes for
+CHECK_G2, 192 bytes plus twice the key table plus the message for VERIFY_FAST,
+and 192 bytes plus n times (96 bytes, three times the key size and 4096 bytes)
+for VERIFY_AGG, whose records and keys are read three times.
 
 ``hbv_xmd`` runs expand_message_xmd over SHA-256 with four streams through a
 round pipeline four deep, one round per cycle in total. The zero-pad block
@@ -324,13 +325,19 @@ Phases
    * - CHECK_G1, CHECK_G2
      - first pass with screen, decompression, subgroup check
    * - VERIFY_FAST
-     - first pass of the signature and every key, signature decompression and
-       subgroup check, keys into the aggregate, affine conversion, hash,
-       pairing of 2 pairs, final exponentiation, test
+     - first pass of the signature and every key (compressed keys screened for
+       squareness, trusted keys checked on the curve), signature decompression,
+       subgroup check and (−g1, signature) stored as pair 0, keys into the
+       aggregate, affine conversion stored as P of pair 1, hash, cofactor
+       clearing stored as Q of pair 1, pairing of 2 pairs, final
+       exponentiation, test
    * - VERIFY_AGG
-     - first pass of the signature, records, keys and lengths, signature,
-       every key decompressed and subgroup-checked, pages taken, per pair key,
-       hash and pair store, multi-pairing, final exponentiation, test
+     - first pass of the signature and of every record with its key and
+       length, signature into pair 0 as for VERIFY_FAST, every key checked
+       (decompression and subgroup check, or the curve for trusted keys),
+       pages taken, then per record its key stored as P and its message hashed
+       and stored as Q of pair i + 1, multi-pairing of n + 1 pairs, final
+       exponentiation, test
 
 A malformed job therefore costs almost no multiplier slots. A VERIFY_AGG checks
 every key before it takes pair-pool pages or hashes any message.

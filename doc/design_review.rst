@@ -213,3 +213,103 @@ Second review
        bound.
      - ``test-sched`` held Fp and Fp2 additions against a full multiply lane,
        and the bound assertion (114 cycles).
+
+Review of the pair store, the pool and the verify phases
+--------------------------------------------------------
+
+The pair numbering, the pool pages and the phases of both verify commands were
+reviewed in the same way before their RTL was merged, by a reader who had only
+the requirements, the plan and the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 7 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - The change listed no signature phases for VERIFY_AGG, so its Miller
+       loop would read a pair 0 left by the context's previous VERIFY_FAST and
+       a forged signature could pass.
+     - high
+     - VERIFY_AGG decompresses and subgroup-checks its signature and stores
+       (−g1, signature) as pair 0 before any key is checked, as VERIFY_FAST
+       does.
+     - ``test-jobs`` (phase reference). Top-level VERIFY_AGG after VERIFY_FAST
+       in one context not yet run.
+   * - P2
+     - A page request still on its way to the allocator when its job ends
+       could be granted to the dead job and hold the pool.
+     - high
+     - The job table holds a context's flush while a command of it, the page
+       request included, waits in its output register. The request therefore
+       reaches the allocator before the flush, which withdraws it, and a
+       flush beats a grant of its own context in the same cycle.
+     - ``test-pages`` (flush of a waiting head and of a waiting request behind
+       it, flush against grant). Top-level abort sweep not yet written.
+   * - P3
+     - One ABORT of 16 jobs with one tag ends 16 page holders at once, and a
+       flush port of one context per cycle could lose 15 releases.
+     - medium
+     - The job table queues flushes and sends one context per cycle, so every
+       ended job is flushed, one cycle apart.
+     - Not yet written (no test aborts many page holders at once).
+   * - P4
+     - VERIFY_AGG reads every record and key three times (first pass, the key
+       check before pages, the per-pair pass), but its byte budget allowed two
+       readings, so a valid job with long messages failed BAD_LENGTH.
+     - medium
+     - The VERIFY_AGG budget counts three readings of each record and key, and
+       the specification says a job may read its inputs up to three times.
+     - ``test-jobs`` (budget reference).
+   * - P5
+     - With two faulty inputs, the status depended on memory timing (a
+       squareness failure of key 0 against a flag fault in key 1).
+     - medium
+     - The specification says that a job whose inputs hold more than one fault
+       may complete with the status of any of them. The model and the directed
+       cases keep one fault per job.
+     - Directed cases of the model (one fault each).
+   * - P6
+     - A key rewritten by the host to the infinity encoding between the two
+       readings got NOT_IN_SUBGROUP, a status of neither reading, because the
+       second LOAD of a compressed G1 key sees only its sign.
+     - medium
+     - The parser fails the job with INFINITY on an infinity encoding of any
+       input, in both readings. The G1 screen also fails it, and the second
+       pass reads only the sign.
+     - ``test-parse`` (infinity of every encoding in both passes),
+       ``test-g1``. A host rewrite between the readings is not tested.
+   * - P7
+     - For an AFFINE_TRUSTED key with only I set, INFINITY and NOT_ON_CURVE
+       were both possible.
+     - low
+     - The specification decides infinity from the encoding's bytes before any
+       field check, for every input.
+     - ``test-parse``.
+   * - P8
+     - The build without G1 ran VERIFY_AGG with trusted keys, against the
+       specification, which said that build lacked VERIFY_AGG.
+     - medium
+     - The specification now states the new rule. Trusted keys are never
+       subgroup-checked in any build, and the G2 unit checks them on the curve
+       and stores them in the build without G1.
+     - ``test-jobs`` (reduced builds), ``test-map`` (trusted key on G2).
+       Top-level test of that build is outside CI.
+   * - P9
+     - An off-curve trusted key in record 126 of a VERIFY_AGG was found only in
+       pass 2, far beyond the 60,000-cycle NOT_ON_CURVE target.
+     - medium
+     - The first-pass G1 screen checks trusted keys on the curve and fails at
+       the first bad key.
+     - ``test-g1`` (affine screen, off-curve key first and last of 128).
+   * - P10
+     - The phase budgets left out the key aggregation and the aggregate's
+       inversion, and the signature square root was too low.
+     - low
+     - The figures were recounted. VERIFY_FAST with 64 trusted keys stays
+       within 300,000 cycles by the estimate.
+     - VERIFY_FAST figure of the top-level testbench.

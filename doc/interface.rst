@@ -574,7 +574,9 @@ Ordering rules
 * The completion tail and the completion interrupt move only after the
   completion's own write response.
 * Host memory read by a job may be read twice (once to check the encodings and
-  once for the field work). A host that changes it while the job runs gets a
-  status for one of the two readings.
+  once for the field work), and the pair records and keys of a VERIFY_AGG three
+  times (a third time to check every key before the job takes pool pages). A
+  host that changes it while the job runs gets a status for one of the
+  readings.
 * Unlock against admission, DST commit against jobs, and abort against commit
   resolve as stated in their sections.
