@@ -9,9 +9,9 @@ from hbv_model import corners as cn  # noqa: E402
 from hbv_model import encoding as enc  # noqa: E402
 from hbv_model import field as fd  # noqa: E402
 from hbv_model import txn  # noqa: E402
-from hbv_model.curve import E2  # noqa: E402
+from hbv_model.curve import E2, G1, G1_GEN  # noqa: E402
 from hbv_model.encoding import Status  # noqa: E402
-from hbv_model.field import P  # noqa: E402
+from hbv_model.field import P, R_ORDER  # noqa: E402
 
 FILLER_OPCODE = 0x00
 
@@ -81,6 +81,25 @@ def no_pairing_cases(cases):
     cases.close(*cases.hash_job("hash"))
     cases.close(cases.verify_fast("fast", [cases.secret()]), Status.INVALID)
     cases.close(cases.verify_agg("agg", 1), Status.INVALID)
+    build_check_cases(cases)
+
+
+def build_check_cases(cases):
+    case = cases.new("check_g1", txn.OPC_CHECK_G1)
+    case.desc.key_addr = case.put(cs.KEY_OFFSET, enc.g1_compress(G1.mul(G1_GEN, cases.secret())))
+    cases.close(case)
+    case = cases.new("check_g2", txn.OPC_CHECK_G2)
+    case.desc.sig_addr = case.put(cs.SIG_OFFSET, cases.valid_signature())
+    cases.close(case)
+
+
+def no_g1_cases(cases):
+    cases.close(*cases.hash_job("hash"))
+    build_check_cases(cases)
+    cases.close(cases.verify_fast("fast", [cases.secret()]))
+    cases.close(cases.verify_fast("fast_affine", [cases.secret()], kfmt=txn.KFMT_AFFINE_TRUSTED))
+    cases.close(cases.verify_agg("agg", 2))
+    cases.close(cases.verify_agg("agg_affine", 2, kfmt=txn.KFMT_AFFINE_TRUSTED))
 
 
 def g2_point_real_y(rng):
@@ -98,55 +117,147 @@ def g2_point_real_y(rng):
             return point
 
 
+# Byte of the encoding, counted from its start, that decides a rejection, for the latency figures
+OFFENDING = {}
+
+
+def encoding_cases(cases, group):
+    """CHECK_G1 or CHECK_G2 cases, named with the group's prefix."""
+    rng = cases.rng
+    g2 = group == "g2"
+    size = txn.G2_COMPRESSED_BYTES if g2 else txn.G1_COMPRESSED_BYTES
+    coordinates = size // 48
+    opcode = txn.OPC_CHECK_G2 if g2 else txn.OPC_CHECK_G1
+    offset = cs.SIG_OFFSET if g2 else cs.KEY_OFFSET
+    curve = E2 if g2 else G1
+    compress = enc.g2_compress if g2 else enc.g1_compress
+    infinity = cn.INFINITY_G2 if g2 else cn.INFINITY_G1
+
+    def put_encoding(case, data):
+        addr = case.put(offset, data)
+        if g2:
+            case.desc.sig_addr = addr
+        else:
+            case.desc.key_addr = addr
+        return addr
+
+    def check(name, data, expected=None, offending=None, kfmt=0):
+        case = cases.new(f"{group}_{name}", opcode, kfmt=kfmt)
+        put_encoding(case, data)
+        if offending is not None:
+            OFFENDING[case.name] = offending
+        return cases.close(case, expected)
+
+    def valid_point():
+        if g2:
+            return enc.decode_g2_signature(cases.valid_signature())
+        return G1.mul(G1_GEN, cases.secret())
+
+    def off_curve_x():
+        if g2:
+            x = cn.g2_x_off_curve(rng)
+            return [x[1], x[0]]
+        return [cn.g1_x_off_curve(rng)]
+
+    def outside_subgroup():
+        return cn.g2_outside_subgroup(rng) if g2 else cn.g1_outside_subgroup(rng)
+
+    # valid points, both signs
+    for k in range(2):
+        point = valid_point()
+        check(f"valid_{k}", compress(point), Status.OK)
+        check(f"valid_{k}_negated", compress(curve.neg(point)), Status.OK)
+    if g2:
+        point = g2_point_real_y(rng)
+        check("y_c1_zero", compress(point))
+        check("y_c1_zero_negated", compress(E2.neg(point)))
+
+    # every flag combination on a valid x and on a zero x
+    valid = compress(valid_point())
+    for flags in range(8):
+        bits = (enc.FLAG_C if flags & 4 else 0) | (enc.FLAG_I if flags & 2 else 0) | (enc.FLAG_S if flags & 1 else 0)
+        label = f"c{flags >> 2 & 1}_i{flags >> 1 & 1}_s{flags & 1}"
+        case = check(f"flags_{label}_valid_x", cn.with_flags(valid, bits, enc.FLAG_MASK & ~bits))
+        if case.outcome.status == Status.BAD_FLAGS:
+            OFFENDING[case.name] = 0
+        case = check(f"flags_{label}_zero_x", cn.with_flags(bytes(size), bits))
+        if case.outcome.status == Status.BAD_FLAGS:
+            OFFENDING[case.name] = 0
+
+    # infinity with one more bit set, in every beat and every coordinate
+    positions = sorted({(0, 0x10), (0, 0x01), (15, 0x80), (16, 0x01), (31, 0x40), (32, 0x02), (47, 0x01)}
+                       | ({(48, 0x80), (63, 0x01), (64, 0x20), (79, 0x04), (95, 0x01)} if g2 else set()))
+    for byte, bit in positions:
+        data = bytearray(infinity)
+        data[byte] |= bit
+        check(f"infinity_byte_{byte}_bit_{bit:02x}", bytes(data), Status.BAD_FLAGS, byte)
+
+    # coordinate range, each coordinate in the order written
+    labels = ("x_c1", "x_c0") if g2 else ("x",)
+    for k in range(coordinates):
+        last = 48 * k + 47
+        for label, value in (("p", P), ("p_plus_1", P + 1)):
+            words = [5] * coordinates
+            words[k] = value
+            check(f"{labels[k]}_equal_{label}", cn.raw_x_encoding(words, enc.FLAG_C), Status.X_OUT_OF_RANGE, last)
+        words = [5] * coordinates
+        words[k] = (1 << 381) - 1
+        check(f"{labels[k]}_all_ones", cn.raw_x_encoding(words, enc.FLAG_C | enc.FLAG_S), Status.X_OUT_OF_RANGE,
+              48 * k)
+    check("x_p_minus_1", cn.raw_x_encoding([P - 1] * coordinates, enc.FLAG_C))
+
+    # curve and subgroup
+    for k in range(2):
+        check(f"not_on_curve_{k}", cn.raw_x_encoding(off_curve_x(), enc.FLAG_C | (enc.FLAG_S if k else 0)),
+              Status.NOT_ON_CURVE, size - 1)
+    check("x_zero", cn.raw_x_encoding([0] * coordinates, enc.FLAG_C))
+    for k in range(2):
+        point = outside_subgroup()
+        check(f"outside_subgroup_{k}", compress(point), Status.NOT_IN_SUBGROUP)
+        check(f"outside_subgroup_{k}_negated", compress(curve.neg(point)), Status.NOT_IN_SUBGROUP)
+    small = cn.g2_of_order(13, rng) if g2 else cn.G1_ORDER3
+    name = "order_13" if g2 else "x_zero_order_3"
+    check(name, compress(small), Status.NOT_IN_SUBGROUP)
+    check(f"{name}_negated", compress(curve.neg(small)), Status.NOT_IN_SUBGROUP)
+    check("infinity", infinity, Status.INFINITY)
+
+    # bus error on each beat of the encoding
+    for beat in range(size // txn.BEAT_BYTES):
+        case = cases.new(f"{group}_read_error_beat_{beat}", opcode)
+        addr = put_encoding(case, compress(valid_point()))
+        case.memory.read_errors.append((addr + txn.BEAT_BYTES * beat, txn.BEAT_BYTES))
+        cases.close(case, Status.BUS_ERROR)
+
+    # a key is 48 bytes whatever kfmt says, so the beat after it is never read
+    if not g2:
+        for kfmt in (1, 2, 0xFF):
+            case = cases.new(f"g1_kfmt_{kfmt}", opcode, kfmt=kfmt)
+            addr = put_encoding(case, compress(valid_point()) + bytes(range(1, 49)))
+            case.memory.read_errors.append((addr + 48, 48))
+            cases.close(case, Status.OK)
+
+    # abort targets, a latency trio and the jobs that keep the engine busy
+    for phase in ("queued", "read", "field", "late_field", "neighbour", "done"):
+        check(f"abort_{phase}", compress(valid_point()), Status.OK)
+    for load in ("idle", "busy"):
+        check(f"latency_bad_flags_{load}", cn.with_flags(valid, 0, enc.FLAG_C), Status.BAD_FLAGS, 0)
+        words = [5] * coordinates
+        words[-1] = P
+        check(f"latency_x_range_{load}", cn.raw_x_encoding(words, enc.FLAG_C), Status.X_OUT_OF_RANGE, size - 1)
+        check(f"latency_not_on_curve_{load}", cn.raw_x_encoding(off_curve_x(), enc.FLAG_C), Status.NOT_ON_CURVE,
+              size - 1)
+    for k in range(15):
+        cases.close(*cases.hash_job(f"busy_hash_{k}"))
+
+
 def check_g2_cases(cases):
+    encoding_cases(cases, "g2")
     rng = cases.rng
 
     def check(name, data, expected=None):
         case = cases.new(name, txn.OPC_CHECK_G2)
         case.desc.sig_addr = case.put(cs.SIG_OFFSET, data)
         cases.close(case, expected)
-
-    # valid signatures, both signs
-    for k in range(3):
-        point = enc.decode_g2_signature(cases.valid_signature())
-        check(f"g2_valid_{k}", enc.g2_compress(point), Status.OK)
-        check(f"g2_valid_{k}_negated", enc.g2_compress(E2.neg(point)), Status.OK)
-
-    # y.c1 = 0, so the sign comes from y.c0
-    point = g2_point_real_y(rng)
-    check("g2_y_c1_zero", enc.g2_compress(point))
-    check("g2_y_c1_zero_negated", enc.g2_compress(E2.neg(point)))
-
-    # flags
-    valid = cases.valid_signature()
-    check("g2_infinity", cn.INFINITY_G2, Status.INFINITY)
-    check("g2_infinity_sign_set", cn.with_flags(cn.INFINITY_G2, enc.FLAG_S), Status.BAD_FLAGS)
-    check("g2_infinity_x_c1_bit", cn.with_flags(cn.INFINITY_G2, 0x10), Status.BAD_FLAGS)
-    check("g2_infinity_x_c0_first_bit", cn.INFINITY_G2[:48] + b"\x80" + bytes(47), Status.BAD_FLAGS)
-    check("g2_infinity_last_bit", cn.INFINITY_G2[:95] + b"\x01", Status.BAD_FLAGS)
-    check("g2_infinity_compression_clear", cn.with_flags(cn.INFINITY_G2, 0, enc.FLAG_C), Status.BAD_FLAGS)
-    check("g2_compression_clear", cn.with_flags(valid, 0, enc.FLAG_C), Status.BAD_FLAGS)
-    check("g2_compression_clear_sign_set", cn.with_flags(valid, enc.FLAG_S, enc.FLAG_C), Status.BAD_FLAGS)
-
-    # coordinate range
-    check("g2_x_c1_equal_p", cn.raw_x_encoding([P, 5], enc.FLAG_C), Status.X_OUT_OF_RANGE)
-    check("g2_x_c0_equal_p", cn.raw_x_encoding([5, P], enc.FLAG_C), Status.X_OUT_OF_RANGE)
-    check("g2_x_c1_all_ones", cn.raw_x_encoding([(1 << 381) - 1, 5], enc.FLAG_C | enc.FLAG_S),
-          Status.X_OUT_OF_RANGE)
-    check("g2_x_c0_p_plus_1", cn.raw_x_encoding([5, P + 1], enc.FLAG_C), Status.X_OUT_OF_RANGE)
-    check("g2_x_p_minus_1", cn.raw_x_encoding([P - 1, P - 1], enc.FLAG_C))
-
-    # curve and subgroup
-    for k in range(2):
-        x = cn.g2_x_off_curve(rng)
-        check(f"g2_not_on_curve_{k}", cn.raw_x_encoding([x[1], x[0]], enc.FLAG_C), Status.NOT_ON_CURVE)
-    check("g2_x_zero", cn.raw_x_encoding([0, 0], enc.FLAG_C))
-    point = cn.g2_outside_subgroup(rng)
-    check("g2_outside_subgroup", enc.g2_compress(point), Status.NOT_IN_SUBGROUP)
-    check("g2_outside_subgroup_negated", enc.g2_compress(E2.neg(point)), Status.NOT_IN_SUBGROUP)
-    point = cn.g2_of_order(13, rng)
-    check("g2_order_13", enc.g2_compress(point), Status.NOT_IN_SUBGROUP)
-    check("g2_order_13_negated", enc.g2_compress(E2.neg(point)), Status.NOT_IN_SUBGROUP)
 
     # jobs for the mix with HASH_G2
     for k in range(4):
@@ -158,6 +269,270 @@ def check_g2_cases(cases):
     check("mix_g2_infinity", cn.INFINITY_G2, Status.INFINITY)
     for k in range(4):
         cases.close(*cases.hash_job(f"mix_hash_{k}"))
+
+
+def check_g1_cases(cases):
+    encoding_cases(cases, "g1")
+
+
+def reset_cases(cases):
+    rng = cases.rng
+
+    def check_g2(name, data):
+        case = cases.new(name, txn.OPC_CHECK_G2)
+        case.desc.sig_addr = case.put(cs.SIG_OFFSET, data)
+        cases.close(case)
+
+    # traffic cut by the reset: long message reads and quick completions
+    for k in range(6):
+        cases.close(*cases.hash_job(f"before_long_{k}", msg_len=4096))
+    for k in range(10):
+        check_g2(f"before_reject_{k}", cn.with_flags(cases.valid_signature(), 0, enc.FLAG_C))
+    for k in range(4):
+        cases.close(*cases.hash_job(f"before_hash_{k}"))
+
+    # jobs after the reset, some at the ring entries and addresses of the jobs before it
+    for k in range(4):
+        cases.close(*cases.hash_job(f"after_hash_{k}", msg_len=rng.choice((0, 32, 100))))
+    check_g2("after_g2_valid", cases.valid_signature())
+    x = cn.g2_x_off_curve(rng)
+    check_g2("after_g2_not_on_curve", cn.raw_x_encoding([x[1], x[0]], enc.FLAG_C))
+    check_g2("after_g2_bad_flags", cn.with_flags(cases.valid_signature(), 0, enc.FLAG_C))
+    case = cases.new("after_g1_valid", txn.OPC_CHECK_G1)
+    case.desc.key_addr = case.put(cs.KEY_OFFSET, enc.g1_compress(G1.mul(G1_GEN, cases.secret())))
+    cases.close(case)
+    cases.close(cases.new("after_opcode_00", 0x00), Status.INVALID)
+    cases.close(*cases.hash_job("after_bad_dst", dst_slot=cs.DST_UNCOMMITTED, expected=Status.BAD_DST))
+    case, _ = cases.hash_job("after_msg_read_error", msg_len=64)
+    case.memory.read_errors.append((case.desc.msg_addr + 48, 16))
+    cases.close(case, Status.BUS_ERROR)
+
+    # the first fetch after each reset, before the constants are loaded again
+    check_g2("first_after_block_reset", cases.valid_signature())
+    check_g2("first_after_fabric_reset", cases.valid_signature())
+
+
+def verify_cases(cases):
+    rng = cases.rng
+    ok = Status.OK
+    fast = txn.OPC_VERIFY_FAST
+    secrets = [cases.secret() for _ in range(64)]
+    key = G1.mul(G1_GEN, secrets[0])
+    signature = cases.valid_signature()
+    affine_key = enc.g1_uncompressed(key)
+    x = cn.g2_x_off_curve(rng)
+    sig_off_curve = cn.raw_x_encoding([x[1], x[0]], enc.FLAG_C)
+    key_off_curve = cn.raw_x_encoding([cn.g1_x_off_curve(rng)], enc.FLAG_C)
+
+    def verify(name, opcode, expected, **options):
+        if opcode == fast:
+            case = cases.verify_fast(f"fast_{name}", options.pop("secrets", secrets[:4]), **options)
+        else:
+            case = cases.verify_agg(f"agg_{name}", options.pop("count", 4), **options)
+        return case, expected
+
+    def wrong_message(case):
+        """The message in memory differs from the signed one in its last byte."""
+        if case.desc.opcode == fast:
+            addr = case.desc.msg_addr + case.desc.msg_len - 1
+        else:
+            addr = case.base + cs.PAIR_MSG_OFFSET + 31
+        case.memory.write(addr, bytes([case.memory.read(addr, 1)[0] ^ 1]))
+
+    for opcode in (fast, txn.OPC_VERIFY_AGG):
+        key_field = "key_override"
+        rows = [
+            verify("ok", opcode, ok),
+            verify("ok_affine", opcode, ok, kfmt=txn.KFMT_AFFINE_TRUSTED),
+            verify("wrong_signature", opcode, Status.INVALID, sig_override=signature),
+            verify("sig_bad_flags", opcode, Status.BAD_FLAGS, sig_override=cn.with_flags(signature, 0, enc.FLAG_C)),
+            verify("sig_infinity_nonzero_bit", opcode, Status.BAD_FLAGS,
+                   sig_override=cn.INFINITY_G2[:95] + b"\x01"),
+            verify("sig_x_equal_p", opcode, Status.X_OUT_OF_RANGE, sig_override=cn.raw_x_encoding([P, 0], enc.FLAG_C)),
+            verify("sig_not_on_curve", opcode, Status.NOT_ON_CURVE, sig_override=sig_off_curve),
+            verify("sig_order_13", opcode, Status.NOT_IN_SUBGROUP,
+                   sig_override=enc.g2_compress(cn.g2_of_order(13, rng))),
+            verify("sig_outside_subgroup", opcode, Status.NOT_IN_SUBGROUP,
+                   sig_override=enc.g2_compress(cn.g2_outside_subgroup(rng))),
+            verify("sig_infinity", opcode, Status.INFINITY, sig_override=cn.INFINITY_G2),
+            verify("key_bad_flags", opcode, Status.BAD_FLAGS,
+                   **{key_field: {1: cn.with_flags(enc.g1_compress(key), 0, enc.FLAG_C)}}),
+            verify("key_infinity_nonzero_bit", opcode, Status.BAD_FLAGS,
+                   **{key_field: {1: cn.INFINITY_G1[:47] + b"\x01"}}),
+            verify("key_x_equal_p", opcode, Status.X_OUT_OF_RANGE,
+                   **{key_field: {2: cn.raw_x_encoding([P], enc.FLAG_C)}}),
+            verify("key_not_on_curve", opcode, Status.NOT_ON_CURVE, **{key_field: {0: key_off_curve}}),
+            verify("affine_key_not_on_curve", opcode, Status.NOT_ON_CURVE, kfmt=txn.KFMT_AFFINE_TRUSTED,
+                   **{key_field: {3: affine_key[:95] + bytes([affine_key[95] ^ 1])}}),
+            verify("affine_key_c_set", opcode, Status.BAD_FLAGS, kfmt=txn.KFMT_AFFINE_TRUSTED,
+                   **{key_field: {0: cn.with_flags(affine_key, enc.FLAG_C)}}),
+            verify("key_order_3", opcode, Status.NOT_IN_SUBGROUP,
+                   **{key_field: {3: enc.g1_compress(cn.G1_ORDER3)}}),
+            verify("key_outside_subgroup", opcode, Status.NOT_IN_SUBGROUP,
+                   **{key_field: {2: enc.g1_compress(cn.g1_outside_subgroup(rng))}}),
+            verify("key_infinity", opcode, Status.INFINITY, **{key_field: {1: cn.INFINITY_G1}}),
+            verify("bad_dst", opcode, Status.BAD_DST),
+            verify("dst_slot_9", opcode, Status.BAD_DST),
+            verify("kfmt_2", opcode, Status.INVALID),
+            verify("count_0", opcode, Status.INVALID),
+            verify("count_above_limit", opcode, Status.INVALID),
+            verify("sig_read_error", opcode, Status.BUS_ERROR),
+            verify("key_read_error", opcode, Status.BUS_ERROR),
+            verify("msg_read_error", opcode, Status.BUS_ERROR),
+            verify("wrong_message", opcode, Status.INVALID),
+            verify("abort", opcode, ok),
+        ]
+        for case, expected in rows:
+            name = case.name.split("_", 1)[1]
+            if name == "bad_dst":
+                case.desc.dst_slot = cs.DST_UNCOMMITTED
+            elif name == "dst_slot_9":
+                case.desc.dst_slot = 9
+            elif name == "kfmt_2":
+                case.desc.kfmt = 2
+            elif name == "count_0":
+                case.desc.count = 0
+            elif name == "count_above_limit":
+                case.desc.count = txn.MAX_KEYS + 1 if opcode == fast else txn.MAX_PAIRS + 1
+            elif name == "sig_read_error":
+                case.memory.read_errors.append((case.desc.sig_addr + 80, 16))
+            elif name == "key_read_error":
+                size = txn.G1_COMPRESSED_BYTES
+                key_addr = case.desc.key_addr if opcode == fast else case.base + cs.KEY_OFFSET
+                case.memory.read_errors.append((key_addr + size, 16))
+            elif name == "msg_read_error":
+                msg_addr = case.desc.msg_addr if opcode == fast else case.base + cs.PAIR_MSG_OFFSET
+                case.memory.read_errors.append((msg_addr, 16))
+            elif name == "wrong_message":
+                wrong_message(case)
+            cases.close(case, expected)
+
+    # VERIFY_FAST only
+    cases.close(cases.verify_fast("fast_64_affine_keys", secrets, kfmt=txn.KFMT_AFFINE_TRUSTED), ok)
+    cases.close(cases.verify_fast("fast_one_key_128_times", [secrets[0]] * 128), ok)
+    s = secrets[1]
+    cases.close(cases.verify_fast("fast_keys_sum_to_infinity", [s, R_ORDER - s]), Status.INFINITY)
+    cases.close(cases.verify_fast("fast_keys_sum_to_infinity_affine", [s, secrets[2], R_ORDER - s - secrets[2]],
+                                  kfmt=txn.KFMT_AFFINE_TRUSTED), Status.INFINITY)
+    cases.close(cases.verify_fast("fast_msg_len_4097", secrets[:2], msg_len=4097), Status.BAD_LENGTH)
+    cases.close(cases.verify_fast("fast_msg_len_0", secrets[:2], msg_len=0), ok)
+    case = cases.verify_fast("fast_key_table_last_beat_error", secrets)
+    case.memory.read_errors.append((case.desc.key_addr + 64 * 48 - 16, 16))
+    cases.close(case, Status.BUS_ERROR)
+
+    # VERIFY_AGG only
+    cases.close(cases.verify_agg("agg_16_pairs", 16), ok)
+    cases.close(cases.verify_agg("agg_swapped_pair", 4, swap_messages=True), Status.INVALID)
+    cases.close(cases.verify_agg("agg_record_msg_len_4097", 4, record_override={2: 4097}), Status.BAD_LENGTH)
+    case = cases.verify_agg("agg_record_read_error", 4)
+    case.memory.read_errors.append((case.desc.key_addr + 32 * 3, 16))
+    cases.close(case, Status.BUS_ERROR)
+
+    # infinity signature over (K, m), (-K, m), whose pairing product is one
+    case = cases.new("agg_infinity_signature_opposite_keys", txn.OPC_VERIFY_AGG, count=2)
+    msg = cases.message(32)
+    msg_addr = case.put(cs.PAIR_MSG_OFFSET, msg)
+    records = b""
+    for k, point in enumerate((key, G1.neg(key))):
+        key_addr = case.put(cs.KEY_OFFSET + 48 * k, enc.g1_compress(point))
+        records += txn.pack_pair_record(key_addr, msg_addr, len(msg))
+    case.desc.key_addr = case.put(cs.RECORD_OFFSET, records)
+    case.desc.sig_addr = case.put(cs.SIG_OFFSET, cn.INFINITY_G2)
+    cases.close(case, Status.INFINITY)
+
+    # jobs that run while the key table error and its abort are handled
+    for k in range(15):
+        if k % 3 == 0:
+            cases.close(cases.verify_fast(f"busy_fast_{k}", [cases.secret() for _ in range(2)]), ok)
+        elif k % 3 == 1:
+            cases.close(cases.verify_agg(f"busy_agg_{k}", 2), ok)
+        else:
+            cases.close(*cases.hash_job(f"busy_hash_{k}"))
+
+
+def verify_agg_127_cases(cases):
+    cases.close(cases.verify_agg("agg_127_pairs", 127), Status.OK)
+
+
+def mix_cases(cases, count):
+    """Good and malformed jobs of every opcode, drawn on the list's seed."""
+    rng = cases.rng
+
+    def check_g2(name, data):
+        case = cases.new(name, txn.OPC_CHECK_G2)
+        case.desc.sig_addr = case.put(cs.SIG_OFFSET, data)
+        return case
+
+    def check_g1(name, data):
+        case = cases.new(name, txn.OPC_CHECK_G1)
+        case.desc.key_addr = case.put(cs.KEY_OFFSET, data)
+        return case
+
+    def draw(name):
+        kind = rng.randrange(16)
+        if kind == 0:
+            return cases.hash_job(name, msg_len=rng.choice((0, 1, 55, 56, 64, 200, 4096)))[0]
+        if kind == 1:
+            case, _ = cases.hash_job(name, msg_len=rng.choice((64, 300)))
+            case.memory.read_errors.append((case.desc.msg_addr + 32, 16))
+            return case
+        if kind == 2:
+            case, _ = cases.hash_job(name)
+            case.memory.write_errors.append((case.desc.out_addr + 16 * rng.randrange(12), 16))
+            return case
+        if kind == 3:
+            case, _ = cases.hash_job(name, msg_len=rng.choice((4097, 32)),
+                                     dst_slot=rng.choice((cs.DST_UNCOMMITTED, 9, 2)))
+            return case
+        if kind == 4:
+            return check_g2(name, cases.valid_signature())
+        if kind == 5:
+            return check_g2(name, cn.with_flags(cases.valid_signature(), 0, enc.FLAG_C))
+        if kind == 6:
+            x = cn.g2_x_off_curve(rng)
+            return check_g2(name, cn.raw_x_encoding([x[1], x[0]], enc.FLAG_C))
+        if kind == 7:
+            return check_g2(name, enc.g2_compress(cn.g2_outside_subgroup(rng)))
+        if kind == 8:
+            return check_g1(name, enc.g1_compress(G1.mul(G1_GEN, cases.secret())))
+        if kind == 9:
+            return check_g1(name, enc.g1_compress(cn.G1_ORDER3))
+        if kind == 10:
+            count = rng.randrange(1, 9)
+            return cases.verify_fast(name, [cases.secret() for _ in range(count)],
+                                     kfmt=rng.choice((txn.KFMT_COMPRESSED, txn.KFMT_AFFINE_TRUSTED)))
+        if kind == 11:
+            return cases.verify_fast(name, [cases.secret() for _ in range(3)], sig_secret_delta=1)
+        if kind == 12:
+            return cases.verify_agg(name, rng.randrange(1, 5))
+        if kind == 13:
+            return cases.verify_agg(name, 3, swap_messages=True)
+        if kind == 14:
+            case = cases.verify_fast(name, [cases.secret() for _ in range(4)])
+            case.memory.read_errors.append((case.desc.key_addr + 48 * rng.randrange(4), 16))
+            return case
+        return cases.new(name, rng.choice((0x00, 0x06, 0x7F)))
+
+    for k in range(count):
+        cases.close(draw(f"mix_{k}"))
+
+
+def add_offending(path):
+    """An offending line, the address of the deciding byte, ahead of each annotated case's end."""
+    lines = []
+    name = None
+    encoding_addr = None
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if words and words[0] == "case":
+            name = words[2]
+        if words and words[0] == "desc" and name in OFFENDING:
+            desc = txn.Descriptor.unpack(bytes.fromhex(words[1])[::-1])
+            encoding_addr = desc.sig_addr if desc.opcode == txn.OPC_CHECK_G2 else desc.key_addr
+        if words == ["end"] and name in OFFENDING:
+            lines.append(f"offending {encoding_addr + OFFENDING[name]:016x}")
+        lines.append(line)
+    path.write_text("\n".join(lines) + "\n")
 
 
 def main(argv=None):
@@ -177,6 +552,12 @@ def main(argv=None):
         ("top_batch.cases", cs.CaseList(args.seed + 4), lambda c: cs.hash_batch_cases(c, 256)),
         ("top_no_pairing.cases", cs.CaseList(args.seed + 5, build="no_pairing"), no_pairing_cases),
         ("top_check_g2.cases", cs.CaseList(args.seed + 6), check_g2_cases),
+        ("top_check_g1.cases", cs.CaseList(args.seed + 7), check_g1_cases),
+        ("top_reset.cases", cs.CaseList(args.seed + 8), reset_cases),
+        ("top_verify.cases", cs.CaseList(args.seed + 9), verify_cases),
+        ("top_verify_agg_127.cases", cs.CaseList(args.seed + 10), verify_agg_127_cases),
+        ("top_mix.cases", cs.CaseList(args.seed + 11), lambda c: mix_cases(c, 96)),
+        ("top_no_g1.cases", cs.CaseList(args.seed + 12, build="no_g1"), no_g1_cases),
     ]
     for name, cases, fill in lists:
         fill(cases)
@@ -184,6 +565,7 @@ def main(argv=None):
         cs.write_case_file(path, cases, command)
         lines = path.read_text().split("\n", 1)
         path.write_text(f"// generated by {command}\n" + lines[1])
+        add_offending(path)
         print(f"{name}: {len(cases.cases)} cases")
     return 0
 

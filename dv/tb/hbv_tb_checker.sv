@@ -80,6 +80,7 @@ module hbv_tb_checker
       return;
     end
     expected[tag].pending = 0;
+    expected[tag].cpl_aw_cycle = w.aw_cycle;
     check(status == expected[tag].status, $sformatf(
           "tag %0d (%s): status %s, expected %s",
           tag,

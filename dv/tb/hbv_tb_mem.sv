@@ -222,6 +222,9 @@ module hbv_tb_mem
 
       // read data, one burst at a time
       if (rvalid && rready) begin
+        logic [63:0] beat;
+        beat = beat_address(read_bursts[r_current].addr, read_bursts[r_current].done);
+        if (!read_cycle_of.exists(beat)) read_cycle_of[beat] = cycle;
         rvalid <= 1'b0;
         read_bursts[r_current].done++;
         if (read_bursts[r_current].done == read_bursts[r_current].beats) begin

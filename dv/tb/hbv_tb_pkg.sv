@@ -58,6 +58,7 @@ package hbv_tb_pkg;
 
   // Statuses
   localparam int unsigned ST_OK = 0;
+  localparam int unsigned ST_INVALID = 1;
   localparam int unsigned ST_BUS_ERROR = 9;
   localparam int unsigned ST_ABORTED = 10;
   localparam int unsigned ST_FROM_CASE = 255;  // expected status as the case file gives it
@@ -67,6 +68,20 @@ package hbv_tb_pkg;
   localparam int unsigned DESC_BYTES = 64;
   localparam int unsigned CPL_BYTES = 16;
   localparam int unsigned RING_ENTRIES = 256;
+
+  localparam int unsigned OPC_HASH_G2 = 1;
+  localparam int unsigned OPC_VERIFY_FAST = 2;
+  localparam int unsigned OPC_VERIFY_AGG = 3;
+  localparam int unsigned OPC_CHECK_G1 = 4;
+  localparam int unsigned OPC_CHECK_G2 = 5;
+
+  // CYCLE BUDGETS
+  // A job alone takes about its solo cycles. Each further job in flight adds about its share,
+  // which is its load on the field unit. A wait fails at WATCHDOG_MULTIPLE times the sum.
+  localparam longint WATCHDOG_MULTIPLE = 3;
+  localparam longint ADMIT_CYCLES = 3_000;  // descriptor fetch, validation and completion write
+  localparam longint CHECK_G2_SOLO = 45_000;
+  localparam longint CHECK_G2_SHARE = 8_000;
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -102,6 +117,15 @@ package hbv_tb_pkg;
 
   function automatic void mem_poke(logic [63:0] addr, logic [7:0] value);
     host_mem[addr] = value;
+  endfunction
+
+  // First R handshake of each beat since the beat was last forgotten
+  longint read_cycle_of[logic [63:0]];
+
+  function automatic void forget_reads(logic [63:0] addr, int unsigned bytes);
+    for (logic [63:0] beat = addr & ~64'hF; beat < addr + 64'(bytes); beat += 64'(BEAT_BYTES)) begin
+      read_cycle_of.delete(beat);
+    end
   endfunction
 
   function automatic void forget_writes(logic [63:0] addr, int unsigned bytes);
@@ -183,6 +207,12 @@ package hbv_tb_pkg;
     bit           has_result;
     logic [7:0]   result[RESULT_BYTES];
     bit           write_error;
+    int unsigned  opcode;
+    int unsigned  count;
+    logic [63:0]  key_addr;
+    logic [63:0]  sig_addr;
+    bit           has_offending;
+    logic [63:0]  offending;  // byte that decides a flag or range rejection
   } job_case_t;
 
   job_case_t cases[$];
@@ -237,6 +267,7 @@ package hbv_tb_pkg;
           current.has_result = 0;
           current.write_error = 0;
           current.status = 0;
+          current.has_offending = 0;
         end
         "mem": begin
           void'($sscanf(line, "mem %h %d %h", addr, length, value));
@@ -258,6 +289,15 @@ package hbv_tb_pkg;
           current.msg_len = 32'(desc[63:48]);
           current.msg_addr = desc[127:64];
           current.out_addr = desc[319:256];
+          current.opcode = 32'(desc[7:0]);
+          current.count = 32'(desc[47:32]);
+          current.key_addr = desc[191:128];
+          current.sig_addr = desc[255:192];
+        end
+        "offending": begin
+          void'($sscanf(line, "offending %h", addr));
+          current.has_offending = 1;
+          current.offending = addr;
         end
         "expect": begin
           void'($sscanf(line, "expect %h %d", current.tag, current.status));
@@ -283,6 +323,7 @@ package hbv_tb_pkg;
     int unsigned ring_index;
     int unsigned status;
     longint      submit_cycle;
+    longint      cpl_aw_cycle;  // address handshake of the completion write
   } expect_t;
 
   expect_t expected[256];
@@ -291,6 +332,43 @@ package hbv_tb_pkg;
   logic [63:0] cq_base = 0;
   int unsigned cq_next = 0;
   longint last_completion_cycle = 0;
+
+  // Budget of the jobs posted since the last wait for all of them
+  longint batch_solo = 0;
+  longint batch_share = 0;
+
+  function automatic void job_cycles(job_case_t c, output longint solo, output longint share);
+    case (c.opcode)
+      OPC_HASH_G2: begin
+        solo  = 80_000;
+        share = 10_000;
+      end
+      OPC_CHECK_G1: begin
+        solo  = 60_000;
+        share = 8_000;
+      end
+      OPC_CHECK_G2: begin
+        solo  = CHECK_G2_SOLO;
+        share = CHECK_G2_SHARE;
+      end
+      OPC_VERIFY_FAST: begin
+        solo  = 400_000 + 2_000 * longint'(c.count);
+        share = 60_000 + 2_000 * longint'(c.count);
+      end
+      OPC_VERIFY_AGG: begin
+        solo  = 400_000 + 60_000 * longint'(c.count);
+        share = 60_000 + 20_000 * longint'(c.count);
+      end
+      default: begin
+        solo  = ADMIT_CYCLES;
+        share = 500;
+      end
+    endcase
+  endfunction
+
+  function automatic longint batch_budget();
+    return WATCHDOG_MULTIPLE * (ADMIT_CYCLES + batch_solo + batch_share);
+  endfunction
 
   function automatic void expect_job(int unsigned case_index, int unsigned ring_index,
                                      int unsigned status);
@@ -301,8 +379,17 @@ package hbv_tb_pkg;
     expected[tag].ring_index = ring_index;
     expected[tag].status = status;
     expected[tag].submit_cycle = cycle;
+    expected[tag].cpl_aw_cycle = -1;
     completions_expected++;
     forget_writes(cases[case_index].out_addr, RESULT_BYTES);
+    if (cases[case_index].has_offending) forget_reads(cases[case_index].offending, 1);
+    begin
+      longint solo;
+      longint share;
+      job_cycles(cases[case_index], solo, share);
+      if (solo > batch_solo) batch_solo = solo;
+      batch_share += share;
+    end
   endfunction
 
   // Forget every job, as a reset does
@@ -311,6 +398,8 @@ package hbv_tb_pkg;
     completions_seen = 0;
     completions_expected = 0;
     cq_next = 0;
+    batch_solo = 0;
+    batch_share = 0;
     write_log.delete();
     burst_events.delete();
   endfunction

@@ -27,8 +27,9 @@ task automatic read_build();
   logic [31:0] data;
   host.read(REG_BUILD, data);
   contexts = 32'(data[7:0]);
-  check(data[7:0] == 16 && data[8] == has_pairing && data[9], $sformatf(
-        "BUILD reads %h, expected 16 contexts, HAS_PAIRING %0b, HAS_G1 1", data, has_pairing));
+  check(data[7:0] == 16 && data[8] == has_pairing && data[9] == has_g1, $sformatf(
+        "BUILD reads %h, expected 16 contexts, HAS_PAIRING %0b, HAS_G1 %0b", data, has_pairing,
+        has_g1));
 endtask
 
 task automatic wait_sq_head(int unsigned value, longint limit, string what);
@@ -357,7 +358,7 @@ task automatic test_validate();
   bring_up(0);
   foreach (cases[i]) post(unsigned'(i));
   doorbell();
-  wait_all(500_000);
+  wait_all();
 
   // descriptor checks with the table locked
   step("descriptor checks with the table locked");
@@ -365,7 +366,7 @@ task automatic test_validate();
   load_cases("dv/tests/cases/top_validate.cases", RESP_SLVERR);
   foreach (cases[i]) post(unsigned'(i));
   doorbell();
-  wait_all(1_000_000);
+  wait_all();
   expect_no_error("descriptor checks");
 
   // abort of a tag that matches no job
@@ -399,7 +400,7 @@ task automatic test_hash();
 
   start = cycle;
   submit_named("hash_one");
-  wait_all(3_000_000, 1);
+  wait_all(0, 1);
   $display("one HASH_G2 job: %0d cycles from doorbell to completion",
            last_completion_cycle - start);
 
@@ -413,12 +414,12 @@ task automatic test_hash();
     end
   end
   doorbell();
-  wait_all(3_000_000, 1);
+  wait_all(0, 1);
 
   start = cycle;
   for (int unsigned k = 0; k < 16; k++) post(find_case($sformatf("hash_flight_%0d", k)));
   doorbell();
-  wait_all(6_000_000, 1);
+  wait_all(0, 1);
   $display("16 HASH_G2 jobs: %0d cycles", last_completion_cycle - start);
 
   host.read64(REG_PERF_COMPLETIONS, total);
@@ -578,70 +579,456 @@ task automatic test_no_pairing();
   expect_no_error("build without pairing");
 endtask
 
-// CHECK_G2 DECODE AND SUBGROUP
-function automatic bit decode_rejection(int unsigned status);
+// CHECK_G1 AND CHECK_G2
+function automatic bit has_prefix(string text, string prefix);
+  return text.len() >= prefix.len() && text.substr(0, prefix.len() - 1) == prefix;
+endfunction
+
+function automatic bit has_suffix(string text, string suffix);
+  return text.len() >= suffix.len() && text.substr(text.len() - suffix.len(), text.len() - 1) == suffix;
+endfunction
+
+function automatic bit is_rejection(int unsigned status);
   string name = status_name(status);
-  return name == "BAD_FLAGS" || name == "X_OUT_OF_RANGE" || name == "INFINITY";
+  return name == "BAD_FLAGS" || name == "X_OUT_OF_RANGE" || name == "INFINITY"
+      || name == "BUS_ERROR";
 endfunction
 
 // A job that does not complete is cleared by a reset, so the cases after it still run alone
-task automatic check_alone(int unsigned index, longint limit, inout int unsigned done);
+task automatic check_alone(int unsigned index, inout int unsigned done);
   longint start = cycle;
   submit(index);
-  wait_all(limit);
+  wait_all(0, 0, 1);
   if (completions_seen < completions_expected) begin
     $display("%s: no completion, block reset", cases[index].name);
     reset_dut();
     bring_up();
     done = 0;
   end else begin
-    $display("%s: %0d cycles", cases[index].name, last_completion_cycle - start);
+    $display("%s: %s in %0d cycles", cases[index].name, status_name(cases[index].status),
+             last_completion_cycle - start);
     done++;
   end
 endtask
 
-task automatic test_check_g2();
-  longint start;
-  longint total;
-  int unsigned posted = 0;
+// Deciding byte to the completion's address handshake
+task automatic measure_rejection(string name, longint target);
+  job_case_t job = cases[find_case(name)];
+  logic [63:0] beat = job.offending & ~64'hF;
+  longint latency;
+  if (!read_cycle_of.exists(beat) || expected[job.tag].cpl_aw_cycle < 0) begin
+    check(0, $sformatf("%s: deciding byte at %h not read or no completion", name, job.offending));
+    return;
+  end
+  latency = expected[job.tag].cpl_aw_cycle - read_cycle_of[beat];
+  $display("figure: %s, %0d cycles from the deciding byte to the completion write (target %0d)",
+           name, latency, target);
+  check(latency <= target, $sformatf("%s: %0d cycles, target %0d", name, latency, target));
+endtask
 
-  load_cases("dv/tests/cases/top_check_g2.cases", RESP_DECERR);
+function automatic longint rejection_target(job_case_t job);
+  return job.status == 4 ? 60_000 : 1_000;
+endfunction
+
+// The latency cases on an idle engine, then the same behind 15 HASH_G2 jobs in field work. The
+// busy contexts also hold a descriptor in admission for an abort.
+task automatic check_latency(string group, inout int unsigned done);
+  string      prefix = {group, "_latency_"};
+  bit         found;
+  job_case_t  job;
+  longint     start;
+
+  step("rejection latency on an idle engine");
+  foreach (cases[i]) begin
+    if (has_prefix(cases[i].name, prefix) && has_suffix(cases[i].name, "_idle")) begin
+      submit(unsigned'(i));
+      wait_all();
+      measure_rejection(cases[i].name, rejection_target(cases[i]));
+      done++;
+    end
+  end
+
+  step("rejection latency behind 15 HASH_G2 jobs");
+  for (int unsigned k = 0; k < 15; k++) post(find_case($sformatf("busy_hash_%0d", k)));
+  doorbell();
+  for (int unsigned k = 0; k < 15; k++) begin
+    job = cases[find_case($sformatf("busy_hash_%0d", k))];
+    wait_burst(job.msg_addr, job.msg_addr + 64, 0, 0, 200_000, found);
+    check(found, $sformatf("message read of busy_hash_%0d", k));
+  end
+  foreach (cases[i]) begin
+    if (has_prefix(cases[i].name, prefix) && has_suffix(cases[i].name, "_busy")) begin
+      submit(unsigned'(i));
+      start = cycle;
+      while (expected[cases[i].tag].pending && cycle - start < 3 * rejection_target(cases[i])) begin
+        wait_cycles(16);
+      end
+      check(!expected[cases[i].tag].pending, $sformatf("%s completed", cases[i].name));
+      measure_rejection(cases[i].name, rejection_target(cases[i]));
+      done++;
+    end
+  end
+
+  step("abort of a descriptor waiting for admission");
+  post(find_case({group, "_valid_0_negated"}));
+  job = cases[find_case({group, "_abort_queued"})];
+  post(find_case(job.name), ST_ABORTED);
+  doorbell();
+  wait_sq_head(sq_tail, 20_000, "descriptor held for admission");
+  abort(job.tag);
+  wait_all();
+  done += 17;
+endtask
+
+// Encoding read of a checking job at or after a cycle
+task automatic wait_encoding_read(job_case_t job, longint after, string what);
+  logic [63:0] addr = job.opcode == OPC_CHECK_G2 ? job.sig_addr : job.key_addr;
+  bit          found;
+  wait_burst(addr, addr + 96, 0, after, 20_000, found);
+  check(found, $sformatf("%s: encoding read of %s", what, job.name));
+endtask
+
+// Abort in each phase of a checking job
+task automatic check_aborts(string group, inout int unsigned done);
+  job_case_t job;
+  longint    posted;
+  longint    read_cycle;
+  longint    work_cycles;
+
+  step("abort before fetch");
+  host.write(REG_CTRL, 32'h0);
+  job = cases[find_case({group, "_abort_queued"})];
+  posted = cycle;
+  submit(find_case(job.name));
+  wait_cycles(200);
+  abort(job.tag);
+  expect_error(EV_ABORT_UNKNOWN_TAG, job.tag, "abort before fetch");
+  host.write(REG_CTRL, 32'h1 << CTRL_ENABLE);
+  wait_encoding_read(job, posted, "abort before fetch");
+  read_cycle = cycle;
+  wait_all();
+  work_cycles = expected[job.tag].cpl_aw_cycle > read_cycle ?
+      expected[job.tag].cpl_aw_cycle - read_cycle : 0;
+  $display("%s: encoding read to completion write %0d cycles", job.name, work_cycles);
+  done++;
+
+  step("abort at the encoding read");
+  job = cases[find_case({group, "_abort_read"})];
+  posted = cycle;
+  submit(find_case(job.name), ST_ABORTED);
+  wait_encoding_read(job, posted, "abort at the encoding read");
+  abort(job.tag);
+  wait_all();
+  done++;
+
+  step("abort in early field work");
+  job = cases[find_case({group, "_abort_field"})];
+  posted = cycle;
+  submit(find_case(job.name), ST_ABORTED);
+  wait_encoding_read(job, posted, "abort in early field work");
+  wait_cycles(2000);
+  abort(job.tag);
+  wait_all();
+  done++;
+
+  // Late enough that most of the field work is done, early enough to stay clear of completion
+  step("abort in late field work");
+  job = cases[find_case({group, "_abort_late_field"})];
+  posted = cycle;
+  submit(find_case(job.name), ST_ABORTED);
+  wait_encoding_read(job, posted, "abort in late field work");
+  wait_cycles(work_cycles > 10_000 ? unsigned'(32'(work_cycles * 7 / 10)) : 1000);
+  abort(job.tag);
+  wait_all();
+  done++;
+
+  step("abort of one job among several");
+  job = cases[find_case({group, "_abort_neighbour"})];
+  posted = cycle;
+  post(find_case({group, "_valid_0"}));
+  post(find_case({group, "_valid_1_negated"}));
+  post(find_case(job.name), ST_ABORTED);
+  post(find_case({group, "_valid_1"}));
+  doorbell();
+  wait_encoding_read(job, posted, "abort of one job among several");
+  wait_cycles(2000);
+  abort(job.tag);
+  wait_all();
+  done += 4;
+
+  step("abort after completion");
+  job = cases[find_case({group, "_abort_done"})];
+  submit(find_case(job.name));
+  wait_all();
+  abort(job.tag);
+  expect_error(EV_ABORT_UNKNOWN_TAG, job.tag, "abort after completion");
+  done++;
+endtask
+
+task automatic test_check(string group);
+  longint      start;
+  longint      total;
+  int unsigned done = 0;
+  string       prefix = {group, "_"};
+
+  load_cases({"dv/tests/cases/top_check_", group, ".cases"}, RESP_DECERR);
   bring_up();
 
-  // Decode rejections are due within 1,000 cycles of the signature read, so they get a short
-  // limit. Field checks follow, one at a time.
-  step("decode rejections one at a time");
+  // Rejections before field work run alone, so a late one is seen by itself. The cases with
+  // field work share the engine.
+  step("rejections before field work, one at a time");
   foreach (cases[i]) begin
-    if (cases[i].name.substr(0, 2) == "g2_" && decode_rejection(cases[i].status)) begin
-      check_alone(unsigned'(i), 20_000, posted);
+    if (has_prefix(cases[i].name, prefix) && !has_prefix(cases[i].name, {prefix, "abort_"})
+        && !has_prefix(cases[i].name, {prefix, "latency_"}) && is_rejection(cases[i].status)) begin
+      check_alone(unsigned'(i), done);
     end
   end
 
-  step("field checks one at a time");
+  step("cases with field work, in flight together");
+  start = cycle;
   foreach (cases[i]) begin
-    if (cases[i].name.substr(0, 2) == "g2_" && !decode_rejection(cases[i].status)) begin
-      check_alone(unsigned'(i), 500_000, posted);
+    if (has_prefix(cases[i].name, prefix) && !has_prefix(cases[i].name, {prefix, "abort_"})
+        && !has_prefix(cases[i].name, {prefix, "latency_"}) && !is_rejection(cases[i].status)) begin
+      post(unsigned'(i));
+      done++;
     end
   end
+  doorbell();
+  wait_all();
+  $display("cases with field work: %0d cycles", last_completion_cycle - start);
+
+  check_latency(group, done);
+  check_aborts(group, done);
 
   // CHECK_G2 and HASH_G2 in flight together
-  step("CHECK_G2 and HASH_G2 in flight together");
-  start = cycle;
-  for (int unsigned k = 0; k < 4; k++) begin
-    post(find_case($sformatf("mix_hash_%0d", k)));
-    post(find_case($sformatf("mix_g2_valid_%0d", k)));
+  if (group == "g2") begin
+    step("CHECK_G2 and HASH_G2 in flight together");
+    start = cycle;
+    for (int unsigned k = 0; k < 4; k++) begin
+      post(find_case($sformatf("mix_hash_%0d", k)));
+      post(find_case($sformatf("mix_g2_valid_%0d", k)));
+    end
+    post(find_case("mix_g2_order_13"));
+    post(find_case("mix_g2_outside_subgroup"));
+    post(find_case("mix_g2_not_on_curve"));
+    post(find_case("mix_g2_infinity"));
+    doorbell();
+    wait_all();
+    done += 12;
+    $display("12 mixed jobs: %0d cycles", last_completion_cycle - start);
   end
-  post(find_case("mix_g2_order_13"));
-  post(find_case("mix_g2_outside_subgroup"));
-  post(find_case("mix_g2_not_on_curve"));
-  post(find_case("mix_g2_infinity"));
-  doorbell();
-  wait_all(6_000_000);
-  $display("12 mixed jobs: %0d cycles", last_completion_cycle - start);
 
   host.read64(REG_PERF_COMPLETIONS, total);
-  check(total == longint'(posted + 12), $sformatf(
-        "PERF_COMPLETIONS reads %0d, expected %0d", total, posted + 12));
-  host.expect_reg(REG_STATUS, IDLE_LOCKED, '1, "idle after CHECK_G2 jobs");
-  expect_no_error("CHECK_G2");
+  check(total == longint'(done), $sformatf("PERF_COMPLETIONS reads %0d, expected %0d", total, done));
+  host.expect_reg(REG_STATUS, IDLE_LOCKED, '1, {"idle after the checking jobs of ", group});
+  expect_no_error({"CHECK of ", group});
+endtask
+
+// RESET OF THE BLOCK ALONE
+// The first register write after the reset rings the doorbell for a CHECK_G2 job at ring entry 0,
+// and the fetch follows the ring setup as closely as the register port allows. The constants and
+// DST slots are loaded again afterwards.
+task automatic first_fetch(string name, string what);
+  post(find_case(name));
+  host.write(REG_SQ_TAIL, 32'h1);
+  host.write(REG_SQ_BASE_LO, SQ_BASE[31:0]);
+  host.write(REG_SQ_BASE_HI, SQ_BASE[63:32]);
+  host.write(REG_CQ_BASE_LO, CQ_BASE[31:0]);
+  host.write(REG_CQ_BASE_HI, CQ_BASE[63:32]);
+  cq_base = CQ_BASE;
+  host.write(REG_CTRL, 32'h1 << CTRL_ENABLE);
+  wait_all();
+  check(completions_seen == 1, $sformatf("%s: first job completed", what));
+  load_consts("dv/tests/cases/loaded_consts.hex");
+  lock_consts();
+  load_case_dsts();
+endtask
+
+task automatic test_reset_drain();
+  longint      start;
+  logic [31:0] status;
+  int unsigned bursts;
+  bit          both = 0;
+
+  load_cases("dv/tests/cases/top_reset.cases", RESP_DECERR);
+  bring_up();
+
+  // reads and writes outstanding together
+  step("traffic with reads and writes outstanding");
+  for (int unsigned k = 0; k < 4; k++) post(find_case($sformatf("before_hash_%0d", k)));
+  for (int unsigned k = 0; k < 6; k++) begin
+    post(find_case($sformatf("before_long_%0d", k)));
+    post(find_case($sformatf("before_reject_%0d", k)));
+  end
+  doorbell();
+  start = cycle;
+  while (!both && cycle - start < 50_000) begin
+    @(posedge clk);
+    both = mem.reads_outstanding > 0 && mem.writes_outstanding > 0;
+  end
+  check(both, "a read and a write burst outstanding at once");
+
+  // drain, then reset the block while the memory keeps running
+  step("DRAIN, wait for BUS_IDLE, reset the block alone");
+  host.write(REG_CTRL, (32'h1 << CTRL_ENABLE) | (32'h1 << CTRL_DRAIN));
+  start = cycle;
+  do host.read(REG_STATUS, status); while (!status[STATUS_BUS_IDLE] && cycle - start < 20_000);
+  check(status[STATUS_BUS_IDLE], "BUS_IDLE within 20,000 cycles of DRAIN");
+  check(mem.reads_outstanding == 0 && mem.writes_outstanding == 0, $sformatf(
+        "BUS_IDLE with %0d reads and %0d writes outstanding at the memory",
+        mem.reads_outstanding,
+        mem.writes_outstanding
+        ));
+  bursts = unsigned'(burst_events.size());
+  wait_cycles(500);
+  check(burst_events.size() == bursts, "no burst issued while draining");
+  reset_dut(8, 0);
+  check(mem.reads_outstanding == 0 && mem.writes_outstanding == 0,
+        "memory idle across the block reset");
+
+  // the first fetch after the block reset, then a full restart of traffic
+  step("first fetch after the block reset");
+  first_fetch("first_after_block_reset", "block reset");
+
+  step("traffic after the block reset");
+  foreach (cases[i]) begin
+    if (has_prefix(cases[i].name, "after_")) post(unsigned'(i));
+  end
+  for (int unsigned k = 0; k < 4; k++) post(find_case($sformatf("before_hash_%0d", k)));
+  doorbell();
+  wait_all();
+  expect_no_error("after the block reset");
+
+  // the same with the fabric reset as well, in mid-traffic
+  step("reset of block and fabric in mid-traffic");
+  for (int unsigned k = 0; k < 4; k++) begin
+    post(find_case($sformatf("before_long_%0d", k)));
+    post(find_case($sformatf("before_reject_%0d", k)));
+  end
+  doorbell();
+  start = cycle;
+  both = 0;
+  while (!both && cycle - start < 50_000) begin
+    @(posedge clk);
+    both = mem.reads_outstanding > 0;
+  end
+  check(both, "a read burst outstanding before the fabric reset");
+  reset_dut(5, 1);
+  first_fetch("first_after_fabric_reset", "block and fabric reset");
+  foreach (cases[i]) begin
+    if (has_prefix(cases[i].name, "after_")) post(unsigned'(i));
+  end
+  doorbell();
+  wait_all();
+  expect_no_error("after the fabric reset");
+endtask
+
+// VERIFY_FAST AND VERIFY_AGG
+function automatic bit runs_in_batch(string name);
+  return !has_suffix(name, "_abort") && !has_prefix(name, "busy_")
+      && name != "fast_key_table_last_beat_error" && name != "fast_64_affine_keys";
+endfunction
+
+task automatic test_verify();
+  job_case_t job;
+  longint    posted;
+  bit        found;
+
+  load_cases("dv/tests/cases/top_verify.cases", RESP_SLVERR);
+  bring_up();
+
+  step("every verify case, in flight together");
+  foreach (cases[i]) if (runs_in_batch(cases[i].name)) post(unsigned'(i));
+  doorbell();
+  wait_all();
+
+  step("abort of each verify command in field work");
+  foreach (cases[i]) begin
+    if (has_suffix(cases[i].name, "_abort")) begin
+      job = cases[i];
+      posted = cycle;
+      submit(unsigned'(i), ST_ABORTED);
+      wait_burst(job.sig_addr, job.sig_addr + 96, 0, posted, 20_000, found);
+      check(found, $sformatf("%s: signature read", job.name));
+      wait_cycles(5000);
+      abort(job.tag);
+      wait_all();
+    end
+  end
+
+  // The failing job completes once, and the abort that follows finds no job of its tag
+  step("key table error behind 15 jobs, then an abort of its tag");
+  job = cases[find_case("fast_key_table_last_beat_error")];
+  foreach (cases[i]) if (has_prefix(cases[i].name, "busy_")) post(unsigned'(i));
+  post(find_case(job.name));
+  doorbell();
+  posted = cycle;
+  while (expected[job.tag].pending && cycle - posted < batch_budget()) wait_cycles(16);
+  check(!expected[job.tag].pending, "fast_key_table_last_beat_error completed");
+  abort(job.tag);
+  expect_error(EV_ABORT_UNKNOWN_TAG, job.tag, "abort after the key table error");
+  wait_all();
+  expect_no_error("verify");
+
+  step("jobs admitted with the table unlocked");
+  host.write(REG_CONST_CTRL, 32'h0);
+  expect_bit(REG_STATUS, STATUS_CONST_LOCKED, 0, "unlock while idle");
+  load_cases("dv/tests/cases/top_unlocked.cases", RESP_SLVERR);
+  submit_named("fast_unlocked");
+  submit_named("agg_unlocked");
+  wait_all();
+  expect_no_error("verify with the table unlocked");
+endtask
+
+task automatic test_verify_agg_127();
+  load_cases("dv/tests/cases/top_verify_agg_127.cases", RESP_SLVERR);
+  bring_up();
+  submit_named("agg_127_pairs");
+  wait_all();
+  expect_no_error("VERIFY_AGG of 127 pairs");
+endtask
+
+// Doorbell write to the completion's address handshake, on an idle engine
+task automatic test_verify_figure();
+  job_case_t job;
+  longint    start;
+  load_cases("dv/tests/cases/top_verify.cases", RESP_SLVERR);
+  bring_up();
+  job = cases[find_case("fast_64_affine_keys")];
+  post(find_case(job.name));
+  start = cycle;
+  doorbell();
+  wait_all();
+  $display("figure: VERIFY_FAST with 64 AFFINE_TRUSTED keys, %0d cycles from doorbell to completion write (target 300000)",
+           expected[job.tag].cpl_aw_cycle - start);
+  check(expected[job.tag].cpl_aw_cycle - start <= 300_000, "VERIFY_FAST of 64 trusted keys within 300,000 cycles");
+endtask
+
+// RANDOM MIX
+// The same jobs three times, with memory ready at random, in bursts and always, and the error
+// windows of the case file answered with SLVERR, DECERR and SLVERR
+task automatic test_mix();
+  ready_mode_e modes[3] = '{READY_RANDOM, READY_BURSTS, READY_ALWAYS};
+  logic [1:0]  responses[3] = '{RESP_SLVERR, RESP_DECERR, RESP_SLVERR};
+  for (int round = 0; round < 3; round++) begin
+    step($sformatf("mix round %0d", round));
+    load_cases("dv/tests/cases/top_mix.cases", responses[round]);
+    if (round == 0) bring_up();
+    ready_mode = modes[round];
+    foreach (cases[i]) post(unsigned'(i));
+    doorbell();
+    wait_all();
+  end
+  expect_no_error("mix");
+endtask
+
+// BUILD WITHOUT G1
+task automatic test_no_g1();
+  load_cases("dv/tests/cases/top_no_g1.cases", RESP_DECERR);
+  read_build();
+  bring_up();
+  foreach (cases[i]) post(unsigned'(i));
+  doorbell();
+  wait_all();
+  expect_no_error("build without G1");
 endtask

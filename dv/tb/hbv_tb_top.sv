@@ -9,6 +9,7 @@ module hbv_tb_top;
   /* verilator lint_off PROCASSINIT */
   logic         clk = 1'b0;
   logic         rst_n = 1'b1;
+  logic         fabric_rst_n = 1'b1;  // memory model reset, separate for a reset of the block alone
 
   logic [ 11:0] s_axil_awaddr;
   logic         s_axil_awvalid;
@@ -116,7 +117,7 @@ module hbv_tb_top;
 
   hbv_tb_mem mem (
       .clk_i  (clk),
-      .rst_ni (rst_n),
+      .rst_ni (fabric_rst_n),
       .awid   (m_axi_awid),
       .awaddr (m_axi_awaddr),
       .awlen  (m_axi_awlen),
@@ -185,9 +186,10 @@ module hbv_tb_top;
   end
 
   // WATCHDOG
-  // Field work of one job runs for a long time without touching memory, so the limit is
-  // counted in memory-port transfers and completions, not register polls.
-  longint watchdog_limit = 2_000_000;
+  // Every wait for completions has its own limit from the budget of its jobs. This backstop
+  // catches a hang outside those waits. Field work of one job runs for a long time without
+  // touching memory, so it counts cycles without a memory-port transfer.
+  longint watchdog_limit = 600_000;
   /* verilator lint_off PROCASSINIT */
   longint idle_cycles = 0;
 
@@ -243,6 +245,7 @@ module hbv_tb_top;
   int unsigned cq_head = 0;
   int unsigned contexts = 16;
   bit          has_pairing = 1;
+  bit          has_g1 = 1;
 
   task automatic step(string what);
     $display("[%0d] %s", cycle, what);
@@ -253,16 +256,19 @@ module hbv_tb_top;
     repeat (n) @(posedge clk);
   endtask
 
-  // Assert rst_ni between edges, hold it, and release it just after a falling edge
-  task automatic reset_dut(int unsigned hold = 8);
+  // Assert rst_ni between edges, hold it, and release it just after a falling edge. The memory
+  // model is reset with the block unless the block is reset alone.
+  task automatic reset_dut(int unsigned hold = 8, bit with_fabric = 1);
     @(negedge clk);
     rst_n = 1'b0;
+    if (with_fabric) fabric_rst_n = 1'b0;
     wait_cycles(hold);
     @(negedge clk);
     clear_expectations();
     sq_tail = 0;
     cq_head = 0;
-    rst_n   = 1'b1;
+    rst_n = 1'b1;
+    fabric_rst_n = 1'b1;
   endtask
 
   task automatic load_consts(string path);
@@ -368,10 +374,13 @@ module hbv_tb_top;
     host.write(REG_CQ_HEAD, cq_head);
   endtask
 
-  // Poll until every posted job has completed and been consumed
-  task automatic wait_all(longint limit = 3_000_000, bit use_irq = 0);
+  // Poll until every posted job has completed and been consumed. The limit defaults to the
+  // budget of the jobs posted since the last call. Running out of it ends the test, unless the
+  // caller recovers with a reset.
+  task automatic wait_all(longint limit = 0, bit use_irq = 0, bit recover = 0);
     longint start = cycle;
     longint report = cycle;
+    if (limit == 0) limit = batch_budget();
     while (completions_seen < completions_expected || cq_head != cq_next) begin
       if (trace && cycle - report > 200_000) begin
         longint issues;
@@ -388,11 +397,20 @@ module hbv_tb_top;
              ));
       end
       if (cycle - start > limit) begin
-        check(
-            0, $sformatf(
-            "%0d of %0d completions after %0d cycles", completions_seen, completions_expected, limit
-            ));
-        return;
+        check(0, $sformatf(
+              "watchdog: %0d of %0d completions after %0d cycles",
+              completions_seen,
+              completions_expected,
+              limit
+              ));
+        foreach (expected[i]) begin
+          if (expected[i].pending) begin
+            $display("  tag %0d (%s) pending", i, cases[expected[i].case_index].name);
+          end
+        end
+        if (recover) return;
+        $display("%0d passed, %0d failed", checks_passed, checks_failed);
+        $fatal(1, "watchdog: jobs did not complete within their budget");
       end
       if (use_irq) begin
         fork
@@ -409,6 +427,8 @@ module hbv_tb_top;
     foreach (expected[i]) begin
       check(!expected[i].pending, $sformatf("tag %0d never completed", i));
     end
+    batch_solo  = 0;
+    batch_share = 0;
   endtask
 
   // Pop one error-log entry and compare code and information. The log may take a few cycles
@@ -466,6 +486,7 @@ module hbv_tb_top;
     end
     if ($value$plusargs("watchdog=%d", limit)) watchdog_limit = limit;
     if ($value$plusargs("pairing=%d", pairing)) has_pairing = pairing != 0;
+    if ($value$plusargs("g1=%d", pairing)) has_g1 = pairing != 0;
     trace = $test$plusargs("trace");
     mem.trace = trace;
     host.trace = trace;
@@ -482,7 +503,14 @@ module hbv_tb_top;
       "abort": test_abort();
       "perf": test_perf();
       "no_pairing": test_no_pairing();
-      "check_g2": test_check_g2();
+      "check_g2": test_check("g2");
+      "check_g1": test_check("g1");
+      "reset_drain": test_reset_drain();
+      "verify": test_verify();
+      "verify_agg_127": test_verify_agg_127();
+      "verify_figure": test_verify_figure();
+      "mix": test_mix();
+      "no_g1": test_no_g1();
       default: $fatal(1, "unknown test %s", test);
     endcase
 

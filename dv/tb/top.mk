@@ -4,8 +4,9 @@ TB_FILES := dv/tb/hbv_tb_pkg.sv dv/tb/hbv_tb_mem.sv dv/tb/hbv_tb_host.sv dv/tb/h
 	dv/tb/hbv_tb_top.sv
 TB_DEFAULT := $(BUILD)/tb/default/hbv_tb_top
 TB_NO_PAIRING := $(BUILD)/tb/no_pairing/hbv_tb_top
+TB_NO_G1 := $(BUILD)/tb/no_g1/hbv_tb_top
 
-TOP_TESTS += test-top-hash test-top-split test-top-abort
+TOP_TESTS += test-top-hash test-top-split test-top-abort test-top-check-g2
 
 # Known failures, each with its reason:
 # test-top-regs: BUILD reads HAS_PAIRING 0 and HAS_G1 0 in the default build.
@@ -13,13 +14,15 @@ TOP_TESTS += test-top-hash test-top-split test-top-abort
 # test-top-validate: VERIFY_FAST and VERIFY_AGG with the table unlocked complete INVALID, not
 # NO_CONSTANTS, because the default build does not yet carry them.
 # test-top-no-pairing: BUILD reads HAS_G1 0 in the build without pairing.
-KNOWN_FAIL_TESTS += test-top-regs test-top-rings test-top-validate test-top-no-pairing
+# test-top-check-g1: hbv_g1 is not in the default build yet.
+# test-top-verify, test-top-mix: hbv_g1 and hbv_pair are not in the default build yet, so
+# VERIFY_FAST and VERIFY_AGG complete INVALID.
+KNOWN_FAIL_TESTS += test-top-regs test-top-rings test-top-validate test-top-no-pairing \
+	test-top-check-g1 test-top-verify test-top-mix
 
-# Known failures that make test skips because they take too long: each hung case waits out its
-# cycle limit at about 5,000 cycles a second, about 40 minutes for the whole test.
-# test-top-check-g2: CHECK_G2 jobs of a valid signature or of the infinity encoding never complete.
-SLOW_KNOWN_FAIL_TESTS := test-top-check-g2
-known-slow:
+# Known failures that make test skips because they take too long (make known-slow)
+SLOW_KNOWN_FAIL_TESTS :=
+known-slow: $(TB_DEFAULT) $(TB_NO_PAIRING)
 	@for target in $(SLOW_KNOWN_FAIL_TESTS); do \
 		$(MAKE) --no-print-directory $$target || echo "known issue: $$target fails"; \
 	done
@@ -50,13 +53,36 @@ test-top-abort: $(TB_DEFAULT)
 test-top-check-g2: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +test=check_g2
 
+test-top-check-g1: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=check_g1
+
 test-top-no-pairing: $(TB_NO_PAIRING)
 	$(TB_NO_PAIRING) $(SIM_ARGS) +test=no_pairing +pairing=0
 
-# Known failures run and report, but do not fail the test target
+test-top-reset-drain: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=reset_drain
+
+test-top-verify: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=verify
+
+test-top-mix: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=mix
+
+# Outside make test: VERIFY_AGG of 127 pairs, the build without G1 and the VERIFY_FAST figure
+test-top-verify-agg-127: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=verify_agg_127
+
+test-top-no-g1: $(TB_NO_G1)
+	$(TB_NO_G1) $(SIM_ARGS) +test=no_g1 +g1=0
+
+figure-verify-fast: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=verify_figure
+
+# Known failures run and report, but do not fail the test target. The binaries are built here
+# first, so the recursive make never builds one while another target of this make does.
 .PHONY: top-known-fail
 test: top-known-fail
-top-known-fail:
+top-known-fail: $(TB_DEFAULT) $(TB_NO_PAIRING)
 	@for target in $(filter test-top-%,$(KNOWN_FAIL_TESTS)); do \
 		$(MAKE) --no-print-directory $$target || echo "known issue: $$target fails"; \
 	done
@@ -64,4 +90,5 @@ top-known-fail:
 # Throughput of 256 HASH_G2 jobs with memory ready half of the time
 perf: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +test=perf +ready=random
-.PHONY: $(KNOWN_FAIL_TESTS) $(SLOW_KNOWN_FAIL_TESTS) known-slow
+.PHONY: $(KNOWN_FAIL_TESTS) $(SLOW_KNOWN_FAIL_TESTS) known-slow test-top-verify-agg-127 test-top-no-g1 \
+	figure-verify-fast
