@@ -78,10 +78,10 @@ package hbv_tb_pkg;
   // CYCLE BUDGETS
   // A job alone takes about its solo cycles. Each further job in flight adds about its share,
   // which is its load on the field unit. A wait fails at WATCHDOG_MULTIPLE times the sum.
-  localparam longint WATCHDOG_MULTIPLE = 3;
+  localparam longint WATCHDOG_MULTIPLE = 2;
   localparam longint ADMIT_CYCLES = 3_000;  // descriptor fetch, validation and completion write
   localparam longint CHECK_G2_SOLO = 45_000;
-  localparam longint CHECK_G2_SHARE = 8_000;
+  localparam longint CHECK_G2_SHARE = 4_000;
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;

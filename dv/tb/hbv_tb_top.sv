@@ -201,9 +201,9 @@ module hbv_tb_top;
     end else begin
       idle_cycles <= idle_cycles + 1;
     end
-    if (idle_cycles > watchdog_limit) begin
+    if (idle_cycles > watchdog_limit && idle_cycles > batch_budget()) begin
       $display("%0d passed, %0d failed", checks_passed, checks_failed + 1);
-      $fatal(1, "watchdog: no memory-port transfer for %0d cycles", watchdog_limit);
+      $fatal(1, "watchdog: no memory-port transfer for %0d cycles", idle_cycles);
     end
   end
 

@@ -17,8 +17,10 @@ TOP_TESTS += test-top-hash test-top-split test-top-abort test-top-check-g2
 # test-top-check-g1: hbv_g1 is not in the default build yet.
 # test-top-verify, test-top-mix: hbv_g1 and hbv_pair are not in the default build yet, so
 # VERIFY_FAST and VERIFY_AGG complete INVALID.
+# test-top-reset-drain: its CHECK_G1 job after each reset completes INVALID until hbv_g1 is in the
+# default build. Every other check of the test passes.
 KNOWN_FAIL_TESTS += test-top-regs test-top-rings test-top-validate test-top-no-pairing \
-	test-top-check-g1 test-top-verify test-top-mix
+	test-top-check-g1 test-top-verify test-top-mix test-top-reset-drain
 
 # Known failures that make test skips because they take too long (make known-slow)
 SLOW_KNOWN_FAIL_TESTS :=
