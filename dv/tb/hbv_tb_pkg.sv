@@ -59,6 +59,7 @@ package hbv_tb_pkg;
   // Statuses
   localparam int unsigned ST_OK = 0;
   localparam int unsigned ST_INVALID = 1;
+  localparam int unsigned ST_NOT_ON_CURVE = 4;
   localparam int unsigned ST_BUS_ERROR = 9;
   localparam int unsigned ST_ABORTED = 10;
   localparam int unsigned ST_FROM_CASE = 255;  // expected status as the case file gives it

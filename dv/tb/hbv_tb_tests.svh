@@ -627,7 +627,7 @@ task automatic measure_rejection(string name, longint target);
 endtask
 
 function automatic longint rejection_target(job_case_t job);
-  return job.status == 4 ? 60_000 : 1_000;
+  return job.status == ST_NOT_ON_CURVE ? 60_000 : 1_000;
 endfunction
 
 // The latency cases on an idle engine, then the same behind 15 HASH_G2 jobs in field work. The
