@@ -81,6 +81,7 @@ module hbv_tb_checker
     end
     expected[tag].pending = 0;
     expected[tag].cpl_aw_cycle = w.aw_cycle;
+    expected[tag].completed_status = status;
     check(status == expected[tag].status, $sformatf(
           "tag %0d (%s): status %s, expected %s",
           tag,

@@ -325,6 +325,7 @@ package hbv_tb_pkg;
     int unsigned status;
     longint      submit_cycle;
     longint      cpl_aw_cycle;  // address handshake of the completion write
+    int unsigned completed_status;
   } expect_t;
 
   expect_t expected[256];

@@ -616,8 +616,10 @@ task automatic measure_rejection(string name, longint target);
   job_case_t job = cases[find_case(name)];
   logic [63:0] beat = job.offending & ~64'hF;
   longint latency;
-  if (!read_cycle_of.exists(beat) || expected[job.tag].cpl_aw_cycle < 0) begin
-    check(0, $sformatf("%s: deciding byte at %h not read or no completion", name, job.offending));
+  if (!read_cycle_of.exists(beat) || expected[job.tag].cpl_aw_cycle < 0
+      || expected[job.tag].completed_status != job.status) begin
+    check(0, $sformatf("%s: not measured, deciding byte at %h not read or wrong completion", name,
+                       job.offending));
     return;
   end
   latency = expected[job.tag].cpl_aw_cycle - read_cycle_of[beat];
@@ -999,9 +1001,14 @@ task automatic test_verify_figure();
   start = cycle;
   doorbell();
   wait_all();
+  if (expected[job.tag].cpl_aw_cycle < 0 || expected[job.tag].completed_status != ST_OK) begin
+    check(0, "VERIFY_FAST of 64 trusted keys not measured, the job did not complete OK");
+    return;
+  end
   $display("figure: VERIFY_FAST with 64 AFFINE_TRUSTED keys, %0d cycles from doorbell to completion write (target 300000)",
            expected[job.tag].cpl_aw_cycle - start);
-  check(expected[job.tag].cpl_aw_cycle - start <= 300_000, "VERIFY_FAST of 64 trusted keys within 300,000 cycles");
+  check(expected[job.tag].cpl_aw_cycle - start <= 300_000,
+        "VERIFY_FAST of 64 trusted keys within 300,000 cycles");
 endtask
 
 // RANDOM MIX
