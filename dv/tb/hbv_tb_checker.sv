@@ -80,6 +80,8 @@ module hbv_tb_checker
       return;
     end
     expected[tag].pending = 0;
+    expected[tag].cpl_aw_cycle = w.aw_cycle;
+    expected[tag].completed_status = status;
     check(status == expected[tag].status, $sformatf(
           "tag %0d (%s): status %s, expected %s",
           tag,
