@@ -475,6 +475,9 @@ module hbv_tb_top;
   `include "hbv_tb_tests.svh"
 
   // SEQUENCE
+  string test_name;
+  bit    test_go = 1'b0;
+
   initial begin
     string  test;
     string  mode;
@@ -494,29 +497,147 @@ module hbv_tb_top;
     // A falling edge before the first clock edge resets the flops from their random state
     #0.5 rst_n = 1'b0;
     reset_dut();
-    case (test)
-      "regs": test_regs();
-      "rings": test_rings();
-      "validate": test_validate();
-      "hash": test_hash();
-      "split": test_split();
-      "abort": test_abort();
-      "perf": test_perf();
-      "no_pairing": test_no_pairing();
-      "check_g2": test_check("g2");
-      "check_g1": test_check("g1");
-      "reset_drain": test_reset_drain();
-      "verify": test_verify();
-      "verify_agg_127": test_verify_agg_127();
-      "verify_figure": test_verify_figure();
-      "mix": test_mix();
-      "no_g1": test_no_g1();
-      default: $fatal(1, "unknown test %s", test);
-    endcase
+    if (!(test inside {"regs", "rings", "validate", "hash", "split", "abort", "perf", "no_pairing", "check_g2", "check_g1", "reset_drain", "verify", "verify_agg_127", "verify_figure", "mix", "no_g1"})) begin
+      $fatal(1, "unknown test %s", test);
+    end
+    test_name = test;
+    test_go   = 1'b1;
+  end
 
+  task automatic end_test();
     $display("%0d passed, %0d failed", checks_passed, checks_failed);
-    if (checks_failed > 0) $fatal(1, "test %s failed", test);
+    if (checks_failed > 0) $fatal(1, "test %s failed", test_name);
     $finish;
+  endtask
+
+  // One process per test, so that the simulator compiles each test as a function of its own
+  // rather than one function holding every test.
+  initial begin
+    wait (test_go);
+    if (test_name == "regs") begin
+      test_regs();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "rings") begin
+      test_rings();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "validate") begin
+      test_validate();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "hash") begin
+      test_hash();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "split") begin
+      test_split();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "abort") begin
+      test_abort();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "perf") begin
+      test_perf();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "no_pairing") begin
+      test_no_pairing();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "check_g2") begin
+      test_check("g2");
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "check_g1") begin
+      test_check("g1");
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "reset_drain") begin
+      test_reset_drain();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "verify") begin
+      test_verify();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "verify_agg_127") begin
+      test_verify_agg_127();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "verify_figure") begin
+      test_verify_figure();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "mix") begin
+      test_mix();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "no_g1") begin
+      test_no_g1();
+      end_test();
+    end
   end
 
 endmodule
