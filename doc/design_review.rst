@@ -41,8 +41,11 @@ First review
      - Flag writers are counted from the push into the context queue to the
        write-back, and a flag branch waits for zero.
      - ``test-sched`` (flag busy counts), ``test-seq`` (the flag shows a wrong
-       value while a writer is pending, so an early read fails). Directed
-       VERIFY in both directions not yet written.
+       value while a writer is pending, so an early read fails),
+       ``test-pair`` (the test for one in both directions) and
+       ``test-top-verify`` (OK against INVALID for a wrong signature, a wrong
+       message and a swapped pair, and subgroup and curve checks that pass and
+       fail).
    * - R3
      - An in-place Fp2 square read its own first result as a source.
      - medium
@@ -175,8 +178,9 @@ Second review
      - Both subgroup checks fail with NOT_IN_SUBGROUP when the ladder's final
        Z is zero, which no valid point other than infinity gives.
      - ``test-map``: an order-13 G2 point whose ladder passes through
-       infinity fails with NOT_IN_SUBGROUP. The G1 case waits for hbv_g1,
-       which is not built.
+       infinity fails with NOT_IN_SUBGROUP. ``test-g1`` and
+       ``test-top-check-g1``: the x = 0 point of order 3, with either sign,
+       fails with NOT_IN_SUBGROUP.
    * - S3
      - A VERIFY_AGG whose last key is outside the subgroup held the whole pair
        pool through 126 hashes before failing, which cut good-job throughput
@@ -185,16 +189,17 @@ Second review
      - Every key is decompressed and subgroup-checked, and infinity rejected,
        before pages are requested or any message is hashed. The per-pair pass
        checks again.
-     - Not yet written (VERIFY_AGG is not built).
+     - ``test-jobs`` (phase order of VERIFY_AGG). The throughput effect is
+       measured by ``make perf-robust`` when it is run (see the README).
    * - S4
      - The status of an infinity signature was undefined, and in VERIFY_AGG
        the readings disagreed between OK and INFINITY.
      - medium
      - An infinity signature completes with INFINITY in every opcode that takes
        a signature, decided from its flag bits before any field work.
-     - ``test-map``: decompression of an infinity signature fails with
-       INFINITY, and the screen skips the Legendre symbol for it. Top-level
-       test not yet written.
+     - ``test-map``, ``test-parse`` (infinity of every encoding in both
+       readings), ``test-top-check-g2`` and ``test-top-verify`` (the infinity
+       signature in both verify commands, with the pair set (K, m), (−K, m)).
    * - S5
      - After a reset with reads outstanding, a fabric that was not reset
        returned old data that was taken as a new descriptor.
@@ -202,7 +207,10 @@ Second review
      - The specification requires the fabric to be reset with the block, or
        the host to set DRAIN and wait for BUS_IDLE before reset. Both bits are
        in the registers.
-     - Not yet written.
+     - ``test-top-reset-drain``: DRAIN and BUS_IDLE with reads and writes
+       outstanding, the block alone reset while the memory keeps running, then
+       jobs of every kind, and the same with the fabric reset in
+       mid-traffic.
    * - S6
      - A linear operation into a bank that other contexts' products kept busy
        was held without bound, because aging ranks contexts only within a

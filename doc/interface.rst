@@ -335,6 +335,10 @@ VERIFY_AGG
   cycles, where H is the longest time a job holds pages (its multi-pairing and
   final exponentiation).
 
+No point at infinity enters a pairing. An infinity key, an aggregate key at
+infinity or an infinity signature ends a verify job with INFINITY before its
+Miller loop starts.
+
 The map's curve constants, Z and the isogeny coefficients are loaded by the host
 (see Constant table). The block holds no published suite constants.
 
