@@ -76,6 +76,12 @@ def filler_cases(cases, count):
     for k in range(count):
         cases.close(cases.new(f"filler_{k}", FILLER_OPCODE), Status.INVALID)
 
+    # jobs with field work that finish while the completion ring is full
+    for k in range(22):
+        case = cases.new(f"ring_check_g2_{k}", txn.OPC_CHECK_G2)
+        case.desc.sig_addr = case.put(cs.SIG_OFFSET, cases.valid_signature())
+        cases.close(case, Status.OK)
+
 
 def no_pairing_cases(cases):
     cases.close(*cases.hash_job("hash"))
@@ -119,6 +125,9 @@ def g2_point_real_y(rng):
 
 # Byte of the encoding, counted from its start, that decides a rejection, for the latency figures
 OFFENDING = {}
+# Address of the deciding byte for the verify cases, and its place in a key or signature
+OFFENDING_AT = {}
+OFFENDING_BYTE = {}
 
 
 def encoding_cases(cases, group):
@@ -454,6 +463,199 @@ def verify_agg_127_cases(cases):
     cases.close(cases.verify_agg("agg_127_pairs", 127), Status.OK)
 
 
+def verify_latency_cases(cases):
+    """Rejections of a signature or key in VERIFY_FAST and VERIFY_AGG, each annotated with the byte
+    that decides it. Key faults sit in the last key of the longest table."""
+    rng = cases.rng
+    fast = txn.OPC_VERIFY_FAST
+    signature = cases.valid_signature()
+    x = cn.g2_x_off_curve(rng)
+    sig_off_curve = cn.raw_x_encoding([x[1], x[0]], enc.FLAG_C)
+    key_off_curve = cn.raw_x_encoding([cn.g1_x_off_curve(rng)], enc.FLAG_C)
+    key = enc.g1_uncompressed(G1.mul(G1_GEN, cases.secret()))
+    affine_off_curve = key[:95] + bytes([key[95] ^ 1])
+
+    def job(name, opcode, expected, offending, count=txn.MAX_KEYS, kfmt=txn.KFMT_COMPRESSED, last_key=None,
+            sig=signature, record_length=None):
+        key_size = txn.G1_AFFINE_BYTES if kfmt == txn.KFMT_AFFINE_TRUSTED else txn.G1_COMPRESSED_BYTES
+        if opcode == fast:
+            count = min(count, txn.MAX_KEYS)
+            overrides = {count - 1: last_key} if last_key else None
+            case = cases.verify_fast(f"fast_{name}", [cases.secret() for _ in range(count)], kfmt=kfmt,
+                                     key_override=overrides, sig_override=sig)
+        else:
+            count = min(count, txn.MAX_PAIRS)
+            overrides = {count - 1: last_key} if last_key else None
+            lengths = {count - 1: record_length} if record_length else None
+            case = cases.verify_agg(f"agg_{name}", count, kfmt=kfmt, key_override=overrides, sig_override=sig,
+                                    record_override=lengths)
+        if offending == "sig":
+            OFFENDING_AT[case.name] = case.desc.sig_addr + OFFENDING_BYTE[name.rsplit("_", 1)[0]]
+        elif offending == "key":
+            table = case.desc.key_addr if opcode == fast else case.base + cs.KEY_OFFSET
+            OFFENDING_AT[case.name] = table + key_size * (count - 1) + OFFENDING_BYTE[name.rsplit("_", 1)[0]]
+        elif offending == "record":
+            OFFENDING_AT[case.name] = case.desc.key_addr + 32 * (count - 1) + 17
+        cases.close(case, expected)
+
+    OFFENDING_BYTE.update({"sig_bad_flags": 0, "sig_x_range": 95, "sig_not_on_curve": 95, "key_bad_flags": 0,
+                           "key_x_range": 47, "key_not_on_curve": 47, "affine_key_not_on_curve": 95})
+    for opcode in (fast, txn.OPC_VERIFY_AGG):
+        for load in ("idle", "busy"):
+            job(f"sig_not_on_curve_{load}", opcode, Status.NOT_ON_CURVE, "sig", count=2, sig=sig_off_curve)
+            job(f"key_not_on_curve_{load}", opcode, Status.NOT_ON_CURVE, "key", last_key=key_off_curve)
+            job(f"affine_key_not_on_curve_{load}", opcode, Status.NOT_ON_CURVE, "key",
+                kfmt=txn.KFMT_AFFINE_TRUSTED, last_key=affine_off_curve)
+        job("sig_bad_flags_idle", opcode, Status.BAD_FLAGS, "sig", count=2,
+            sig=cn.with_flags(signature, 0, enc.FLAG_C))
+        job("sig_x_range_idle", opcode, Status.X_OUT_OF_RANGE, "sig", count=2,
+            sig=cn.raw_x_encoding([5, P], enc.FLAG_C))
+        job("key_bad_flags_idle", opcode, Status.BAD_FLAGS, "key",
+            last_key=cn.with_flags(enc.g1_compress(G1.mul(G1_GEN, cases.secret())), 0, enc.FLAG_C))
+        job("key_x_range_idle", opcode, Status.X_OUT_OF_RANGE, "key", last_key=cn.raw_x_encoding([P], enc.FLAG_C))
+        if opcode == fast:
+            case = cases.verify_fast("fast_msg_len_4097_idle", [cases.secret()], msg_len=4097, sig_override=signature)
+            cases.close(case, Status.BAD_LENGTH)
+        else:
+            job("record_msg_len_4097_idle", opcode, Status.BAD_LENGTH, "record", record_length=4097)
+    for k in range(15):
+        cases.close(*cases.hash_job(f"busy_hash_{k}"))
+
+
+def robust_cases(cases, count):
+    """Malformed jobs of every opcode and rejection status, drawn on the list's seed, to run between
+    the good jobs of the batch list."""
+    rng = cases.rng
+    signature = cases.valid_signature()
+
+    def check(name, opcode, data, error_beat=None):
+        case = cases.new(name, opcode)
+        offset = cs.SIG_OFFSET if opcode == txn.OPC_CHECK_G2 else cs.KEY_OFFSET
+        addr = case.put(offset, data)
+        if opcode == txn.OPC_CHECK_G2:
+            case.desc.sig_addr = addr
+        else:
+            case.desc.key_addr = addr
+        if error_beat is not None:
+            case.memory.read_errors.append((addr + txn.BEAT_BYTES * error_beat, txn.BEAT_BYTES))
+        return case
+
+    def g1_key():
+        return enc.g1_compress(G1.mul(G1_GEN, cases.secret()))
+
+    def sig_off_curve():
+        x = cn.g2_x_off_curve(rng)
+        return cn.raw_x_encoding([x[1], x[0]], enc.FLAG_C)
+
+    def verify(name, kind, opcode, **options):
+        if opcode == txn.OPC_VERIFY_FAST:
+            return cases.verify_fast(name, [cases.secret() for _ in range(options.pop("count", 3))], **options)
+        return cases.verify_agg(name, options.pop("count", 3), **options)
+
+    def draw(name, kind):
+        g1 = txn.OPC_CHECK_G1
+        g2 = txn.OPC_CHECK_G2
+        opcode = rng.choice((txn.OPC_VERIFY_FAST, txn.OPC_VERIFY_AGG))
+        if kind == 0:
+            return cases.new(name, rng.choice((0x00, 0x06, 0x7F, 0xFF)))
+        if kind == 1:
+            return cases.hash_job(name, msg_len=4097)[0]
+        if kind == 2:
+            return cases.hash_job(name, dst_slot=rng.choice((cs.DST_UNCOMMITTED, 9)))[0]
+        if kind == 3:
+            case, _ = cases.hash_job(name, msg_len=rng.choice((64, 300)))
+            case.memory.read_errors.append((case.desc.msg_addr + 16 * rng.randrange(4), 16))
+            return case
+        if kind == 4:
+            case, _ = cases.hash_job(name)
+            case.memory.write_errors.append((case.desc.out_addr + 16 * rng.randrange(12), 16))
+            return case
+        if kind == 5:
+            return check(name, rng.choice((g1, g2)), cn.with_flags(
+                g1_key() if rng.randrange(2) else signature, 0, enc.FLAG_C))
+        if kind == 6:
+            return check(name, g1, cn.raw_x_encoding([P + rng.randrange(3)], enc.FLAG_C))
+        if kind == 7:
+            return check(name, g2, cn.raw_x_encoding([5, P] if rng.randrange(2) else [P, 5], enc.FLAG_C))
+        if kind == 8:
+            return check(name, g1, cn.raw_x_encoding([cn.g1_x_off_curve(rng)], enc.FLAG_C))
+        if kind == 9:
+            return check(name, g2, sig_off_curve())
+        if kind == 10:
+            return check(name, g1, enc.g1_compress(rng.choice((cn.g1_outside_subgroup(rng), cn.G1_ORDER3))))
+        if kind == 11:
+            return check(name, g2, enc.g2_compress(rng.choice((cn.g2_outside_subgroup(rng),
+                                                               cn.g2_of_order(13, rng)))))
+        if kind == 12:
+            return check(name, g1, cn.INFINITY_G1) if rng.randrange(2) else check(name, g2, cn.INFINITY_G2)
+        if kind == 13:
+            return check(name, g1, g1_key(), rng.randrange(3)) if rng.randrange(2) else \
+                check(name, g2, signature, rng.randrange(6))
+        if kind == 14:
+            case = verify(name, kind, opcode)
+            field = rng.randrange(3)
+            if field == 0:
+                case.desc.kfmt = 2
+            else:
+                case.desc.count = 0 if field == 1 else txn.MAX_KEYS + 1
+            return case
+        if kind == 15:
+            return verify(name, kind, opcode, sig_override=cn.with_flags(signature, 0, enc.FLAG_C))
+        if kind == 16:
+            return verify(name, kind, opcode, key_override={1: cn.with_flags(g1_key(), 0, enc.FLAG_C)})
+        if kind == 17:
+            return verify(name, kind, opcode, sig_override=cn.raw_x_encoding([P, 0], enc.FLAG_C))
+        if kind == 18:
+            return verify(name, kind, opcode, key_override={2: cn.raw_x_encoding([P], enc.FLAG_C)})
+        if kind == 19:
+            return verify(name, kind, opcode, sig_override=sig_off_curve())
+        if kind == 20:
+            return verify(name, kind, opcode, key_override={
+                0: cn.raw_x_encoding([cn.g1_x_off_curve(rng)], enc.FLAG_C)})
+        if kind == 21:
+            key = enc.g1_uncompressed(G1.mul(G1_GEN, cases.secret()))
+            return verify(name, kind, opcode, kfmt=txn.KFMT_AFFINE_TRUSTED,
+                          key_override={1: key[:95] + bytes([key[95] ^ 1])})
+        if kind == 22:
+            return verify(name, kind, opcode, sig_override=enc.g2_compress(cn.g2_outside_subgroup(rng)))
+        if kind == 23:
+            return verify(name, kind, opcode, key_override={2: enc.g1_compress(cn.g1_outside_subgroup(rng))})
+        if kind == 24:
+            return verify(name, kind, opcode, sig_override=cn.INFINITY_G2)
+        if kind == 25:
+            return verify(name, kind, opcode, key_override={0: cn.INFINITY_G1})
+        if kind == 26:
+            s = cases.secret()
+            return cases.verify_fast(name, [s, R_ORDER - s])
+        if kind == 27:
+            if opcode == txn.OPC_VERIFY_FAST:
+                return cases.verify_fast(name, [cases.secret()], msg_len=4097)
+            return verify(name, kind, opcode, record_override={1: 4097})
+        if kind == 28:
+            case = verify(name, kind, opcode)
+            case.desc.dst_slot = rng.choice((cs.DST_UNCOMMITTED, 9))
+            return case
+        case = verify(name, kind, opcode)
+        target = rng.randrange(2)
+        key_addr = case.desc.key_addr if opcode == txn.OPC_VERIFY_FAST else case.base + cs.KEY_OFFSET
+        case.memory.read_errors.append((case.desc.sig_addr + 32 if target == 0 else key_addr + 48, 16))
+        return case
+
+    # every kind once, the rest drawn, and the 127 records whose last key is outside the subgroup
+    kinds = list(range(30)) + [rng.randrange(30) for _ in range(count - 31)]
+    rng.shuffle(kinds)
+    kinds.insert(count // 2, None)
+    for k, kind in enumerate(kinds):
+        if kind is None:
+            case = cases.verify_agg(f"bad_{k}", txn.MAX_PAIRS, sig_override=signature,
+                                    key_override={txn.MAX_PAIRS - 1: enc.g1_compress(cn.g1_outside_subgroup(rng))})
+            cases.close(case, Status.NOT_IN_SUBGROUP)
+            continue
+        case = cases.close(draw(f"bad_{k}", kind))
+        if case.outcome.status == Status.OK:
+            raise AssertionError(f"case {case.name}: malformed job of kind {kind} passes the model")
+
+
 def mix_cases(cases, count):
     """Good and malformed jobs of every opcode, drawn on the list's seed."""
     rng = cases.rng
@@ -531,6 +733,8 @@ def add_offending(path):
             encoding_addr = desc.sig_addr if desc.opcode == txn.OPC_CHECK_G2 else desc.key_addr
         if words == ["end"] and name in OFFENDING:
             lines.append(f"offending {encoding_addr + OFFENDING[name]:016x}")
+        if words == ["end"] and name in OFFENDING_AT:
+            lines.append(f"offending {OFFENDING_AT[name]:016x}")
         lines.append(line)
     path.write_text("\n".join(lines) + "\n")
 
@@ -558,6 +762,9 @@ def main(argv=None):
         ("top_verify_agg_127.cases", cs.CaseList(args.seed + 10), verify_agg_127_cases),
         ("top_mix.cases", cs.CaseList(args.seed + 11), lambda c: mix_cases(c, 96)),
         ("top_no_g1.cases", cs.CaseList(args.seed + 12, build="no_g1"), no_g1_cases),
+        ("top_verify_latency.cases", cs.CaseList(args.seed + 13), verify_latency_cases),
+        ("top_robust.cases", cs.CaseList(args.seed + 4),
+         lambda c: (cs.hash_batch_cases(c, 256), robust_cases(c, 256))),
     ]
     for name, cases, fill in lists:
         fill(cases)

@@ -55,6 +55,10 @@ module hbv_tb_checker
     end
   endfunction
 
+  bit job_cycles_shown;  // per-job cycles, for budget measurements
+
+  initial job_cycles_shown = $test$plusargs("job_cycles");
+
   function automatic void completion(write_record_t w);
     logic [7:0] entry[CPL_BYTES];
     int unsigned index;
@@ -101,6 +105,10 @@ module hbv_tb_checker
           ));
     check_result(tag, status, w.aw_cycle);
     last_completion_cycle = w.b_cycle;
+    if (job_cycles_shown) begin
+      $display("[%0d] %s: %s, %0d cycles from posting", w.aw_cycle, cases[expected[tag].case_index].name,
+               status_name(status), w.aw_cycle - expected[tag].submit_cycle);
+    end
   endfunction
 
   // A completion write that fails is written again after RESTART, so only successful ones count

@@ -234,6 +234,17 @@ task automatic test_regs();
 endtask
 
 // RINGS
+// Fill the completion ring with 255 rejected fillers and leave them unconsumed
+task automatic fill_completion_ring();
+  for (int unsigned k = 0; k < RING_ENTRIES - 1; k++) post(sq_tail);
+  doorbell();
+  wait_completions(completions_expected, 400_000);
+  wait_cycles(1000);
+  check(completions_seen == completions_expected, "ring filled");
+  host.expect_reg(REG_CQ_TAIL, (cq_head + RING_ENTRIES - 1) % RING_ENTRIES, '1,
+                  "CQ_TAIL of a full ring");
+endtask
+
 task automatic test_rings();
   logic [31:0] data;
   int unsigned seen;
@@ -282,33 +293,42 @@ task automatic test_rings();
   expect_no_error("after RESTART");
   clear_events();
 
-  // a full completion ring holds finished jobs in their contexts
-  step("a full completion ring holds finished jobs in their contexts");
-  for (int unsigned k = 0; k < RING_ENTRIES - 1; k++) post((5 + k) % RING_ENTRIES);
-  doorbell();
-  wait_completions(completions_expected, 400_000);
-  wait_cycles(1000);
-  check(completions_seen == completions_expected, "ring filled");
-  host.expect_reg(REG_CQ_TAIL, (cq_head + RING_ENTRIES - 1) % RING_ENTRIES, '1,
-                  "CQ_TAIL of a full ring");
+  // a full completion ring: rejected descriptors stop admission
+  step("a full completion ring stops admission behind a rejected descriptor");
+  fill_completion_ring();
   head = sq_tail;
-  for (int unsigned k = 0; k < contexts + 3; k++) post((head + k) % RING_ENTRIES);
+  for (int unsigned k = 0; k < 8; k++) post((head + k) % RING_ENTRIES);
   doorbell();
   wait_cycles(20_000);
   seen = completions_seen;
-  check(seen == completions_expected - contexts - 3, $sformatf(
-        "%0d completions written into a full ring", seen - (completions_expected - contexts - 3)));
-  host.expect_reg(REG_SQ_HEAD, (head + contexts) % RING_ENTRIES, '1,
-                  "SQ_HEAD with every context holding a finished job");
+  check(seen == completions_expected - 8, $sformatf(
+        "%0d completions written into a full ring", seen - (completions_expected - 8)));
+  host.expect_reg(REG_SQ_HEAD, (head + 4) % RING_ENTRIES, '1,
+                  "SQ_HEAD with two completions queued and one waiting in admission");
   expect_bit(REG_STATUS, STATUS_IDLE, 0, "full ring");
   consume(1);
   wait_cycles(5000);
   check(completions_seen == seen + 1, $sformatf(
         "%0d completions after one entry was freed, expected 1", completions_seen - seen));
-  host.expect_reg(REG_SQ_HEAD, (head + contexts + 1) % RING_ENTRIES, '1,
-                  "SQ_HEAD after one entry was freed");
+  host.expect_reg(REG_SQ_HEAD, (head + 5) % RING_ENTRIES, '1, "SQ_HEAD after one entry was freed");
   wait_all(400_000);
-  expect_no_error("full ring");
+  expect_no_error("full ring, rejected descriptors");
+
+  // a full completion ring: finished jobs keep their contexts
+  step("a full completion ring holds finished jobs in their contexts");
+  fill_completion_ring();
+  head = sq_tail;
+  for (int unsigned k = 0; k < contexts + 6; k++) post(find_case($sformatf("ring_check_g2_%0d", k)));
+  doorbell();
+  wait_sq_head((head + contexts + 4) % RING_ENTRIES, batch_budget(), "every context holding a finished job");
+  wait_cycles(50_000);
+  seen = completions_seen;
+  check(seen == completions_expected - contexts - 6, $sformatf(
+        "%0d completions written into a full ring", seen - (completions_expected - contexts - 6)));
+  host.expect_reg(REG_SQ_HEAD, (head + contexts + 4) % RING_ENTRIES, '1,
+                  "SQ_HEAD with every context holding a finished job");
+  wait_all();
+  expect_no_error("full ring, finished jobs");
 
   // interrupt coalescing by count
   step("interrupt coalescing by count");
@@ -568,6 +588,70 @@ task automatic test_perf();
   $display("perf: linear lane issue slots used %.1f%% (no target)", lin_use);
 endtask
 
+// ROBUSTNESS
+// The perf run with a malformed job after each good one. Good job k shares its tag with the
+// malformed job posted 128 good jobs away, and a job waits while another of its tag is in flight.
+task automatic test_perf_robust();
+  int unsigned good_jobs = 256;
+  int unsigned posted = 0;
+  int unsigned good_done = 0;
+  int unsigned index;
+  bit          counted[256];
+  bit          rung;
+  longint      start;
+  longint      good_last = 0;
+  longint      baseline;
+  real         per_good;
+
+  load_cases("dv/tests/cases/top_robust.cases", RESP_DECERR);
+  bring_up();
+  start = cycle;
+  while (completions_seen < 2 * good_jobs && cycle - start < 40_000_000) begin
+    for (int unsigned k = 0; k < good_jobs; k++) begin
+      if (!counted[k] && posted > 2 * k && expected[k].case_index == k && !expected[k].pending) begin
+        counted[k] = 1;
+        good_done++;
+        if (expected[k].cpl_aw_cycle > good_last) good_last = expected[k].cpl_aw_cycle;
+      end
+    end
+
+    rung = 0;
+    while (posted < 2 * good_jobs && posted - completions_seen < 48) begin
+      index = posted % 2 == 0 ? posted / 2 : good_jobs + (posted / 2 + good_jobs / 2) % good_jobs;
+      if (expected[cases[index].tag].pending) break;
+      post(index);
+      posted++;
+      rung = 1;
+    end
+    if (rung) doorbell();
+
+    wait_cycles(256);
+    service_completions();
+  end
+  foreach (counted[k]) begin
+    if (!counted[k] && expected[k].case_index == k && !expected[k].pending) begin
+      counted[k] = 1;
+      good_done++;
+      if (expected[k].cpl_aw_cycle > good_last) good_last = expected[k].cpl_aw_cycle;
+    end
+  end
+  wait_all(100_000);
+
+  check(good_done == good_jobs, $sformatf("%0d of %0d good jobs completed", good_done, good_jobs));
+  per_good = real'(good_last - start) / real'(good_jobs);
+  $display("perf-robust: %0d jobs, %0d cycles to the last good completion, %0d to the last",
+           2 * good_jobs, good_last - start, last_completion_cycle - start);
+  if (!$value$plusargs("perf_baseline=%d", baseline)) begin
+    check(0, "perf-robust: no +perf_baseline, the cycles per completion of the run without malformed jobs");
+    return;
+  end
+  $display("figure: cycles per good completion with a malformed job after each %.0f, without %0d (target at most %0d)",
+           per_good, baseline, baseline * 10 / 9);
+  check(per_good <= real'(baseline * 10 / 9), $sformatf(
+        "good-job throughput %.1f%% below the run without malformed jobs",
+        100.0 * (1.0 - real'(baseline) / per_good)));
+endtask
+
 // BUILD WITHOUT PAIRING
 task automatic test_no_pairing();
   load_cases("dv/tests/cases/top_no_pairing.cases", RESP_DECERR);
@@ -611,15 +695,17 @@ task automatic check_alone(int unsigned index, inout int unsigned done);
   end
 endtask
 
-// Deciding byte to the completion's address handshake
-task automatic measure_rejection(string name, longint target);
+// Deciding byte to the completion's address handshake. A rejection decided by the descriptor
+// names the descriptor's address instead of the case's offending byte.
+task automatic measure_rejection(string name, longint target, logic [63:0] descriptor = '1);
   job_case_t job = cases[find_case(name)];
-  logic [63:0] beat = job.offending & ~64'hF;
+  logic [63:0] deciding = descriptor == '1 ? job.offending : descriptor;
+  logic [63:0] beat = deciding & ~64'hF;
   longint latency;
   if (!read_cycle_of.exists(beat) || expected[job.tag].cpl_aw_cycle < 0
       || expected[job.tag].completed_status != job.status) begin
     check(0, $sformatf("%s: not measured, deciding byte at %h not read or wrong completion", name,
-                       job.offending));
+                       deciding));
     return;
   end
   latency = expected[job.tag].cpl_aw_cycle - read_cycle_of[beat];
@@ -931,16 +1017,26 @@ function automatic bit runs_in_batch(string name);
       && name != "fast_key_table_last_beat_error" && name != "fast_64_affine_keys";
 endfunction
 
+// With +verify_every=N the batch holds every N-th case of the list. The key table error behind 15
+// jobs is a test of its own.
 task automatic test_verify();
-  job_case_t job;
-  longint    posted;
-  bit        found;
+  job_case_t   job;
+  longint      posted;
+  bit          found;
+  int unsigned every;
+  int unsigned batch = 0;
 
   load_cases("dv/tests/cases/top_verify.cases", RESP_SLVERR);
   bring_up();
+  if (!$value$plusargs("verify_every=%d", every)) every = 1;
 
-  step("every verify case, in flight together");
-  foreach (cases[i]) if (runs_in_batch(cases[i].name)) post(unsigned'(i));
+  step($sformatf("every verify case (one in %0d), in flight together", every));
+  foreach (cases[i]) begin
+    if (runs_in_batch(cases[i].name)) begin
+      if (batch % every == 0) post(unsigned'(i));
+      batch++;
+    end
+  end
   doorbell();
   wait_all();
 
@@ -958,7 +1054,24 @@ task automatic test_verify();
     end
   end
 
-  // The failing job completes once, and the abort that follows finds no job of its tag
+  step("jobs admitted with the table unlocked");
+  host.write(REG_CONST_CTRL, 32'h0);
+  expect_bit(REG_STATUS, STATUS_CONST_LOCKED, 0, "unlock while idle");
+  load_cases("dv/tests/cases/top_unlocked.cases", RESP_SLVERR);
+  submit_named("fast_unlocked");
+  submit_named("agg_unlocked");
+  wait_all();
+  expect_no_error("verify with the table unlocked");
+endtask
+
+// The failing job completes once, and the abort that follows finds no job of its tag
+task automatic test_verify_busy();
+  job_case_t job;
+  longint    posted;
+
+  load_cases("dv/tests/cases/top_verify.cases", RESP_SLVERR);
+  bring_up();
+
   step("key table error behind 15 jobs, then an abort of its tag");
   job = cases[find_case("fast_key_table_last_beat_error")];
   foreach (cases[i]) if (has_prefix(cases[i].name, "busy_")) post(unsigned'(i));
@@ -970,16 +1083,51 @@ task automatic test_verify();
   abort(job.tag);
   expect_error(EV_ABORT_UNKNOWN_TAG, job.tag, "abort after the key table error");
   wait_all();
-  expect_no_error("verify");
+  expect_no_error("verify behind 15 jobs");
+endtask
 
-  step("jobs admitted with the table unlocked");
-  host.write(REG_CONST_CTRL, 32'h0);
-  expect_bit(REG_STATUS, STATUS_CONST_LOCKED, 0, "unlock while idle");
-  load_cases("dv/tests/cases/top_unlocked.cases", RESP_SLVERR);
-  submit_named("fast_unlocked");
-  submit_named("agg_unlocked");
+// Rejections of a signature or key in the verify commands, on an idle engine and behind 15
+// HASH_G2 jobs in field work
+task automatic test_verify_latency();
+  job_case_t   job;
+  bit          found;
+  longint      start;
+  logic [63:0] descriptor;
+
+  load_cases("dv/tests/cases/top_verify_latency.cases", RESP_SLVERR);
+  bring_up();
+
+  step("verify rejections on an idle engine");
+  foreach (cases[i]) begin
+    if (has_suffix(cases[i].name, "_idle")) begin
+      descriptor = SQ_BASE + 64'(sq_tail * DESC_BYTES);
+      forget_reads(descriptor, DESC_BYTES);
+      submit(unsigned'(i));
+      wait_all();
+      measure_rejection(cases[i].name, rejection_target(cases[i]),
+                        cases[i].has_offending ? '1 : descriptor);
+    end
+  end
+
+  step("verify rejections behind 15 HASH_G2 jobs");
+  for (int unsigned k = 0; k < 15; k++) post(find_case($sformatf("busy_hash_%0d", k)));
+  doorbell();
+  for (int unsigned k = 0; k < 15; k++) begin
+    job = cases[find_case($sformatf("busy_hash_%0d", k))];
+    wait_burst(job.msg_addr, job.msg_addr + 64, 0, 0, 200_000, found);
+    check(found, $sformatf("message read of busy_hash_%0d", k));
+  end
+  foreach (cases[i]) begin
+    if (has_suffix(cases[i].name, "_busy")) begin
+      submit(unsigned'(i));
+      start = cycle;
+      while (expected[cases[i].tag].pending && cycle - start < batch_budget()) wait_cycles(16);
+      check(!expected[cases[i].tag].pending, $sformatf("%s completed", cases[i].name));
+      measure_rejection(cases[i].name, rejection_target(cases[i]));
+    end
+  end
   wait_all();
-  expect_no_error("verify with the table unlocked");
+  expect_no_error("verify rejections");
 endtask
 
 task automatic test_verify_agg_127();
@@ -1012,17 +1160,20 @@ task automatic test_verify_figure();
 endtask
 
 // RANDOM MIX
-// The same jobs three times, with memory ready at random, in bursts and always, and the error
-// windows of the case file answered with SLVERR, DECERR and SLVERR
+// Three rounds, with memory ready at random, in bursts and always, and the error windows of the
+// case file answered with SLVERR, DECERR and SLVERR. With +mix_every=N, round r runs only the
+// jobs whose index is r modulo N. The full mix runs every job in every round.
 task automatic test_mix();
   ready_mode_e modes[3] = '{READY_RANDOM, READY_BURSTS, READY_ALWAYS};
   logic [1:0]  responses[3] = '{RESP_SLVERR, RESP_DECERR, RESP_SLVERR};
+  int unsigned every;
+  if (!$value$plusargs("mix_every=%d", every)) every = 1;
   for (int round = 0; round < 3; round++) begin
     step($sformatf("mix round %0d", round));
     load_cases("dv/tests/cases/top_mix.cases", responses[round]);
     if (round == 0) bring_up();
     ready_mode = modes[round];
-    foreach (cases[i]) post(unsigned'(i));
+    foreach (cases[i]) if (every == 1 || i % every == round) post(unsigned'(i));
     doorbell();
     wait_all();
   end

@@ -497,7 +497,7 @@ module hbv_tb_top;
     // A falling edge before the first clock edge resets the flops from their random state
     #0.5 rst_n = 1'b0;
     reset_dut();
-    if (!(test inside {"regs", "rings", "validate", "hash", "split", "abort", "perf", "no_pairing", "check_g2", "check_g1", "reset_drain", "verify", "verify_agg_127", "verify_figure", "mix", "no_g1"})) begin
+    if (!(test inside {"regs", "rings", "validate", "hash", "split", "abort", "perf", "no_pairing", "check_g2", "check_g1", "reset_drain", "verify", "verify_agg_127", "verify_figure", "mix", "no_g1", "verify_latency", "perf_robust", "verify_busy"})) begin
       $fatal(1, "unknown test %s", test);
     end
     test_name = test;
@@ -610,6 +610,14 @@ module hbv_tb_top;
 
   initial begin
     wait (test_go);
+    if (test_name == "verify_busy") begin
+      test_verify_busy();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
     if (test_name == "verify_agg_127") begin
       test_verify_agg_127();
       end_test();
@@ -628,6 +636,22 @@ module hbv_tb_top;
     wait (test_go);
     if (test_name == "mix") begin
       test_mix();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "verify_latency") begin
+      test_verify_latency();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "perf_robust") begin
+      test_perf_robust();
       end_test();
     end
   end
