@@ -641,10 +641,12 @@ def robust_cases(cases, count):
         case.memory.read_errors.append((case.desc.sig_addr + 32 if target == 0 else key_addr + 48, 16))
         return case
 
-    # every kind once, the rest drawn, and the 127 records whose last key is outside the subgroup
+    # Every kind once, the rest drawn, and the 127 records whose last key is outside the subgroup.
+    # The long job comes first in the list, so it shares its tag with the first good job and
+    # is posted after the good job halfway through the run.
     kinds = list(range(30)) + [rng.randrange(30) for _ in range(count - 31)]
     rng.shuffle(kinds)
-    kinds.insert(count // 2, None)
+    kinds.insert(0, None)
     for k, kind in enumerate(kinds):
         if kind is None:
             case = cases.verify_agg(f"bad_{k}", txn.MAX_PAIRS, sig_override=signature,
