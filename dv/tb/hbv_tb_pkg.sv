@@ -83,6 +83,12 @@ package hbv_tb_pkg;
   localparam longint ADMIT_CYCLES = 3_000;  // descriptor fetch, validation and completion write
   localparam longint CHECK_G2_SOLO = 45_000;
   localparam longint CHECK_G2_SHARE = 4_000;
+  localparam longint CHECK_G1_SOLO = 40_000;
+  localparam longint CHECK_G1_SHARE = 4_000;
+  localparam longint VERIFY_SOLO = 300_000;  // signature check, pairing and final exponentiation
+  localparam longint VERIFY_SHARE = 60_000;
+  localparam longint AGG_PAIR_SOLO = 140_000;  // hash of the pair's message and its Miller loop
+  localparam longint AGG_PAIR_SHARE = 12_000;
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -339,27 +345,31 @@ package hbv_tb_pkg;
   longint batch_solo = 0;
   longint batch_share = 0;
 
+  // Keys and pairs of one job are checked one after another, so they add to the solo cycles.
+  // A trusted affine key is only screened.
   function automatic void job_cycles(job_case_t c, output longint solo, output longint share);
+    bit     affine = c.desc[23:16] == 8'd1;
+    longint count = longint'(c.count);
     case (c.opcode)
       OPC_HASH_G2: begin
         solo  = 80_000;
         share = 10_000;
       end
       OPC_CHECK_G1: begin
-        solo  = 60_000;
-        share = 8_000;
+        solo  = CHECK_G1_SOLO;
+        share = CHECK_G1_SHARE;
       end
       OPC_CHECK_G2: begin
         solo  = CHECK_G2_SOLO;
         share = CHECK_G2_SHARE;
       end
       OPC_VERIFY_FAST: begin
-        solo  = 400_000 + 2_000 * longint'(c.count);
-        share = 60_000 + 2_000 * longint'(c.count);
+        solo  = VERIFY_SOLO + count * (affine ? 1_000 : CHECK_G1_SOLO);
+        share = VERIFY_SHARE + count * (affine ? 500 : CHECK_G1_SHARE);
       end
       OPC_VERIFY_AGG: begin
-        solo  = 400_000 + 60_000 * longint'(c.count);
-        share = 60_000 + 20_000 * longint'(c.count);
+        solo  = VERIFY_SOLO + count * (AGG_PAIR_SOLO + (affine ? 1_000 : CHECK_G1_SOLO));
+        share = VERIFY_SHARE + count * (AGG_PAIR_SHARE + (affine ? 500 : CHECK_G1_SHARE));
       end
       default: begin
         solo  = ADMIT_CYCLES;
