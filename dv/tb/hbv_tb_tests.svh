@@ -1017,24 +1017,24 @@ function automatic bit runs_in_batch(string name);
       && name != "fast_key_table_last_beat_error" && name != "fast_64_affine_keys";
 endfunction
 
-// With +verify_every=N the batch holds every N-th case of the list. The key table error behind 15
-// jobs is a test of its own.
+// With +verify_short the batch leaves out its two longest jobs, 128 compressed keys and 16 pairs,
+// which check their keys and pairs one after another. The key table error behind 15 jobs is a
+// test of its own.
 task automatic test_verify();
-  job_case_t   job;
-  longint      posted;
-  bit          found;
-  int unsigned every;
-  int unsigned batch = 0;
+  job_case_t job;
+  longint    posted;
+  bit        found;
+  bit        short_batch = $test$plusargs("verify_short");
 
   load_cases("dv/tests/cases/top_verify.cases", RESP_SLVERR);
   bring_up();
-  if (!$value$plusargs("verify_every=%d", every)) every = 1;
 
-  step($sformatf("every verify case (one in %0d), in flight together", every));
+  step(short_batch ? "verify cases but the two longest, in flight together" :
+       "every verify case, in flight together");
   foreach (cases[i]) begin
-    if (runs_in_batch(cases[i].name)) begin
-      if (batch % every == 0) post(unsigned'(i));
-      batch++;
+    if (runs_in_batch(cases[i].name) && !(short_batch && cases[i].name inside
+        {"fast_one_key_128_times", "agg_16_pairs"})) begin
+      post(unsigned'(i));
     end
   end
   doorbell();
