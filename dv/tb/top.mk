@@ -6,21 +6,12 @@ TB_DEFAULT := $(BUILD)/tb/default/hbv_tb_top
 TB_NO_PAIRING := $(BUILD)/tb/no_pairing/hbv_tb_top
 TB_NO_G1 := $(BUILD)/tb/no_g1/hbv_tb_top
 
-TOP_TESTS += test-top-hash test-top-split test-top-abort test-top-check-g2
+TOP_TESTS += test-top-hash test-top-split test-top-abort test-top-check-g2 test-top-check-g1 \
+	test-top-regs test-top-validate test-top-reset-drain test-top-no-pairing test-top-rings \
+	test-top-verify test-top-verify-busy test-top-verify-rejections test-top-mix
 
-# Known failures, each with its reason:
-# test-top-regs: BUILD reads HAS_PAIRING 0 and HAS_G1 0 in the default build.
-# test-top-rings: with the completion ring full, only 4 finished jobs are held, not one per context.
-# test-top-validate: VERIFY_FAST and VERIFY_AGG with the table unlocked complete INVALID, not
-# NO_CONSTANTS, because the default build does not yet carry them.
-# test-top-no-pairing: BUILD reads HAS_G1 0 in the build without pairing.
-# test-top-check-g1: hbv_g1 is not in the default build yet.
-# test-top-verify, test-top-mix: hbv_g1 and hbv_pair are not in the default build yet, so
-# VERIFY_FAST and VERIFY_AGG complete INVALID.
-# test-top-reset-drain: its CHECK_G1 job after each reset completes INVALID until hbv_g1 is in the
-# default build. Every other check of the test passes.
-KNOWN_FAIL_TESTS += test-top-regs test-top-rings test-top-validate test-top-no-pairing \
-	test-top-check-g1 test-top-verify test-top-mix test-top-reset-drain
+# Known failures, each with its reason (none at present)
+KNOWN_FAIL_TESTS +=
 
 # Known failures that make test skips because they take too long (make known-slow)
 SLOW_KNOWN_FAIL_TESTS :=
@@ -64,11 +55,16 @@ test-top-no-pairing: $(TB_NO_PAIRING)
 test-top-reset-drain: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +test=reset_drain
 
+# The verify cases in flight together, but for the two longest, then the aborts
 test-top-verify: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +test=verify
+	$(TB_DEFAULT) $(SIM_ARGS) +test=verify +verify_short
 
+test-top-verify-busy: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=verify_busy
+
+# A quarter of the mix list, each job in one of the three rounds
 test-top-mix: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +test=mix
+	$(TB_DEFAULT) $(SIM_ARGS) +test=mix +mix_every=12
 
 # Outside make test: VERIFY_AGG of 127 pairs, the build without G1 and the VERIFY_FAST figure
 test-top-verify-agg-127: $(TB_DEFAULT)
@@ -79,6 +75,18 @@ test-top-no-g1: $(TB_NO_G1)
 
 figure-verify-fast: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +test=verify_figure
+
+# Rejection latency of signatures, keys and lengths in VERIFY_FAST and VERIFY_AGG
+test-top-verify-rejections: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=verify_latency
+
+# Outside make test: every verify case (about 17 minutes) and every mix job in every round
+# (about 25 minutes)
+test-top-verify-full: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=verify
+
+test-top-mix-full: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=mix
 
 # Known failures run and report, but do not fail the test target. The binaries are built here
 # first, so the recursive make never builds one while another target of this make does.
@@ -92,5 +100,11 @@ top-known-fail: $(TB_DEFAULT) $(TB_NO_PAIRING)
 # Throughput of 256 HASH_G2 jobs with memory ready half of the time
 perf: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +test=perf +ready=random
+
+# The same with a malformed job after each good one. The baseline is the cycles per completion
+# that make perf measured on seed 1.
+PERF_BASELINE ?= 9382
+perf-robust: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=perf_robust +ready=random +perf_baseline=$(PERF_BASELINE)
 .PHONY: $(KNOWN_FAIL_TESTS) $(SLOW_KNOWN_FAIL_TESTS) known-slow test-top-verify-agg-127 test-top-no-g1 \
-	figure-verify-fast
+	figure-verify-fast test-top-verify-full test-top-mix-full perf perf-robust
