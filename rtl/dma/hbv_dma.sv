@@ -222,9 +222,11 @@ module hbv_dma #(
       next = 32'(ar_rr_q) + k;
       if (next >= NumClients) next = next - NumClients;
       c = ClientW'(next);
-      if (burst_valid[c] && !ar_pick_valid) begin
-        ar_pick       = c;
-        ar_pick_valid = 1'b1;
+      if (32'(c) < NumClients) begin
+        if (burst_valid[c] && !ar_pick_valid) begin
+          ar_pick       = c;
+          ar_pick_valid = 1'b1;
+        end
       end
     end
   end

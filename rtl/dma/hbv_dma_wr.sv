@@ -97,9 +97,11 @@ module hbv_dma_wr #(
       next = 32'(rr_q) + k;
       if (next >= NumClients) next = next - NumClients;
       c = ClientW'(next);
-      if (req_valid_i[c] && !pick_valid) begin
-        pick       = c;
-        pick_valid = 1'b1;
+      if (32'(c) < NumClients) begin
+        if (req_valid_i[c] && !pick_valid) begin
+          pick       = c;
+          pick_valid = 1'b1;
+        end
       end
     end
   end
