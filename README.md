@@ -52,7 +52,16 @@ make lint test elab mutants
 Python 3.11 with the `cryptography` and `galois` packages runs the reference
 model. `.ci/run` installs what is missing (ccache among the apt packages).
 
-@@CI@@
+CI time, `.ci/run` on a clean clone with an empty HOME on this machine, with
+lint, test, elab and the 26 mutant rows of the units whose tests pass:
+
+| Run | Time | Tree |
+|---|---|---|
+| Six of the eight cores (taskset), while the two-core run below held the other two | 957 s | the present tests |
+| Two cores (taskset), while other work ran on the remaining six | 4,263 s | an earlier tree whose `make test` still ran the whole verify batch and the whole random mix (about 17 and 25 minutes of simulation), since moved to `make test-top-verify-full` and `make test-top-mix-full` |
+
+Both are above the ten-minute aim. The two-core figure is an upper bound for
+the present tests and is inside the 120-minute limit.
 
 ## Features
 
