@@ -57,6 +57,7 @@ lint, test, elab and the 26 mutant rows of the units whose tests pass:
 
 | Run | Time | Tree |
 |---|---|---|
+| Six of the eight cores (taskset), alone | 1,086 s | the present tests |
 | Six of the eight cores (taskset), while the two-core run below held the other two | 957 s | the present tests |
 | Two cores (taskset), while other work ran on the remaining six | 4,263 s | an earlier tree whose `make test` still ran the whole verify batch and the whole random mix (about 17 and 25 minutes of simulation), since moved to `make test-top-verify-full` and `make test-top-mix-full` |
 
