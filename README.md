@@ -57,19 +57,22 @@ lint, test, elab and the 26 mutant rows of the units whose tests pass:
 
 | Run | Time | Tree |
 |---|---|---|
-| Six of the eight cores (taskset), alone | 1,086 s | the present tests |
-| Six of the eight cores (taskset), while the two-core run below held the other two | 957 s | the present tests |
+| Six of the eight cores (taskset), the last tree | 1,086 s | the present tests |
+| Six of the eight cores (taskset), an earlier tree with the same tests | 957 s | the present tests |
 | Two cores (taskset), while other work ran on the remaining six | 4,263 s | an earlier tree whose `make test` still ran the whole verify batch and the whole random mix (about 17 and 25 minutes of simulation), since moved to `make test-top-verify-full` and `make test-top-mix-full` |
 
-Both are above the ten-minute aim. The two-core figure is an upper bound for
-the present tests and is inside the 120-minute limit.
+Each six-core run overlapped the two-core run, which held the other two cores.
+All three are above the ten-minute aim. The two-core figure is an upper bound
+for the present tests and is inside the 120-minute limit.
 
 ## Features
 
 Built, and tested at unit level and at the top level in the default build:
 - HASH_G2, CHECK_G1, CHECK_G2, VERIFY_FAST (1 to 128 keys, either key format)
   and VERIFY_AGG (1 to 127 pair records), with every status of the
-  specification reached at the top level through each command;
+  specification reached at the top level through each command (VERIFY_AGG
+  with up to 16 records completes at the top level; the 127-record run is a
+  known issue);
 - the field unit with its multiply, linear and Legendre lanes, the operand
   store with the generated constant table, the load buffer and the pair store,
   and the scheduler with its in-flight result table and two lane arbiters;
