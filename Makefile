@@ -37,9 +37,11 @@ TOP_TESTS :=
 KNOWN_FAIL_TESTS :=
 include $(sort $(wildcard dv/units/*/unit.mk))
 -include dv/tb/top.mk
+-include dv/cov/coverage.mk
+-include dv/formal/formal.mk
 -include tools/tools.mk
 
-.PHONY: all lint test elab mutants perf clean $(UNIT_TESTS) $(TOP_TESTS)
+.PHONY: all lint test elab coverage formal mutants perf clean $(UNIT_TESTS) $(TOP_TESTS)
 
 all: lint test elab
 
