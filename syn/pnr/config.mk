@@ -1,0 +1,35 @@
+# Layout of the block on ASAP7 at the slow (WC) and fast (BC) corners. DESIGN_NAME is hbv_fmul or
+# hbv_top; the top at four contexts takes hbv_fmul as a macro from the abstract of its own run.
+export PLATFORM    = asap7
+export DESIGN_NAME ?= hbv_fmul
+export SDC_FILE    = $(dir $(DESIGN_CONFIG))constraint.sdc
+
+export CORNER  = WC
+export CORNERS = WC BC
+
+# REGISTER-FILE MACROS
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(LIB_DIR)/fakeregfile_128x64.lib
+export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FIELD UNIT AS A MACRO OF THE TOP
+ifeq ($(DESIGN_NAME),hbv_top)
+export FMUL_RESULTS  = $(WORK_HOME)/../hbv_fmul/results/asap7/hbv_fmul/base
+export ADDITIONAL_LEFS += $(FMUL_RESULTS)/hbv_fmul.lef
+export WC_LIB_FILES    += $(FMUL_RESULTS)/hbv_fmul_WC.lib
+export BC_LIB_FILES    += $(FMUL_RESULTS)/hbv_fmul_BC.lib
+export ADDITIONAL_GDS   = $(FMUL_RESULTS)/6_final.gds
+endif
+
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION ?= 50
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY    ?= 0.60
+
+# SIGN-OFF FIGURES
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff.tcl

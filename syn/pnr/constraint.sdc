@@ -1,0 +1,17 @@
+# Layout constraints of every run: one clock of 2.5 ns, times in picoseconds.
+set clock_period 2500
+set clock_uncertainty 50
+set input_max 500
+set input_min 50
+set output_max 500
+set output_min 50
+
+create_clock -name clk -period $clock_period [get_ports clk_i]
+set_clock_uncertainty $clock_uncertainty [get_clocks clk]
+
+# Every port but the clock, the reset included, has its own earliest and latest time
+set inputs [lsearch -all -inline -not -exact [all_inputs] [get_ports clk_i]]
+set_input_delay -max $input_max -clock clk $inputs
+set_input_delay -min $input_min -clock clk $inputs
+set_output_delay -max $output_max -clock clk [all_outputs]
+set_output_delay -min $output_min -clock clk [all_outputs]
