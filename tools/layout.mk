@@ -16,7 +16,8 @@ pnr: pnr-fmul pnr-top
 # SYNTHESIS FOR LAYOUT
 # The layout constraints at the slow corner. The top leaves hbv_fmul a black box, whose outputs
 # synthesis takes as late as 0.4 of the period and whose inputs as due at 0.6; layout times it by
-# the abstract of its own run.
+# the abstract of its own run. The box is written with its configuration parameter, which the
+# macro's model lacks, so the parameter is taken off its instance.
 $(PNR_DIR)/hbv_fmul/synth/hbv_fmul.v: $(RTL_FILES) rtl/hbv_layout.f $(PNR_SDC)
 	@command -v $(GATESYN) >/dev/null || { echo "pnr: synthesis tool not found" >&2; exit 1; }
 	@mkdir -p $(@D)
@@ -32,7 +33,10 @@ $(PNR_DIR)/hbv_top/synth/hbv_top.v: $(RTL_FILES) rtl/hbv_layout.f $(PNR_SDC)
 	  $(addprefix --lib ,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) \
 	  -D HBV_RAM_MACROS $(addprefix --dont-use ,$(ASAP7_DONT_USE)) --sdc $(PNR_SDC) \
 	  --reset rst_ni --same-polarity --threads $(PNR_THREADS) --stat $(@D)/hbv_top.stat \
-	  -o $@ -f rtl/hbv_layout.f > $(@D)/hbv_top.log 2>&1 || { tail -20 $(@D)/hbv_top.log; exit 1; }
+	  -o $(@D)/hbv_top.boxed.v -f rtl/hbv_layout.f > $(@D)/hbv_top.log 2>&1 \
+	  || { tail -20 $(@D)/hbv_top.log; exit 1; }
+	sed 's/^  hbv_fmul #(.Cfg([^)]*)) u_fmul (/  hbv_fmul u_fmul (/' $(@D)/hbv_top.boxed.v > $@
+	grep -q '^  hbv_fmul u_fmul ($$' $@
 
 # LAYOUT
 # Each run goes to GDS and writes its abstract. The flow log of each run is kept beside it.

@@ -51,3 +51,4 @@ synth:
 
 .PHONY: synth
 -include tools/layout.mk
+-include tools/gl.mk
