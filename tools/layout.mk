@@ -5,8 +5,10 @@ PNR_THREADS ?= 4
 PNR_CONFIG = $(abspath syn/pnr/config.mk)
 PNR_SDC = syn/pnr/constraint.sdc
 PNR_DIR = $(abspath $(BUILD)/pnr)
+# The virtual clock of the port delays takes the arrival of the tree at the registers, at every
+# step (align_virtual_clocks -follow).
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
-	OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_THREADS) FLOW_HOME=$(FLOW_HOME)
+	OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_THREADS) FLOW_HOME=$(FLOW_HOME) PNR_ALIGN_VIRTUAL_CLOCKS=1
 
 .PHONY: pnr pnr-fmul pnr-top pnr-report
 
