@@ -5,10 +5,11 @@ PNR_THREADS ?= 4
 PNR_CONFIG = $(abspath syn/pnr/config.mk)
 PNR_SDC = syn/pnr/constraint.sdc
 PNR_DIR = $(abspath $(BUILD)/pnr)
-# The virtual clock of the port delays takes the arrival of the tree at the registers, at every
-# step (align_virtual_clocks -follow).
+# The virtual clock of the port delays takes the arrival of the tree at the registers, from the
+# clock tree step on. Before the tree both arrive at the same time.
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
-	OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_THREADS) FLOW_HOME=$(FLOW_HOME) PNR_ALIGN_VIRTUAL_CLOCKS=1
+	OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_THREADS) FLOW_HOME=$(FLOW_HOME) \
+	PRE_CTS_TCL=$(abspath tools/pnr_align.tcl)
 
 .PHONY: pnr pnr-fmul pnr-top pnr-report
 
