@@ -27,9 +27,9 @@ task automatic read_build();
   logic [31:0] data;
   host.read(REG_BUILD, data);
   contexts = 32'(data[7:0]);
-  check(data[7:0] == 16 && data[8] == has_pairing && data[9] == has_g1, $sformatf(
-        "BUILD reads %h, expected 16 contexts, HAS_PAIRING %0b, HAS_G1 %0b", data, has_pairing,
-        has_g1));
+  check(data[7:0] == 8'(build_contexts) && data[8] == has_pairing && data[9] == has_g1, $sformatf(
+        "BUILD reads %h, expected %0d contexts, HAS_PAIRING %0b, HAS_G1 %0b", data, build_contexts,
+        has_pairing, has_g1));
 endtask
 
 task automatic wait_sq_head(int unsigned value, longint limit, string what);

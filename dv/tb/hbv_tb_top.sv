@@ -246,6 +246,7 @@ module hbv_tb_top;
   int unsigned contexts = 16;
   bit          has_pairing = 1;
   bit          has_g1 = 1;
+  int unsigned build_contexts = 16;  // contexts that BUILD reports
 
   task automatic step(string what);
     $display("[%0d] %s", cycle, what);
@@ -490,6 +491,7 @@ module hbv_tb_top;
     if ($value$plusargs("watchdog=%d", limit)) watchdog_limit = limit;
     if ($value$plusargs("pairing=%d", pairing)) has_pairing = pairing != 0;
     if ($value$plusargs("g1=%d", pairing)) has_g1 = pairing != 0;
+    if ($value$plusargs("contexts=%d", pairing)) build_contexts = pairing;
     trace = $test$plusargs("trace");
     mem.trace = trace;
     host.trace = trace;

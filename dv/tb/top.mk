@@ -5,6 +5,7 @@ TB_FILES := dv/tb/hbv_tb_pkg.sv dv/tb/hbv_tb_mem.sv dv/tb/hbv_tb_host.sv dv/tb/h
 TB_DEFAULT := $(BUILD)/tb/default/hbv_tb_top
 TB_NO_PAIRING := $(BUILD)/tb/no_pairing/hbv_tb_top
 TB_NO_G1 := $(BUILD)/tb/no_g1/hbv_tb_top
+TB_LAYOUT := $(BUILD)/tb/layout/hbv_tb_top
 
 TOP_TESTS += test-top-hash test-top-split test-top-abort test-top-check-g2 test-top-check-g1 \
 	test-top-regs test-top-validate test-top-reset-drain test-top-no-pairing test-top-rings \
@@ -73,6 +74,14 @@ test-top-verify-agg-127: $(TB_DEFAULT)
 test-top-no-g1: $(TB_NO_G1)
 	$(TB_NO_G1) $(SIM_ARGS) +test=no_g1 +g1=0
 
+# Outside make test: the four-context layout build, checked before it is laid out
+test-top-layout-hash: $(TB_LAYOUT)
+	$(TB_LAYOUT) $(SIM_ARGS) +test=regs +contexts=4
+	$(TB_LAYOUT) $(SIM_ARGS) +test=hash +contexts=4
+
+test-top-layout-verify-fast: $(TB_LAYOUT)
+	$(TB_LAYOUT) $(SIM_ARGS) +test=verify_figure +contexts=4
+
 figure-verify-fast: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +test=verify_figure
 
@@ -107,4 +116,4 @@ PERF_BASELINE ?= 9382
 perf-robust: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +test=perf_robust +ready=random +perf_baseline=$(PERF_BASELINE)
 .PHONY: $(KNOWN_FAIL_TESTS) $(SLOW_KNOWN_FAIL_TESTS) known-slow test-top-verify-agg-127 test-top-no-g1 \
-	figure-verify-fast test-top-verify-full test-top-mix-full perf perf-robust
+	figure-verify-fast test-top-layout-hash test-top-layout-verify-fast test-top-verify-full test-top-mix-full perf perf-robust
