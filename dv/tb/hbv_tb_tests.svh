@@ -423,6 +423,7 @@ task automatic test_hash();
   wait_all(0, 1);
   $display("one HASH_G2 job: %0d cycles from doorbell to completion",
            last_completion_cycle - start);
+  if ($test$plusargs("hash_one")) return;  // gate-level runs stop after the first job
 
   foreach (cases[i]) begin
     if (cases[i].name.substr(
