@@ -632,8 +632,8 @@ module hbv_g1
       L_TAIL_A + 11: i = flag_op(F_REJECTED, F_REJECTED, F_OK, TRUTH_OR);
       L_TAIL_A + 12: i = ret();
 
-      // Repeated blocks are decoded by comparing the address with each word of each copy, so that
-      // the ROM needs no arithmetic on the address.
+      // Each word of a repeated block is matched against the address. The table is filled at
+      // elaboration, so none of these compares is built.
       default: begin
         i = fail(ST_INVALID);
 
@@ -688,6 +688,14 @@ module hbv_g1
     return i;
   endfunction
 
+  function automatic hbv_seq_rom_t g1_rom_table();
+    hbv_seq_rom_t words;
+    for (int unsigned a = 0; a < ROM_WORDS; a++) words[a] = g1_rom(PC_W'(a));
+    return words;
+  endfunction
+
+  localparam hbv_seq_word_t G1Rom[ROM_WORDS] = g1_rom_table();
+
   // ENTRY POINTS
   function automatic logic [PC_W-1:0] entry(hbv_routine_e routine, logic affine);
     case (routine)
@@ -723,7 +731,7 @@ module hbv_g1
       .flush_ctx_i  (flush_ctx_i),
       .idle_o       (idle_o),
       .rom_addr_o   (rom_addr),
-      .rom_data_i   (g1_rom(rom_addr)),
+      .rom_data_i   (hbv_seq_instr_t'(G1Rom[rom_addr])),
       .exp_addr_o   (exp_addr),
       .exp_entry_i  (hbv_exp_rom(exp_addr)),
       .mop_valid_o  (mop_valid_o),
@@ -741,6 +749,13 @@ module hbv_g1
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // The simulator's table is compared with run-time calls of the microcode function.
+  initial begin
+    for (int unsigned a = 0; a < ROM_WORDS; a++) begin
+      a_table_word : assert (G1Rom[a] == hbv_seq_word_t'(g1_rom(PC_W'(a))));
+    end
+  end
+
   a_routine :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       start_valid_i |-> start_i.routine inside {RT_G1_SCREEN, RT_G1_DECOMP, RT_G1_SUBGROUP,

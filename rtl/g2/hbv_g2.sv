@@ -526,6 +526,14 @@ module hbv_g2
     return i;
   endfunction
 
+  function automatic hbv_seq_rom_t g2_rom_table();
+    hbv_seq_rom_t words;
+    for (int unsigned a = 0; a < ROM_WORDS; a++) words[a] = g2_rom(PC_W'(a));
+    return words;
+  endfunction
+
+  localparam hbv_seq_word_t G2Rom[ROM_WORDS] = g2_rom_table();
+
   // ENTRY POINTS
   function automatic logic [PC_W-1:0] entry(hbv_routine_e routine);
     case (routine)
@@ -559,7 +567,7 @@ module hbv_g2
       .flush_ctx_i  (flush_ctx_i),
       .idle_o       (idle_o),
       .rom_addr_o   (rom_addr),
-      .rom_data_i   (g2_rom(rom_addr)),
+      .rom_data_i   (hbv_seq_instr_t'(G2Rom[rom_addr])),
       .exp_addr_o   (exp_addr),
       .exp_entry_i  (hbv_exp_rom(exp_addr)),
       .mop_valid_o  (mop_valid_o),
@@ -573,6 +581,13 @@ module hbv_g2
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // The simulator's table is compared with run-time calls of the microcode function.
+  initial begin
+    for (int unsigned a = 0; a < ROM_WORDS; a++) begin
+      a_table_word : assert (G2Rom[a] == hbv_seq_word_t'(g2_rom(PC_W'(a))));
+    end
+  end
+
   a_routine :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       start_valid_i |-> start_i.routine inside {RT_G2_CLEAR_OUT, RT_G2_SCREEN, RT_G2_DECOMP,

@@ -319,6 +319,14 @@ module hbv_map
     return i;
   endfunction
 
+  function automatic hbv_seq_rom_t map_rom_table();
+    hbv_seq_rom_t words;
+    for (int unsigned a = 0; a < ROM_WORDS; a++) words[a] = map_rom(PC_W'(a));
+    return words;
+  endfunction
+
+  localparam hbv_seq_word_t MapRom[ROM_WORDS] = map_rom_table();
+
   // SEQUENCER
   logic [      PC_W-1:0] rom_addr;
   logic [EXP_ADDR_W-1:0] exp_addr;
@@ -341,7 +349,7 @@ module hbv_map
       .flush_ctx_i  (flush_ctx_i),
       .idle_o       (idle_o),
       .rom_addr_o   (rom_addr),
-      .rom_data_i   (map_rom(rom_addr)),
+      .rom_data_i   (hbv_seq_instr_t'(MapRom[rom_addr])),
       .exp_addr_o   (exp_addr),
       .exp_entry_i  (hbv_exp_rom(exp_addr)),
       .mop_valid_o  (mop_valid_o),
@@ -355,6 +363,13 @@ module hbv_map
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // The simulator's table is compared with run-time calls of the microcode function.
+  initial begin
+    for (int unsigned a = 0; a < ROM_WORDS; a++) begin
+      a_table_word : assert (MapRom[a] == hbv_seq_word_t'(map_rom(PC_W'(a))));
+    end
+  end
+
   a_routine :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       start_valid_i |-> start_i.routine == RT_HASH_MAP);

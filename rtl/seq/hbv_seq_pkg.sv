@@ -56,6 +56,11 @@ package hbv_seq_pkg;
     hbv_mop_t         mop;
   } hbv_seq_instr_t;
 
+  // Microcode ROMs are tables of every program-counter value, filled at elaboration.
+  localparam int unsigned ROM_WORDS = 2 ** PC_W;
+  typedef logic [$bits(hbv_seq_instr_t)-1:0] hbv_seq_word_t;
+  typedef hbv_seq_word_t hbv_seq_rom_t[ROM_WORDS];
+
   // Digit ROM entry: squarings before the window, then the odd window value (zero for none).
   typedef struct packed {
     logic               stop;
@@ -187,14 +192,20 @@ package hbv_seq_pkg;
   endfunction
 
   // MODIFIERS
-  function automatic hbv_seq_instr_t cond(hbv_seq_instr_t instr, hbv_cond_e condition,
+  // Each modifier changes a copy of its argument. Verilator's constant evaluation returns the word
+  // of the first call again for every later call of a function that assigns to its argument.
+  function automatic hbv_seq_instr_t cond(hbv_seq_instr_t base, hbv_cond_e condition,
                                           logic [FLAG_W-1:0] flag);
+    hbv_seq_instr_t instr;
+    instr = base;
     instr.mop.cond = condition;
     instr.mop.flag_dst = flag;
     return instr;
   endfunction
 
-  function automatic hbv_seq_instr_t sel(hbv_seq_instr_t instr, logic [FLAG_W-1:0] flag);
+  function automatic hbv_seq_instr_t sel(hbv_seq_instr_t base, logic [FLAG_W-1:0] flag);
+    hbv_seq_instr_t instr;
+    instr = base;
     instr.mop.flag_a = flag;
     return instr;
   endfunction
@@ -217,35 +228,44 @@ package hbv_seq_pkg;
   localparam logic [3:0] TRUTH_XOR = 4'b0110;
   localparam logic [3:0] TRUTH_AND_NOT = 4'b0100;  // a and not b
 
-  function automatic hbv_seq_instr_t dual(hbv_seq_instr_t instr);
+  function automatic hbv_seq_instr_t dual(hbv_seq_instr_t base);
+    hbv_seq_instr_t instr;
+    instr = base;
     instr.dual = 1'b1;
     return instr;
   endfunction
 
-  function automatic hbv_seq_instr_t loop(hbv_seq_instr_t instr, logic counter,
-                                          int unsigned target);
+  function automatic hbv_seq_instr_t loop(hbv_seq_instr_t base, logic counter, int unsigned target);
+    hbv_seq_instr_t instr;
+    instr = base;
     instr.next = NEXT_LOOP;
     instr.loop_sel = counter;
     instr.target = PC_W'(target);
     return instr;
   endfunction
 
-  function automatic hbv_seq_instr_t then_jump(hbv_seq_instr_t instr, int unsigned target);
-    instr.next   = NEXT_JUMP;
+  function automatic hbv_seq_instr_t then_jump(hbv_seq_instr_t base, int unsigned target);
+    hbv_seq_instr_t instr;
+    instr = base;
+    instr.next = NEXT_JUMP;
     instr.target = PC_W'(target);
     return instr;
   endfunction
 
-  function automatic hbv_seq_instr_t skip_zero(hbv_seq_instr_t instr);
+  function automatic hbv_seq_instr_t skip_zero(hbv_seq_instr_t base);
+    hbv_seq_instr_t instr;
+    instr = base;
     instr.skip_zero = 1'b1;
     return instr;
   endfunction
 
-  function automatic hbv_seq_instr_t offset(hbv_seq_instr_t instr, hbv_seq_ofs_e ofs_dst,
+  function automatic hbv_seq_instr_t offset(hbv_seq_instr_t base, hbv_seq_ofs_e ofs_dst,
                                             hbv_seq_ofs_e ofs_a, hbv_seq_ofs_e ofs_b);
+    hbv_seq_instr_t instr;
+    instr = base;
     instr.ofs_dst = ofs_dst;
-    instr.ofs_a   = ofs_a;
-    instr.ofs_b   = ofs_b;
+    instr.ofs_a = ofs_a;
+    instr.ofs_b = ofs_b;
     return instr;
   endfunction
 
