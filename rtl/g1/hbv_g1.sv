@@ -713,13 +713,13 @@ module hbv_g1
   logic [      PC_W-1:0] rom_addr;
   logic [EXP_ADDR_W-1:0] exp_addr;
 
-  // The deepest path uses eight return entries. A ninth keeps the depth off a power of two,
-  // where the core leaves the top bit of its stack pointer unread and lint fails.
+  // The deepest call path holds eight return entries: aggregation tree levels 6 to 3, a block of
+  // keys, the key's subgroup check, the ladder and its doubling.
   hbv_seq_core #(
       .Cfg       (Cfg),
       .start_t   (start_t),
       .push_t    (push_t),
-      .StackDepth(9)
+      .StackDepth(8)
   ) u_core (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),

@@ -551,6 +551,8 @@ module hbv_g2
   logic [      PC_W-1:0] rom_addr;
   logic [EXP_ADDR_W-1:0] exp_addr;
 
+  // The deepest call path, cofactor clearing to the ladder, its addition of the base and the
+  // complete addition, holds four return entries.
   hbv_seq_core #(
       .Cfg       (Cfg),
       .start_t   (start_t),

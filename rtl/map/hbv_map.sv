@@ -331,11 +331,12 @@ module hbv_map
   logic [      PC_W-1:0] rom_addr;
   logic [EXP_ADDR_W-1:0] exp_addr;
 
+  // The map routine makes no calls, so the sequencer has no return stack.
   hbv_seq_core #(
       .Cfg           (Cfg),
       .start_t       (start_t),
       .push_t        (push_t),
-      .StackDepth    (1),
+      .StackDepth    (0),
       .DualRegOffset (MapRegs),
       .DualFlagOffset(MapFlags)
   ) u_core (

@@ -42,11 +42,13 @@ module hbv_pair
   logic          [MAX_CONTEXTS-1:0] pages_idle;
   hbv_page_map_t                  page_map;
 
+  // The deepest call path, an Fp12 product of the power of x in the hard part, holds two return
+  // entries.
   hbv_seq_core #(
       .Cfg       (Cfg),
       .start_t   (start_t),
       .push_t    (push_t),
-      .StackDepth(3)
+      .StackDepth(2)
   ) u_core (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),

@@ -37,8 +37,7 @@ module hbv_seq_core
     input  hbv_page_map_t                               page_map_i
 );
 
-  localparam int unsigned SpW = $clog2(StackDepth + 1);
-  localparam int unsigned StackW = (StackDepth > 1) ? $clog2(StackDepth) : 1;
+  localparam int unsigned SpW = (StackDepth > 0) ? $clog2(StackDepth + 1) : 1;
 
   typedef enum logic [1:0] {
     WAIT_NONE  = 2'd0,
@@ -53,7 +52,6 @@ module hbv_seq_core
   logic [MAX_CONTEXTS-1:0] half_q;  // first map of a dual instruction emitted
   wait_e wait_q[MAX_CONTEXTS];
   logic [PC_W-1:0] pc_q[MAX_CONTEXTS];
-  logic [PC_W-1:0] stack_q[MAX_CONTEXTS][StackDepth];
   logic [SpW-1:0] sp_q[MAX_CONTEXTS];
   logic [LOOP_W-1:0] loop_q[MAX_CONTEXTS][NUM_LOOPS];
   logic [EXP_ADDR_W-1:0] pos_q[MAX_CONTEXTS];
@@ -171,9 +169,7 @@ module hbv_seq_core
   logic           [  CTX_W-1:0] ctx;
   logic           [   PC_W-1:0] pc;
   logic           [    SpW-1:0] sp;
-  /* verilator lint_off UNUSEDSIGNAL */  // the top bit when StackDepth is a power of two
-  logic           [    SpW-1:0] sp_prev;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [   PC_W-1:0] return_pc;
   logic           [DIGIT_W-1:0] digit;
   logic           [ LOOP_W-1:0] loop_count;
   logic                         second;
@@ -198,7 +194,6 @@ module hbv_seq_core
   assign ctx = s2_ctx_q;
   assign pc = pc_q[ctx];
   assign sp = sp_q[ctx];
-  assign sp_prev = sp - 1'b1;
   assign digit = digit_q[ctx];
   assign loop_count = loop_q[ctx][instr.loop_sel];
   assign second = half_q[ctx];
@@ -263,7 +258,7 @@ module hbv_seq_core
       end
       SEQ_RET: begin
         pop = 1'b1;
-        if (32'(sp_prev[StackW-1:0]) < StackDepth) next_pc = stack_q[ctx][sp_prev[StackW-1:0]];
+        next_pc = return_pc;
       end
       SEQ_EXP_STEP: begin
         if (s2_entry_q.stop) next_pc = instr.target;
@@ -320,7 +315,6 @@ module hbv_seq_core
         pair_q[c]    <= '0;
         count_q[c]   <= '0;
         lb_mask_q[c] <= '0;
-        for (int unsigned d = 0; d < StackDepth; d++) stack_q[c][d] <= '0;
         for (int unsigned l = 0; l < NUM_LOOPS; l++) loop_q[c][l] <= '0;
       end
     end else begin
@@ -360,10 +354,7 @@ module hbv_seq_core
               half_q[c] <= 1'b0;
               pc_q[c]   <= next_pc;
               if (finish) active_q[c] <= 1'b0;
-              if (push) begin
-                stack_q[c][sp[StackW-1:0]] <= pc + 1'b1;
-                sp_q[c] <= sp + 1'b1;
-              end
+              if (push) sp_q[c] <= sp + 1'b1;
               if (pop) sp_q[c] <= sp - 1'b1;
               if (loop_dec) loop_q[c][instr.loop_sel] <= loop_count - 1'b1;
               case (instr.op)
@@ -390,6 +381,37 @@ module hbv_seq_core
     end
   end
 
+  // RETURN STACK
+  // An entry is picked by comparing the pointer with each index, so that a depth other than a
+  // power of two never reads past the end. A unit without calls has no stack.
+  if (StackDepth > 0) begin : g_stack
+    logic [PC_W-1:0] stack_q [MAX_CONTEXTS][StackDepth];
+    logic [ SpW-1:0] sp_prev;
+
+    assign sp_prev = sp - 1'b1;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        for (int unsigned c = 0; c < MAX_CONTEXTS; c++) begin
+          for (int unsigned d = 0; d < StackDepth; d++) stack_q[c][d] <= '0;
+        end
+      end else if (advance && !first_half && push) begin
+        for (int unsigned d = 0; d < StackDepth; d++) begin
+          if (sp == SpW'(d)) stack_q[ctx][d] <= pc + 1'b1;
+        end
+      end
+    end
+
+    always_comb begin
+      return_pc = pc + 1'b1;
+      for (int unsigned d = 0; d < StackDepth; d++) begin
+        if (sp_prev == SpW'(d)) return_pc = stack_q[ctx][d];
+      end
+    end
+  end else begin : g_no_stack
+    assign return_pc = pc + 1'b1;
+  end
+
   // IDLE CONTEXTS
   always_comb begin
     for (int unsigned c = 0; c < MAX_CONTEXTS; c++) begin
@@ -414,7 +436,7 @@ module hbv_seq_core
   ));
   a_stack_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      advance && !first_half && push |-> 32'(sp) < StackDepth);
+      advance && !first_half && push |-> int'(sp) < int'(StackDepth));
   a_stack_pointer_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(sp) <= StackDepth);
   a_stack_underflow :
