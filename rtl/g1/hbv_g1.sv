@@ -756,10 +756,89 @@ module hbv_g1
     end
   end
 
+  // Shadow state of each context: the routine and pair of its start, and the level coordinates
+  // that differ from the empty point (0 : 1 : 0), from the moves the unit has mop_o.mop.
+  localparam int unsigned KeySlots = LB_SLOTS - KeySlot;
+  localparam int unsigned TreeKeys = 8 << (Levels - 3);  // blocks of eight under levels 3 to 6
+
+  hbv_routine_e                   shadow_routine_q[MAX_CONTEXTS];
+  logic         [PAIR_SLOT_W-1:0] shadow_pair_q   [MAX_CONTEXTS];
+  logic         [   3*Levels-1:0] level_used_q    [MAX_CONTEXTS];
+  logic         [   3*Levels-1:0] level_hit;
+  logic         [   3*Levels-1:0] level_clean;
+  logic         [PAIR_SLOT_W-1:0] store_slot;
+
+  assign store_slot = hbv_pair_slot(mop_o.ctx, shadow_pair_q[mop_o.ctx], page_map_i);
+  always_comb begin
+    for (int unsigned l = 0; l < Levels; l++) begin
+      level_hit[3*l]     = mop_o.mop.dst == level_x(l);
+      level_hit[3*l+1]   = mop_o.mop.dst == level_y(l);
+      level_hit[3*l+2]   = mop_o.mop.dst == level_z(l);
+      level_clean[3*l]   = mop_o.mop.op == MOP_MOV && mop_o.mop.src_a == K_ZERO;
+      level_clean[3*l+1] = mop_o.mop.op == MOP_MOV && mop_o.mop.src_a == K_ONE;
+      level_clean[3*l+2] = mop_o.mop.op == MOP_MOV && mop_o.mop.src_a == K_ZERO;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < MAX_CONTEXTS; c++) begin
+        shadow_routine_q[c] <= RT_G1_SCREEN;
+        shadow_pair_q[c] <= '0;
+        level_used_q[c] <= '0;
+      end
+    end else begin
+      if (start_valid_i && start_ready_o) begin
+        shadow_routine_q[start_i.ctx] <= start_i.routine;
+        shadow_pair_q[start_i.ctx] <= start_i.pair;
+      end
+      if (mop_valid_o) begin
+        level_used_q[mop_o.ctx] <= (level_used_q[mop_o.ctx] & ~level_hit) |
+            (level_hit & ~level_clean);
+      end
+    end
+  end
+
   a_routine :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       start_valid_i |-> start_i.routine inside {RT_G1_SCREEN, RT_G1_DECOMP, RT_G1_SUBGROUP,
                                                 RT_G1_AGGREGATE, RT_G1_AFFINE, RT_G1_PAIR_KEY});
+  a_key_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_valid_i && start_i.routine inside {RT_G1_SCREEN, RT_G1_AGGREGATE} |->
+      start_i.count != '0);
+  a_tree_keys :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_valid_i && start_i.routine == RT_G1_AGGREGATE |-> 32'(start_i.count) <= TreeKeys);
+  a_pair_number :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_valid_i && start_i.routine inside {RT_G1_AFFINE, RT_G1_PAIR_KEY} |->
+      32'(start_i.pair) < Cfg.num_pairs);
+
+  // key slots
+  a_key_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mop_valid_o && mop_o.mop.src_a.space == SPACE_LB |->
+      32'(mop_o.mop.src_a.index) >= KeySlot && 32'(mop_o.mop.src_a.index) < KeySlot + KeySlots);
+  a_key_slot_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mop_valid_o |-> mop_o.mop.src_b.space != SPACE_LB && mop_o.mop.dst.space != SPACE_LB);
+
+  // Every level is back at (0 : 1 : 0) when an aggregation completes.
+  a_levels_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mop_valid_o && mop_o.mop.op == MOP_DONE && shadow_routine_q[mop_o.ctx] == RT_G1_AGGREGATE |->
+      level_used_q[mop_o.ctx] == '0);
+
+  // Only the routines that store P write the pair store, and only into the pair of their start.
+  a_pair_store_routine :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mop_valid_o && mop_o.mop.dst.space == SPACE_PAIR |->
+      shadow_routine_q[mop_o.ctx] inside {RT_G1_AFFINE, RT_G1_PAIR_KEY});
+  a_pair_store_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mop_valid_o && mop_o.mop.dst.space == SPACE_PAIR |->
+      mop_o.mop.dst.index[OPND_INDEX_W-1:4] == store_slot);
 `endif
 
 endmodule
