@@ -21,6 +21,7 @@ ESTIMATE_PATH = re.compile(
 GROUP = re.compile(r"^GROUP (\S+) registers (\d+)$")
 ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+), from (\S+)$")
 MARGIN = re.compile(r"^set synthesis_margin (\d+)\s*$")
+PROGRESS = re.compile(r"^Note: \[BASE-010\] ")
 
 
 def fail(message):
@@ -173,6 +174,8 @@ def main():
                         help="unit log: read the held-back margin from this constraint file")
     args = parser.parse_args()
     lines = open(args.log, encoding="utf-8", errors="replace").read().splitlines()
+    # Progress notes of a long run land between any two lines of a report.
+    lines = [line for line in lines if not PROGRESS.match(line)]
     if args.unit_margin_from:
         return report_unit(lines, read_margin(args.unit_margin_from))
     return report_chip(lines)
