@@ -10,11 +10,13 @@ module hbv_fmul_kara (
   // operand sum lies in the first stage and every recombination works on coefficients.
   localparam int unsigned DigitW = 48;
   localparam int unsigned Digits = 8;
+  localparam int unsigned Halves = 4;
   localparam int unsigned LeafW = 51;  // sum of up to eight digits
   localparam int unsigned Leaves = 27;
   localparam int unsigned PieceW = 17;
   localparam int unsigned Pieces = 3;
-  localparam int unsigned PartialW = 2 * PieceW;
+  localparam int unsigned SumW = PieceW + 3;  // sum of up to eight digit pieces
+  localparam int unsigned PartialW = 2 * SumW;
   localparam int unsigned ProductW = 2 * LeafW;
   localparam int unsigned CoefW = 104;
   localparam int unsigned Coefs = 2 * Digits - 1;
@@ -22,36 +24,50 @@ module hbv_fmul_kara (
   localparam int unsigned OutW = 2 * FullW;
   localparam int unsigned Ways = 3;  // low half, high half, sum
 
-  typedef logic [Leaves-1:0][LeafW-1:0] leaves_t;
+  typedef logic [Pieces-1:0][SumW-1:0] pieces_t;
+  typedef pieces_t [Leaves-1:0] leaves_t;
   typedef logic [CoefW-1:0] coef_t;
 
   // Leaf l = 9 d1 + 3 d2 + d3 with each d selecting the low half (0), the high half (1) or
-  // their sum (2) at one level.
+  // their sum (2) at one level. Each 17-bit piece of a leaf is summed apart, with no carry
+  // into the next piece, and the pieces at their places add up to the leaf. No sum here is then
+  // longer than 20 bits, because synthesis built the 51-bit sums as ripple chains that the
+  // layout estimate of the whole chip found late.
   function automatic leaves_t split_leaves(logic [FullW-1:0] value);
-    logic [Digits-1:0][LeafW-1:0] digit;
-    logic [3:0][LeafW-1:0] level1;
-    logic [1:0][LeafW-1:0] level2;
+    logic [LeafW-1:0] wide;
+    pieces_t [Digits-1:0] digit;
+    pieces_t [Halves-1:0] level1;
+    pieces_t [1:0] level2;
     leaves_t leaf;
-    for (int unsigned i = 0; i < Digits; i++) digit[i] = LeafW'(value[i*DigitW+:DigitW]);
+    for (int unsigned i = 0; i < Digits; i++) begin
+      wide = LeafW'(value[i*DigitW+:DigitW]);
+      for (int unsigned j = 0; j < Pieces; j++) digit[i][j] = SumW'(wide[j*PieceW+:PieceW]);
+    end
     for (int unsigned d1 = 0; d1 < Ways; d1++) begin
-      for (int unsigned i = 0; i < 4; i++) begin
-        case (d1)
-          0: level1[i] = digit[i];
-          1: level1[i] = digit[i+4];
-          default: level1[i] = digit[i] + digit[i+4];
-        endcase
+      for (int unsigned i = 0; i < Halves; i++) begin
+        for (int unsigned j = 0; j < Pieces; j++) begin
+          case (d1)
+            0: level1[i][j] = digit[i][j];
+            1: level1[i][j] = digit[i+Halves][j];
+            default: level1[i][j] = digit[i][j] + digit[i+Halves][j];
+          endcase
+        end
       end
       for (int unsigned d2 = 0; d2 < Ways; d2++) begin
         for (int unsigned i = 0; i < 2; i++) begin
-          case (d2)
-            0: level2[i] = level1[i];
-            1: level2[i] = level1[i+2];
-            default: level2[i] = level1[i] + level1[i+2];
-          endcase
+          for (int unsigned j = 0; j < Pieces; j++) begin
+            case (d2)
+              0: level2[i][j] = level1[i][j];
+              1: level2[i][j] = level1[i+2][j];
+              default: level2[i][j] = level1[i][j] + level1[i+2][j];
+            endcase
+          end
         end
-        leaf[9*d1+3*d2+0] = level2[0];
-        leaf[9*d1+3*d2+1] = level2[1];
-        leaf[9*d1+3*d2+2] = level2[0] + level2[1];
+        for (int unsigned j = 0; j < Pieces; j++) begin
+          leaf[9*d1+3*d2+0][j] = level2[0][j];
+          leaf[9*d1+3*d2+1][j] = level2[1][j];
+          leaf[9*d1+3*d2+2][j] = level2[0][j] + level2[1][j];
+        end
       end
     end
     return leaf;
@@ -73,14 +89,14 @@ module hbv_fmul_kara (
     for (int unsigned l = 0; l < Leaves; l++) begin
       for (int unsigned j = 0; j < Pieces; j++) begin
         for (int unsigned k = 0; k < Pieces; k++) begin
-          partial_q[l][j][k] <= PartialW'(x_leaf_q[l][j*PieceW+:PieceW]) *
-              PartialW'(y_leaf_q[l][k*PieceW+:PieceW]);
+          partial_q[l][j][k] <= PartialW'(x_leaf_q[l][j]) * PartialW'(y_leaf_q[l][k]);
         end
       end
     end
   end
 
   // STAGE 3: LEAF PRODUCTS
+  // Each leaf product stays below 2^102, so no term of its sum loses bits.
   logic [ProductW-1:0] product_q[Leaves];
 
   always_ff @(posedge clk_i) begin

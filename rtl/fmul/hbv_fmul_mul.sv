@@ -210,20 +210,37 @@ module hbv_fmul_mul #(
   // STAGE 10: FP2 COMBINATION
   // The real half a0 b0 - a1 b1 is lifted by p R to stay positive, which adds exactly p to
   // the reduced value and is removed by the correction.
-  logic                    combine_valid;
-  hbv_mul_op_e             combine_op;
-  logic        [WideW-1:0] low_q;  // a0 b0
-  logic        [WideW-1:0] low_lifted_q;  // a0 b0 + p R
-  logic        [WideW-1:0] both_q;  // a0 b0 + a1 b1
-  logic        [WideW-1:0] low_lifted;
-  logic        [WideW-1:0] real_part;
-  logic        [WideW-1:0] both;
-  logic        [WideW-1:0] cross_part;
-  logic        [WideW-1:0] combined_q;
+  logic             take_low_q;  // FP2_LO product is held
+  logic             take_both_q;  // FP2_HI sum is held
+  logic             pick_real_q;
+  logic             pick_cross_part_q;
+  logic [WideW-1:0] low_q;  // a0 b0
+  logic [WideW-1:0] low_lifted_q;  // a0 b0 + p R
+  logic [WideW-1:0] both_q;  // a0 b0 + a1 b1
+  logic [WideW-1:0] low_lifted;
+  logic [WideW-1:0] real_part;
+  logic [WideW-1:0] both;
+  logic [WideW-1:0] cross_part;
+  logic [WideW-1:0] combined_q;
 
-  assign combine_valid        = valid_q[StageProduct];
-  assign combine_op           = control_q[StageProduct].op;
   assign low_lifted[FP_W-1:0] = product[FP_W-1:0];
+
+  // Decode the combine selects one stage early, as at the lane input, because each one steers
+  // 768 bits.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_low_q  <= 1'b0;
+      take_both_q <= 1'b0;
+    end else begin
+      take_low_q  <= valid_q[StageProduct-1] && control_q[StageProduct-1].op == MUL_FP2_LO;
+      take_both_q <= valid_q[StageProduct-1] && control_q[StageProduct-1].op == MUL_FP2_HI;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pick_real_q       <= control_q[StageProduct-1].op == MUL_FP2_HI;
+    pick_cross_part_q <= control_q[StageProduct-1].op == MUL_FP2_CROSS;
+  end
 
   // Every combined value stays below 2^766, so no carry leaves these adders.
   hbv_fmul_add u_lift_low (
@@ -261,21 +278,19 @@ module hbv_fmul_mul #(
   );
 
   always_ff @(posedge clk_i) begin
-    if (combine_valid && combine_op == MUL_FP2_LO) begin
+    if (take_low_q) begin
       low_q        <= product;
       low_lifted_q <= low_lifted;
     end
-    if (combine_valid && combine_op == MUL_FP2_HI) begin
+    if (take_both_q) begin
       both_q <= both;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    case (combine_op)
-      MUL_FP2_HI: combined_q <= real_part;
-      MUL_FP2_CROSS: combined_q <= cross_part;
-      default: combined_q <= product;
-    endcase
+    if (pick_real_q) combined_q <= real_part;
+    else if (pick_cross_part_q) combined_q <= cross_part;
+    else combined_q <= product;
   end
 
   // STAGES 11-16: M = (T MOD R) P' MOD R
