@@ -85,4 +85,52 @@ module hbv_fmul #(
       .idle_o       (idle_o)
   );
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  localparam int unsigned MulLatency = hbv_pkg::MUL_LAT;
+  localparam int unsigned TagW = hbv_pkg::CTX_W + hbv_pkg::REG_W + hbv_pkg::FLAG_W + 2;
+
+  logic [TagW-1:0] mul_req_tag;  // what a multiply slot writes and where
+  logic [TagW-1:0] mul_wb_tag;
+  logic mul_sent_q[MulLatency];  // slot entered 1 to MUL_LAT cycles ago
+  logic [TagW-1:0] mul_sent_tag_q[MulLatency];
+
+  assign mul_req_tag = {
+    mul_req_i.ctx,
+    mul_req_i.wr,
+    mul_req_i.dst,
+    mul_req_i.cond != hbv_pkg::COND_NONE,
+    mul_req_i.flag_dst
+  };
+  assign mul_wb_tag = {
+    mul_wb_o.ctx, mul_wb_o.wr, mul_wb_o.dst, mul_wb_o.flag_wr, mul_wb_o.flag_dst
+  };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 0; s < MulLatency; s++) mul_sent_q[s] <= 1'b0;
+    end else begin
+      mul_sent_q[0] <= mul_valid_i;
+      for (int unsigned s = 1; s < MulLatency; s++) mul_sent_q[s] <= mul_sent_q[s-1];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    mul_sent_tag_q[0] <= mul_req_tag;
+    for (int unsigned s = 1; s < MulLatency; s++) mul_sent_tag_q[s] <= mul_sent_tag_q[s-1];
+  end
+
+  a_mul_below_p :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mul_wb_valid_o |-> mul_wb_o.data < hbv_pkg::P);
+
+  // A multiply slot leaves exactly MUL_LAT cycles after it enters, with its own tag.
+  a_mul_latency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mul_wb_valid_o == mul_sent_q[MulLatency-1]);
+  a_mul_tag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mul_wb_valid_o |-> mul_wb_tag == mul_sent_tag_q[MulLatency-1]);
+`endif
+
 endmodule
