@@ -125,7 +125,7 @@ def unit_of(pin):
     return found.group(1) if found else "top"
 
 
-def report_chip(lines):
+def report_chip(lines, margin):
     summary, latest, slack = read_summary(lines)
     macros = read_cells(lines)
     paths = read_estimate(lines)
@@ -135,8 +135,8 @@ def report_chip(lines):
     print(f"cells           {cells}")
     print(f"registers       {registers}")
     print(f"area            {area} um2")
-    print(f"clock           {period} ps")
-    print(f"slack           {slack} ps (layout estimate)")
+    print(f"clock           {period} ps, built with {margin} ps held back")
+    print(f"slack           {slack + margin} ps at {period} ps (layout estimate)")
     print(f"latest path     {latest.group(1)} -> {latest.group(2)}")
     if macros:
         for name, count in sorted(macros.items()):
@@ -144,15 +144,15 @@ def report_chip(lines):
     else:
         print("macro           none")
     print("units           " + " ".join(name for name, *_ in groups))
-    print("latest register paths (layout estimate):")
+    print(f"latest register paths (layout estimate, at {period} ps):")
     for start, end, path_slack in paths:
         if start.endswith("/QN") or start.endswith("/Q"):
             if end.endswith("/D"):
-                print(f"  {unit_of(end):<12} {path_slack:9.1f} ps  {start} -> {end}")
-    print("path groups by unit (ideal clocks, wires from area, before repair):")
+                print(f"  {unit_of(end):<12} {path_slack + margin:9.1f} ps  {start} -> {end}")
+    print(f"path groups by unit (ideal clocks, wires from area, before repair, at {period} ps):")
     for name, count, group_slack, start, end in groups:
-        print(f"  {name:<12} {group_slack:9.1f} ps  {count:7d} endpoints  {start} -> {end}")
-    return 0 if slack >= 0 else 2
+        print(f"  {name:<12} {group_slack + margin:9.1f} ps  {count:7d} endpoints  {start} -> {end}")
+    return 0 if slack + margin >= 0 else 2
 
 
 def report_unit(lines, margin):
@@ -172,13 +172,15 @@ def main():
     parser.add_argument("log")
     parser.add_argument("--unit-margin-from", metavar="SDC",
                         help="unit log: read the held-back margin from this constraint file")
+    parser.add_argument("--margin-from", metavar="SDC",
+                        help="chip log: read the held-back margin from this constraint file")
     args = parser.parse_args()
     lines = open(args.log, encoding="utf-8", errors="replace").read().splitlines()
     # Progress notes of a long run land between any two lines of a report.
     lines = [line for line in lines if not PROGRESS.match(line)]
     if args.unit_margin_from:
         return report_unit(lines, read_margin(args.unit_margin_from))
-    return report_chip(lines)
+    return report_chip(lines, read_margin(args.margin_from) if args.margin_from else 0)
 
 
 if __name__ == "__main__":

@@ -36,17 +36,19 @@ synth-%:
 	  > $(BUILD)/syn/hbv_$*.rpt; status=$$?; cat $(BUILD)/syn/hbv_$*.rpt; exit $$status
 
 # WHOLE-CHIP SYNTHESIS
-# The default build, arrays over 4,096 bits in register-file macros, reset pins untimed. The report
-# fails on a missing section, an unread line or a missed clock.
+# The default build, arrays over 4,096 bits in register-file macros, reset pins untimed, built with
+# the same margin held back as a unit. The report fails on a missing section, an unread line or a
+# missed clock.
 ASAP7_MACRO_LIBS = $(ASAP7_LIB_DIR)/fakeregfile_128x64.lib
-SYNTH_TOP_SDC = syn/hbv_unit.sdc syn/hbv_top.sdc
+SYNTH_TOP_SDC = syn/hbv_margin.sdc syn/hbv_top.sdc
 synth:
 	@command -v $(GATESYN) >/dev/null || { echo "synth: synthesis tool not found" >&2; exit 1; }
 	@mkdir -p $(BUILD)/syn/top
 	$(GATESYN) tools/synth_top.tcl hbv_top rtl/hbv_default.f $(BUILD)/syn/top $(JOBS) \
 	  "$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)" "$(subst ',,$(ASAP7_DONT_USE))" "$(SYNTH_TOP_SDC)" \
 	  > $(BUILD)/syn/top/hbv_top.log 2>&1
-	$(PYTHON) tools/synth_report.py $(BUILD)/syn/top/hbv_top.log > $(BUILD)/syn/top/hbv_top.rpt; \
+	$(PYTHON) tools/synth_report.py $(BUILD)/syn/top/hbv_top.log --margin-from syn/hbv_margin.sdc \
+	  > $(BUILD)/syn/top/hbv_top.rpt; \
 	  status=$$?; cat $(BUILD)/syn/top/hbv_top.rpt; exit $$status
 
 .PHONY: synth
