@@ -98,8 +98,8 @@ Built, and tested at unit level and at the top level in the default build:
 
 Figures are from the simulator on this machine unless marked as synthesis.
 Synthesis slack is the tool's layout estimate before placement at the ASAP7
-slow corner and 2.5 ns. Unit runs are built with 150 ps held back from the
-clock (`syn/hbv_margin.sdc`) and report the slack against 2.5 ns.
+slow corner and 2.5 ns. Unit and whole-chip runs are built with 150 ps held
+back from the clock (`syn/hbv_margin.sdc`) and report the slack against 2.5 ns.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
@@ -122,8 +122,8 @@ clock (`syn/hbv_margin.sdc`) and report the slack against 2.5 ns.
 | 128 Legendre symbols | 14,350 cycles | 30,000 | `make test-fmul` |
 | Product to dependent product | 25 cycles (Fp), 27 (Fp2 multiply) | 28 cycles | `make test-sched` |
 | Parser rejection of a bad flag, range or length byte | at most 30 cycles after the word | 1,000 cycles | `make test-parse` |
-| Whole default build, synthesis | 751,711 cells, 134,394 registers, 170,884 um², 222 fakeregfile_128x64 macros, slack −206 ps (misses) | 2.5 ns | `make synth` |
-| Units alone, synthesis, slack at 2.5 ns with 150 ps held back | csr 244, dma 234, fmul 158, g1 172, g2 204, jobs 184, map 368, orf 195, pair 154, pair_pages 264, parse 152, sched 167, xmd 166 ps | at least 150 ps | `make synth-<unit>` |
+| Whole default build, synthesis, slack at 2.5 ns with 150 ps held back | 776,455 cells, 135,541 registers, 174,461 um², 222 fakeregfile_128x64 macros, slack 268 ps | 2.5 ns | `make synth` |
+| Units alone, synthesis, slack at 2.5 ns with 150 ps held back | csr 244, dma 234, fmul 160, g1 172, g2 204, jobs 184, map 368, orf 195, pair 154, pair_pages 264, parse 152, sched 167, xmd 166 ps | at least 150 ps | `make synth-<unit>` |
 
 The G1 and pairing figures of the ideal field engine (`make test-g1`,
 `make test-pair`) count sequencer steps and a random-latency model of the
@@ -134,8 +134,8 @@ on 6 threads.
 
 | Issue | Reason |
 |---|---|
-| Whole-chip synthesis misses 2.5 ns by 206 ps (`make synth` fails) | The flat run's latest path is in hbv_fmul, from `combined_q` to the leaf operand registers `x_leaf_q` of the reduction multiplier. Every unit synthesized alone meets 2.5 ns with more than 150 ps to spare, and two attempts at hbv_fmul's paths took the flat figure from −264 ps to between −60 and −206 ps over runs, so the flat estimate and the unit estimates disagree. No layout was run to tell which predicts the router |
-| The whole-chip report files hbv_g1 and hbv_pair paths under `top` | they sit in generate blocks, so their instance names start with `g_g1` and `g_pair`; their slack is in the `top` row (−244 ps, ideal clocks before repair) |
+| Whole-chip synthesis meets 2.5 ns only when built with the margin held back | Built at the full period, the flat run missed by 43 to 206 ps in hbv_fmul's operand split and coefficient sums, which synthesis had built just fast enough by its own timing. With the split now summed per piece, the same full-period run judged the clock out of reach, aimed at a longer period and missed by 673 ps (latest path from the Fp2 product `z_o` to `both_q`). No layout was run to tell which estimate predicts the router |
+| The whole-chip report files hbv_g1 and hbv_pair paths under `top` | they sit in generate blocks, so their instance names start with `g_g1` and `g_pair`; their slack is in the `top` row (64 ps, ideal clocks before repair) |
 | Mutants M32 and M33 (top level) survive | M32 raises the write-beat valid of the xmd client, which never requests a write, and the memory master takes beats only from the client at the head of its write queue. M33 ties the G1 start ready high in the build without G1, which never offers a G1 start. Both are equivalent by reading, not proved. Two survivors (M13, M22) are already waived, the limit, so these are not waived and the top level's share of the table is not in CI |
 | `test-top-verify-agg-127` has never finished | about 23 million cycles (roughly 70 minutes of simulation) by estimate; a run stopped at its 40-minute wall-clock limit. VERIFY_AGG with 16 pairs passes in `make test-top-verify-full`, and the 127-record job whose last key is outside the subgroup passes in `make perf-robust` |
 | A verify job checks compressed keys one after another | about 38,000 cycles per compressed key and 180,000 per VERIFY_AGG pair at the top level; no target is set for it, but a 128-key VERIFY_FAST with compressed keys takes about 5.2 million cycles |
