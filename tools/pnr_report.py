@@ -63,7 +63,8 @@ def report(run):
     drc = metric(route, "detailedroute__route__drc_errors", route_path)
 
     print(f"{design}")
-    print(f"  cells        {metric(final, 'finish__design__instance__count', final_path):>12}")
+    print(f"  cells        {metric(final, 'finish__design__instance__count__stdcell', final_path):>12}")
+    print(f"  macros       {metric(final, 'finish__design__instance__count__macros', final_path):>12}")
     print(f"  area         {metric(final, 'finish__design__instance__area', final_path):>12.1f} um2")
     print(f"  utilisation  {100 * metric(final, 'finish__design__instance__utilization', final_path):>12.1f} %")
     for corner in CORNERS:
