@@ -17,8 +17,8 @@ RTL_FILES = $(wildcard rtl/*/*.sv rtl/*/*.f)
 # Random initial state of every variable, assertions on, fixed seeds.
 VERILATE = $(VERILATOR) --binary --timing --assert --verilate-jobs $(JOBS) -Wno-fatal -Wno-lint \
 	-Wno-style --x-assign unique --x-initial unique -Werror-USERERROR -Werror-USERFATAL -Irtl/pkg \
-	-MAKEFLAGS "$(SIM_CXX_FLAGS)" $(if $(filter -j%,$(MAKEFLAGS)),,--build-jobs $(JOBS))
-SIM_ARGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
+	-MAKEFLAGS "$(SIM_CXX_FLAGS)" $(if $(filter -j%,$(MAKEFLAGS)),,--build-jobs $(JOBS)) $(COV_BUILD_FLAGS)
+SIM_ARGS = +verilator+rand+reset+2 +verilator+seed+$(SEED) $(COV_RUN_ARGS)
 
 # Under `make -jN` the C++ of a simulator build takes its jobs from this make's job server, so N
 # bounds all compiles together; under plain `make` a build compiles JOBS files at once. The code

@@ -23,7 +23,7 @@ known-slow: $(TB_DEFAULT) $(TB_NO_PAIRING)
 $(BUILD)/tb/%/hbv_tb_top: $(TB_FILES) dv/tb/hbv_tb_tests.svh $(RTL_FILES)
 	@mkdir -p $(BUILD)/tb/$*
 	$(VERILATE) --timescale 1ns/10ps -Idv/tb --top-module hbv_tb_top -Mdir $(BUILD)/tb/$* \
-		-o hbv_tb_top -f rtl/hbv_$*.f $(TB_FILES) > $(BUILD)/tb/$*/build.log
+		-o hbv_tb_top -f rtl/hbv_$*.f $(TB_FILES) $(COV_TOP_FILES) > $(BUILD)/tb/$*/build.log
 
 test-top-regs: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +test=regs

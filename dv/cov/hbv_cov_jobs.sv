@@ -1,0 +1,171 @@
+module hbv_cov_jobs
+  import hbv_pkg::*;
+  import hbv_jobs_pkg::*;
+(
+    input logic                                     clk_i,
+    input logic                                     rst_ni,
+    input logic        [MAX_CONTEXTS-1:0]           end_now_i,
+    input hbv_status_e [MAX_CONTEXTS-1:0]           end_status_i,
+    input hbv_job_e    [MAX_CONTEXTS-1:0]           job_i,
+    input logic        [MAX_CONTEXTS-1:0][JOB_ROW_W-1:0] row_i,
+    input logic                                     reject_i,
+    input logic                                     stage_known_i,
+    input hbv_job_e                                 stage_job_i,
+    input logic                                     stage_abort_i,
+    input hbv_status_e                              check_status_i,
+    input logic                                     jobs_busy_i
+);
+
+  localparam int unsigned NumJobs = 5;
+  localparam int unsigned NumStatus = 12;
+  localparam int unsigned NumRows = 2 ** JOB_ROW_W;
+
+  // COMPLETIONS BY COMMAND AND STATUS
+  // A rejected descriptor completes from the admission stage, a job from its context.
+  logic [NumJobs-1:0][NumStatus-1:0] ended;
+  logic [NumJobs-1:0][NumRows-1:0] aborted;
+
+  always_comb begin
+    ended   = '0;
+    aborted = '0;
+    for (int unsigned c = 0; c < MAX_CONTEXTS; c++) begin
+      if (end_now_i[c]) begin
+        ended[job_i[c]][end_status_i[c]] = 1'b1;
+        if (end_status_i[c] == ST_ABORTED) aborted[job_i[c]][row_i[c]] = 1'b1;
+      end
+    end
+    if (reject_i && stage_known_i) begin
+      ended[stage_job_i][stage_abort_i ? ST_ABORTED : check_status_i] = 1'b1;
+    end
+  end
+
+`define HBV_COV_STATUS(NAME, JOB, STATUS) \
+  NAME : cover property (@(posedge clk_i) disable iff (!rst_ni) ended[JOB][STATUS]);
+
+  `HBV_COV_STATUS(hash_g2_ok, JOB_HASH_G2, ST_OK)
+  `HBV_COV_STATUS(hash_g2_invalid, JOB_HASH_G2, ST_INVALID)
+  `HBV_COV_STATUS(hash_g2_bad_flags, JOB_HASH_G2, ST_BAD_FLAGS)
+  `HBV_COV_STATUS(hash_g2_x_out_of_range, JOB_HASH_G2, ST_X_OUT_OF_RANGE)
+  `HBV_COV_STATUS(hash_g2_not_on_curve, JOB_HASH_G2, ST_NOT_ON_CURVE)
+  `HBV_COV_STATUS(hash_g2_not_in_subgroup, JOB_HASH_G2, ST_NOT_IN_SUBGROUP)
+  `HBV_COV_STATUS(hash_g2_infinity, JOB_HASH_G2, ST_INFINITY)
+  `HBV_COV_STATUS(hash_g2_bad_length, JOB_HASH_G2, ST_BAD_LENGTH)
+  `HBV_COV_STATUS(hash_g2_bad_dst, JOB_HASH_G2, ST_BAD_DST)
+  `HBV_COV_STATUS(hash_g2_bus_error, JOB_HASH_G2, ST_BUS_ERROR)
+  `HBV_COV_STATUS(hash_g2_aborted, JOB_HASH_G2, ST_ABORTED)
+  `HBV_COV_STATUS(hash_g2_no_constants, JOB_HASH_G2, ST_NO_CONSTANTS)
+  `HBV_COV_STATUS(verify_fast_ok, JOB_VERIFY_FAST, ST_OK)
+  `HBV_COV_STATUS(verify_fast_invalid, JOB_VERIFY_FAST, ST_INVALID)
+  `HBV_COV_STATUS(verify_fast_bad_flags, JOB_VERIFY_FAST, ST_BAD_FLAGS)
+  `HBV_COV_STATUS(verify_fast_x_out_of_range, JOB_VERIFY_FAST, ST_X_OUT_OF_RANGE)
+  `HBV_COV_STATUS(verify_fast_not_on_curve, JOB_VERIFY_FAST, ST_NOT_ON_CURVE)
+  `HBV_COV_STATUS(verify_fast_not_in_subgroup, JOB_VERIFY_FAST, ST_NOT_IN_SUBGROUP)
+  `HBV_COV_STATUS(verify_fast_infinity, JOB_VERIFY_FAST, ST_INFINITY)
+  `HBV_COV_STATUS(verify_fast_bad_length, JOB_VERIFY_FAST, ST_BAD_LENGTH)
+  `HBV_COV_STATUS(verify_fast_bad_dst, JOB_VERIFY_FAST, ST_BAD_DST)
+  `HBV_COV_STATUS(verify_fast_bus_error, JOB_VERIFY_FAST, ST_BUS_ERROR)
+  `HBV_COV_STATUS(verify_fast_aborted, JOB_VERIFY_FAST, ST_ABORTED)
+  `HBV_COV_STATUS(verify_fast_no_constants, JOB_VERIFY_FAST, ST_NO_CONSTANTS)
+  `HBV_COV_STATUS(verify_agg_ok, JOB_VERIFY_AGG, ST_OK)
+  `HBV_COV_STATUS(verify_agg_invalid, JOB_VERIFY_AGG, ST_INVALID)
+  `HBV_COV_STATUS(verify_agg_bad_flags, JOB_VERIFY_AGG, ST_BAD_FLAGS)
+  `HBV_COV_STATUS(verify_agg_x_out_of_range, JOB_VERIFY_AGG, ST_X_OUT_OF_RANGE)
+  `HBV_COV_STATUS(verify_agg_not_on_curve, JOB_VERIFY_AGG, ST_NOT_ON_CURVE)
+  `HBV_COV_STATUS(verify_agg_not_in_subgroup, JOB_VERIFY_AGG, ST_NOT_IN_SUBGROUP)
+  `HBV_COV_STATUS(verify_agg_infinity, JOB_VERIFY_AGG, ST_INFINITY)
+  `HBV_COV_STATUS(verify_agg_bad_length, JOB_VERIFY_AGG, ST_BAD_LENGTH)
+  `HBV_COV_STATUS(verify_agg_bad_dst, JOB_VERIFY_AGG, ST_BAD_DST)
+  `HBV_COV_STATUS(verify_agg_bus_error, JOB_VERIFY_AGG, ST_BUS_ERROR)
+  `HBV_COV_STATUS(verify_agg_aborted, JOB_VERIFY_AGG, ST_ABORTED)
+  `HBV_COV_STATUS(verify_agg_no_constants, JOB_VERIFY_AGG, ST_NO_CONSTANTS)
+  `HBV_COV_STATUS(check_g1_ok, JOB_CHECK_G1, ST_OK)
+  `HBV_COV_STATUS(check_g1_invalid, JOB_CHECK_G1, ST_INVALID)
+  `HBV_COV_STATUS(check_g1_bad_flags, JOB_CHECK_G1, ST_BAD_FLAGS)
+  `HBV_COV_STATUS(check_g1_x_out_of_range, JOB_CHECK_G1, ST_X_OUT_OF_RANGE)
+  `HBV_COV_STATUS(check_g1_not_on_curve, JOB_CHECK_G1, ST_NOT_ON_CURVE)
+  `HBV_COV_STATUS(check_g1_not_in_subgroup, JOB_CHECK_G1, ST_NOT_IN_SUBGROUP)
+  `HBV_COV_STATUS(check_g1_infinity, JOB_CHECK_G1, ST_INFINITY)
+  `HBV_COV_STATUS(check_g1_bad_length, JOB_CHECK_G1, ST_BAD_LENGTH)
+  `HBV_COV_STATUS(check_g1_bad_dst, JOB_CHECK_G1, ST_BAD_DST)
+  `HBV_COV_STATUS(check_g1_bus_error, JOB_CHECK_G1, ST_BUS_ERROR)
+  `HBV_COV_STATUS(check_g1_aborted, JOB_CHECK_G1, ST_ABORTED)
+  `HBV_COV_STATUS(check_g1_no_constants, JOB_CHECK_G1, ST_NO_CONSTANTS)
+  `HBV_COV_STATUS(check_g2_ok, JOB_CHECK_G2, ST_OK)
+  `HBV_COV_STATUS(check_g2_invalid, JOB_CHECK_G2, ST_INVALID)
+  `HBV_COV_STATUS(check_g2_bad_flags, JOB_CHECK_G2, ST_BAD_FLAGS)
+  `HBV_COV_STATUS(check_g2_x_out_of_range, JOB_CHECK_G2, ST_X_OUT_OF_RANGE)
+  `HBV_COV_STATUS(check_g2_not_on_curve, JOB_CHECK_G2, ST_NOT_ON_CURVE)
+  `HBV_COV_STATUS(check_g2_not_in_subgroup, JOB_CHECK_G2, ST_NOT_IN_SUBGROUP)
+  `HBV_COV_STATUS(check_g2_infinity, JOB_CHECK_G2, ST_INFINITY)
+  `HBV_COV_STATUS(check_g2_bad_length, JOB_CHECK_G2, ST_BAD_LENGTH)
+  `HBV_COV_STATUS(check_g2_bad_dst, JOB_CHECK_G2, ST_BAD_DST)
+  `HBV_COV_STATUS(check_g2_bus_error, JOB_CHECK_G2, ST_BUS_ERROR)
+  `HBV_COV_STATUS(check_g2_aborted, JOB_CHECK_G2, ST_ABORTED)
+  `HBV_COV_STATUS(check_g2_no_constants, JOB_CHECK_G2, ST_NO_CONSTANTS)
+  invalid_opcode : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      reject_i && !stage_known_i);
+
+`undef HBV_COV_STATUS
+
+  // ABORT IN EVERY JOB PHASE
+  // A phase is a row of the job's phase table, and the admission stage before it.
+`define HBV_COV_ABORT(NAME, JOB, ROW) \
+  NAME : cover property (@(posedge clk_i) disable iff (!rst_ni) aborted[JOB][ROW]);
+
+  abort_staged : cover property (@(posedge clk_i) disable iff (!rst_ni) reject_i && stage_abort_i);
+  `HBV_COV_ABORT(abort_hash_g2_row0, JOB_HASH_G2, 0)
+  `HBV_COV_ABORT(abort_hash_g2_row1, JOB_HASH_G2, 1)
+  `HBV_COV_ABORT(abort_verify_fast_row0, JOB_VERIFY_FAST, 0)
+  `HBV_COV_ABORT(abort_verify_fast_row1, JOB_VERIFY_FAST, 1)
+  `HBV_COV_ABORT(abort_verify_fast_row2, JOB_VERIFY_FAST, 2)
+  `HBV_COV_ABORT(abort_verify_fast_row3, JOB_VERIFY_FAST, 3)
+  `HBV_COV_ABORT(abort_verify_fast_row4, JOB_VERIFY_FAST, 4)
+  `HBV_COV_ABORT(abort_verify_fast_row5, JOB_VERIFY_FAST, 5)
+  `HBV_COV_ABORT(abort_verify_fast_row6, JOB_VERIFY_FAST, 6)
+  `HBV_COV_ABORT(abort_verify_fast_row7, JOB_VERIFY_FAST, 7)
+  `HBV_COV_ABORT(abort_verify_fast_row8, JOB_VERIFY_FAST, 8)
+  `HBV_COV_ABORT(abort_verify_fast_row9, JOB_VERIFY_FAST, 9)
+  `HBV_COV_ABORT(abort_verify_agg_row0, JOB_VERIFY_AGG, 0)
+  `HBV_COV_ABORT(abort_verify_agg_row1, JOB_VERIFY_AGG, 1)
+  `HBV_COV_ABORT(abort_verify_agg_row2, JOB_VERIFY_AGG, 2)
+  `HBV_COV_ABORT(abort_verify_agg_row3, JOB_VERIFY_AGG, 3)
+  `HBV_COV_ABORT(abort_verify_agg_row4, JOB_VERIFY_AGG, 4)
+  `HBV_COV_ABORT(abort_verify_agg_row5, JOB_VERIFY_AGG, 5)
+  `HBV_COV_ABORT(abort_verify_agg_row6, JOB_VERIFY_AGG, 6)
+  `HBV_COV_ABORT(abort_verify_agg_row7, JOB_VERIFY_AGG, 7)
+  `HBV_COV_ABORT(abort_verify_agg_row8, JOB_VERIFY_AGG, 8)
+  `HBV_COV_ABORT(abort_verify_agg_row9, JOB_VERIFY_AGG, 9)
+  `HBV_COV_ABORT(abort_verify_agg_row10, JOB_VERIFY_AGG, 10)
+  `HBV_COV_ABORT(abort_check_g1_row0, JOB_CHECK_G1, 0)
+  `HBV_COV_ABORT(abort_check_g1_row1, JOB_CHECK_G1, 1)
+  `HBV_COV_ABORT(abort_check_g1_row2, JOB_CHECK_G1, 2)
+  `HBV_COV_ABORT(abort_check_g2_row0, JOB_CHECK_G2, 0)
+  `HBV_COV_ABORT(abort_check_g2_row1, JOB_CHECK_G2, 1)
+  `HBV_COV_ABORT(abort_check_g2_row2, JOB_CHECK_G2, 2)
+
+`undef HBV_COV_ABORT
+
+  // RESET IN MID-TRAFFIC
+  // The flag starts clear so that the random initial state never counts as traffic.
+  logic traffic_q = 1'b0;
+
+  always_ff @(posedge clk_i) traffic_q <= rst_ni && jobs_busy_i;
+
+  reset_with_jobs : cover property (@(posedge clk_i) !rst_ni && traffic_q);
+
+endmodule
+
+bind hbv_jobs hbv_cov_jobs cov_jobs (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .end_now_i     (end_now),
+    .end_status_i  (end_status),
+    .job_i         (job_q),
+    .row_i         (row_q),
+    .reject_i      (reject),
+    .stage_known_i (stage_q.known),
+    .stage_job_i   (stage_q.job),
+    .stage_abort_i (stage_abort),
+    .check_status_i(check_status),
+    .jobs_busy_i   (jobs_busy_o)
+);
