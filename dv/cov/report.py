@@ -91,11 +91,30 @@ def read_exclusions(path):
                 if not re.fullmatch(r"\d+(-\d+)?", span):
                     raise ParseError(f"{path}:{number}: bad line span {span!r}")
                 exclusions.append((words[0], (source, parse_lines(span)), reason, number))
+            elif words[0] == "construct" and words[1:2] == ["property"] and len(words) >= 3:
+                exclusions.append(("construct", "property", text.split(None, 2)[2], number))
             elif words[0] == "point" and len(words) >= 3:
                 exclusions.append(("point", words[1], text.split(None, 2)[2], number))
             else:
                 raise ParseError(f"{path}:{number}: unparsed exclusion")
     return exclusions
+
+
+def property_lines(source):
+    lines = set()
+    inside = False
+    with open(source, encoding="utf-8") as handle:
+        for number, raw in enumerate(handle, start=1):
+            code = raw.split("//")[0]
+            if re.match(r"\s*property\b", code):
+                inside = True
+            if inside:
+                lines.add(number)
+            if re.search(r"\bendproperty\b", code):
+                inside = False
+    if inside:
+        raise ParseError(f"{source}: property without endproperty")
+    return lines
 
 
 def ranges(numbers):
@@ -136,7 +155,22 @@ def main():
     excluded_points = {}
     for kind, target, reason, number in exclusions:
         matched = False
-        if kind in ("lines", "branches"):
+        if kind == "construct":
+            sources = {key[0] for key in line_hits} | {key[0] for key in branch_hits}
+            try:
+                inside = {source: property_lines(source) for source in sources}
+            except (OSError, ParseError) as error:
+                print(f"coverage: {error}", file=sys.stderr)
+                return 1
+            for pool, skip in ((line_hits, excluded_lines), (branch_hits, excluded_branches)):
+                for key, count in pool.items():
+                    if key[1] in inside[key[0]]:
+                        matched = True
+                        if count:
+                            errors.append(f"exclusion line {number} covers {key[0]}:{key[1]}, "
+                                          "which a test reached")
+                        skip.add(key)
+        elif kind in ("lines", "branches"):
             source, lines = target
             pool = line_hits if kind == "lines" else branch_hits
             for key, count in pool.items():
