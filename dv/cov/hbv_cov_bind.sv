@@ -1,5 +1,6 @@
 // A bind whose target module is not in the build is ignored, so every coverage build takes this
-// file. The job table's points need its package and are bound in their own file.
+// file. The job table's points need its package, and the pairing ROM is absent from the build
+// without pairing, so both are bound in files of their own.
 
 // MICROCODE WORDS
 // The word count of each ROM is taken from the unit's own labels.
@@ -30,17 +31,6 @@ bind hbv_g1 hbv_cov_rom #(
     .PcW  (PC_W),
     .Unit (2)
 ) cov_g1_rom (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .advance_i(u_core.advance),
-    .pc_i     (u_core.pc)
-);
-
-bind hbv_pair hbv_cov_rom #(
-    .Words(L_END),
-    .PcW  (PC_W),
-    .Unit (3)
-) cov_pair_rom (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
     .advance_i(u_core.advance),
