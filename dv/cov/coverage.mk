@@ -29,8 +29,9 @@ $(CSR_SIM) $(CSR_SIM_MACROS) $(DMA_SIM) $(FMUL_SIM) $(BUILD)/jobs/obj/tb_hbv_job
 	$(TB_DEFAULT) $(TB_NO_PAIRING) $(TB_NO_G1): $(COV_DEPS)
 endif
 
-# Targets of make test that run the simulator, and how many runs each makes when it is not one
-COV_TESTS = $(filter-out test-model test-sched,$(UNIT_TESTS) $(TOP_TESTS)) \
+# Targets of make test that run the simulator, and how many runs each makes when it is not one.
+# A known failure may stop before it writes its file, so its runs are merged only where present.
+COV_TESTS = $(filter-out test-model test-sched $(KNOWN_FAIL_TESTS),$(UNIT_TESTS) $(TOP_TESTS)) \
 	$(addprefix test-sched-run-,$(SCHED_RUN_NAMES))
 COV_RUNS_test-csr = 2
 COV_RUNS_test-orf = $(words $(ORF_VARIANTS))
@@ -58,6 +59,9 @@ coverage:
 	  files="$$files $$(ls $(COV_DIR)/runs/$$test/*.dat 2>/dev/null || true)"; \
 	done; \
 	[ $$missing -eq 0 ]; \
+	for test in $(KNOWN_FAIL_TESTS); do \
+	  files="$$files $$(ls $(COV_DIR)/runs/$$test/*.dat 2>/dev/null || true)"; \
+	done; \
 	$(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $$files
 	$(PYTHON) dv/cov/report.py $(COV_DIR)/merged.dat --exclusions dv/cov/exclusions.txt \
 		--out $(COV_DIR)/report.txt
