@@ -7,6 +7,7 @@ from collections import defaultdict
 
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
+BRANCH_POINTS = ("if", "else", "cond_then", "cond_else")
 RTL_PREFIX = "rtl/"
 SIM_MODELS = "rtl/common/sim/"
 
@@ -86,13 +87,22 @@ def read_exclusions(path):
             if not text or text.startswith("#"):
                 continue
             words = text.split(None, 3)
-            if words[0] in ("lines", "branches") and len(words) == 4:
+            if words[0] == "lines" and len(words) == 4:
                 source, span, reason = words[1], words[2], words[3]
                 if not re.fullmatch(r"\d+(-\d+)?", span):
                     raise ParseError(f"{path}:{number}: bad line span {span!r}")
-                exclusions.append((words[0], (source, parse_lines(span)), reason, number))
+                exclusions.append(("lines", (source, parse_lines(span), None), reason, number))
+            elif words[0] == "branch" and len(words) == 4:
+                source, line, rest = words[1], words[2], words[3].split(None, 1)
+                if not line.isdigit() or len(rest) != 2 or rest[0] not in BRANCH_POINTS:
+                    raise ParseError(f"{path}:{number}: unparsed branch exclusion")
+                exclusions.append(("branch", (source, {int(line)}, rest[0]), rest[1], number))
             elif words[0] == "construct" and words[1:2] == ["property"] and len(words) >= 3:
                 exclusions.append(("construct", "property", text.split(None, 2)[2], number))
+            elif words[0] == "function" and len(words) == 4:
+                source, name, reason = words[1], words[2], words[3]
+                exclusions.append(("function", (source, function_lines(source, name)), reason,
+                                   number))
             elif words[0] == "point" and len(words) >= 3:
                 exclusions.append(("point", words[1], text.split(None, 2)[2], number))
             else:
@@ -114,6 +124,23 @@ def property_lines(source):
                 inside = False
     if inside:
         raise ParseError(f"{source}: property without endproperty")
+    return lines
+
+
+def function_lines(source, name):
+    lines = set()
+    inside = False
+    with open(source, encoding="utf-8") as handle:
+        for number, raw in enumerate(handle, start=1):
+            code = raw.split("//")[0]
+            if re.search(r"\bfunction\b.*\b" + re.escape(name) + r"\s*\(", code):
+                inside = True
+            if inside:
+                lines.add(number)
+                if re.search(r"\bendfunction\b", code):
+                    break
+    if not lines:
+        raise ParseError(f"{source}: no function {name}")
     return lines
 
 
@@ -170,11 +197,20 @@ def main():
                             errors.append(f"exclusion line {number} covers {key[0]}:{key[1]}, "
                                           "which a test reached")
                         skip.add(key)
-        elif kind in ("lines", "branches"):
+        elif kind == "function":
+            # The counts of a microcode function come from the table check at time zero, which
+            # calls it for every address, so they are left out whether hit or not.
             source, lines = target
+            for pool, skip in ((line_hits, excluded_lines), (branch_hits, excluded_branches)):
+                for key in pool:
+                    if key[0] == source and key[1] in lines:
+                        matched = True
+                        skip.add(key)
+        elif kind in ("lines", "branch"):
+            source, lines, point = target
             pool = line_hits if kind == "lines" else branch_hits
             for key, count in pool.items():
-                if key[0] == source and key[1] in lines:
+                if key[0] == source and key[1] in lines and (point is None or key[3] == point):
                     matched = True
                     if count:
                         errors.append(f"exclusion line {number} covers {source}:{key[1]}, which "
