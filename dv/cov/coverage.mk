@@ -62,6 +62,6 @@ coverage:
 	for test in $(KNOWN_FAIL_TESTS); do \
 	  files="$$files $$(ls $(COV_DIR)/runs/$$test/*.dat 2>/dev/null || true)"; \
 	done; \
-	$(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $$files
+	$(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $$files; \
 	$(PYTHON) dv/cov/report.py $(COV_DIR)/merged.dat --exclusions dv/cov/exclusions.txt \
-		--out $(COV_DIR)/report.txt
+		--out $(COV_DIR)/report.txt --runs $$files

@@ -164,9 +164,15 @@ def main():
     parser.add_argument("coverage")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--runs", nargs="*", default=[], help="run files, each checked on its own")
     args = parser.parse_args()
 
     try:
+        # The merge tool takes an empty or cut-off file without complaint, so every run file is
+        # read here too.
+        for run in args.runs:
+            if not any(read_coverage(run)):
+                raise ParseError(f"{run}: no RTL coverage points")
         line_hits, branch_hits, point_hits = read_coverage(args.coverage)
         exclusions = read_exclusions(args.exclusions)
     except (OSError, ParseError, KeyError, ValueError) as error:
