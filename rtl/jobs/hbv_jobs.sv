@@ -116,7 +116,7 @@ module hbv_jobs
     output logic [MAX_CONTEXTS*GEN_W-1:0] ctx_gen_o
 );
 
-  // CONSTANTS AND TYPES
+  // CONSTANTS
   localparam int unsigned NumCtx = Cfg.num_contexts;
   localparam int unsigned Slots = MAX_CONTEXTS + 1;  // contexts, then the rejected descriptor
   localparam int unsigned SlotW = $clog2(Slots);
@@ -124,82 +124,6 @@ module hbv_jobs
   localparam int unsigned SettleCycles = 3;
   localparam int unsigned SettleW = 2;
   localparam int unsigned CplDepth = 2;
-  localparam logic [LB_SLOT_W-1:0] FirstPointSlot = LB_SLOT_W'(8);
-  localparam int unsigned FastMaxCount = 128;
-  localparam int unsigned AggMaxCount = Cfg.num_pairs - 1;  // the signature takes one pair
-
-  // command bits of a phase row, also the order of issue within one context
-  localparam int unsigned CmdRoutine = 0;
-  localparam int unsigned CmdXmd = 1;
-  localparam int unsigned CmdParse = 2;
-  localparam int unsigned CmdOut = 3;
-  localparam int unsigned CmdPages = 4;
-  localparam int unsigned NumCmds = 5;
-
-  // output ports, the four microcode units first in unit order
-  localparam int unsigned PortMap = 0;
-  localparam int unsigned PortG2 = 1;
-  localparam int unsigned PortG1 = 2;
-  localparam int unsigned PortPair = 3;
-  localparam int unsigned PortXmd = 4;
-  localparam int unsigned PortParse = 5;
-  localparam int unsigned PortOut = 6;
-  localparam int unsigned PortPages = 7;
-  localparam int unsigned NumPorts = 8;
-  localparam int unsigned PortW = 3;
-
-  // descriptor addresses, kept in the parameter RAM
-  typedef struct packed {
-    logic [AXI_ADDR_W-1:0] out_addr;
-    logic [AXI_ADDR_W-1:0] sig_addr;
-    logic [AXI_ADDR_W-1:0] key_addr;
-    logic [AXI_ADDR_W-1:0] msg_addr;
-  } params_t;
-
-  // VALIDATION
-  typedef struct packed {
-    logic                  known;
-    hbv_job_e              job;
-    logic [TAG_W-1:0]      tag;
-    logic                  kfmt_affine;
-    logic                  kfmt_bad;
-    logic [15:0]           count;
-    logic [7:0]            dst_slot;
-    logic [MSG_LEN_W-1:0]  msg_len;
-    logic [RING_IDX_W-1:0] ring_index;
-  } stage_t;
-
-  logic        stage_valid_q;
-  logic        stage_rejected_q;
-  stage_t      stage_q;
-  params_t     stage_params_q;
-  hbv_status_e stage_status_q;
-  hbv_status_e check_status;
-  logic        uses_keys;
-  logic        uses_count;
-  logic        uses_message;
-  logic        hashes;
-  logic        count_bad;
-
-  always_comb begin
-    uses_keys = stage_q.job inside {JOB_VERIFY_FAST, JOB_VERIFY_AGG};
-    uses_count = stage_q.job inside {JOB_VERIFY_FAST, JOB_VERIFY_AGG};
-    uses_message = stage_q.job inside {JOB_HASH_G2, JOB_VERIFY_FAST};
-    hashes = stage_q.job inside {JOB_HASH_G2, JOB_VERIFY_FAST, JOB_VERIFY_AGG};
-    count_bad = (stage_q.count == '0) ||
-        (stage_q.count > ((stage_q.job == JOB_VERIFY_AGG) ? 16'(AggMaxCount) : 16'(FastMaxCount)));
-
-    if (!stage_q.known) check_status = ST_INVALID;
-    else if (uses_keys && stage_q.kfmt_bad) check_status = ST_INVALID;
-    else if (uses_count && count_bad) check_status = ST_INVALID;
-    else if (uses_message && stage_q.msg_len > MSG_LEN_W'(MSG_MAX_BYTES))
-      check_status = ST_BAD_LENGTH;
-    else if (hashes && (stage_q.dst_slot >= 8'(DST_SLOTS) ||
-                        !dst_valid_i[stage_q.dst_slot[DST_SLOT_W-1:0]]))
-      check_status = ST_BAD_DST;
-    else if (hashes && !const_locked_i) check_status = ST_NO_CONSTANTS;
-    else check_status = ST_OK;
-  end
 
   // CONTEXT STATE
   logic        [MAX_CONTEXTS-1:0]                 busy_q;  // admitted and not yet drained
@@ -209,8 +133,8 @@ module hbv_jobs
   logic        [MAX_CONTEXTS-1:0]                 flush_due_q;
   logic        [MAX_CONTEXTS-1:0][     GEN_W-1:0] gen_q;
   logic        [MAX_CONTEXTS-1:0][ JOB_ROW_W-1:0] row_q;
-  logic        [MAX_CONTEXTS-1:0][   NumCmds-1:0] pending_q;
-  logic        [MAX_CONTEXTS-1:0][   NumCmds-1:0] wait_q;
+  logic        [MAX_CONTEXTS-1:0][  NUM_CMDS-1:0] pending_q;
+  logic        [MAX_CONTEXTS-1:0][  NUM_CMDS-1:0] wait_q;
   logic        [MAX_CONTEXTS-1:0][   SettleW-1:0] settle_q;
   hbv_status_e [MAX_CONTEXTS-1:0]                 status_q;
   hbv_job_e    [MAX_CONTEXTS-1:0]                 job_q;
@@ -225,7 +149,7 @@ module hbv_jobs
   logic        [MAX_CONTEXTS-1:0][DST_SLOT_W-1:0] dst_slot_q;
 
   hbv_phase_t  [MAX_CONTEXTS-1:0]                 phase;
-  logic        [MAX_CONTEXTS-1:0][   NumCmds-1:0] commands;
+  logic        [MAX_CONTEXTS-1:0][  NUM_CMDS-1:0] commands;
   logic        [MAX_CONTEXTS-1:0]                 idle_all;
   logic        [MAX_CONTEXTS-1:0]                 free;
 
@@ -245,181 +169,78 @@ module hbv_jobs
   end
 
   // ADMISSION
-  logic             admit;
-  logic [CTX_W-1:0] admit_ctx;
-  logic             reject;
-  logic             stage_abort;
-  logic             stage_closed;
-  logic [  JOB_W:0] opcode_decoded;
+  logic                        stage_valid_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the validation bits stay in the stage
+  hbv_job_stage_t              stage_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  hbv_job_params_t             stage_params_q;
+  hbv_status_e                 stage_status_q;
+  logic                        stage_abort;
+  logic                        stage_closed;
+  logic                        admit;
+  logic            [CTX_W-1:0] admit_ctx;
+  logic                        reject;
 
-  always_comb begin
-    admit_ctx = '0;
-    for (int unsigned c = MAX_CONTEXTS; c > 0; c--) begin
-      if (free[c-1]) admit_ctx = CTX_W'(c - 1);
-    end
-  end
-
-  assign desc_ready_o = !stage_valid_q;
-  // A descriptor waiting for a context is aborted like a running job of its tag.
-  assign stage_abort = abort_valid_i && stage_valid_q && !stage_rejected_q &&
-      (check_status == ST_OK) && stage_q.tag == abort_tag_i;
-  assign reject = stage_valid_q && !stage_rejected_q && ((check_status != ST_OK) || stage_abort);
-  assign admit = stage_valid_q && !stage_rejected_q && (check_status == ST_OK) && !stage_abort &&
-      (|free);
-  assign opcode_decoded = hbv_job_decode(desc_i.opcode, desc_i.kfmt, Cfg.has_pairing, Cfg.has_g1);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_valid_q    <= 1'b0;
-      stage_rejected_q <= 1'b0;
-    end else if (desc_valid_i && desc_ready_o) begin
-      stage_valid_q    <= 1'b1;
-      stage_rejected_q <= 1'b0;
-    end else if (admit || stage_closed) begin
-      stage_valid_q    <= 1'b0;
-      stage_rejected_q <= 1'b0;
-    end else if (reject) begin
-      stage_rejected_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (desc_valid_i && desc_ready_o) begin
-      stage_q.known <= opcode_decoded[JOB_W];
-      stage_q.job <= hbv_job_e'(opcode_decoded[JOB_W-1:0]);
-      stage_q.tag <= desc_i.tag;
-      // CHECK_G1 always reads a compressed key, so only VERIFY jobs take the key format.
-      stage_q.kfmt_affine <= (desc_i.kfmt == KFMT_AFFINE_TRUSTED) &&
-          (hbv_job_e'(opcode_decoded[JOB_W-1:0]) inside {JOB_VERIFY_FAST, JOB_VERIFY_AGG});
-      stage_q.kfmt_bad <= (desc_i.kfmt > KFMT_AFFINE_TRUSTED);
-      stage_q.count <= desc_i.count;
-      stage_q.dst_slot <= desc_i.dst_slot;
-      stage_q.msg_len <= desc_i.msg_len;
-      stage_q.ring_index <= desc_index_i;
-      stage_params_q <= '{
-          out_addr: desc_i.out_addr,
-          sig_addr: desc_i.sig_addr,
-          key_addr: desc_i.key_addr,
-          msg_addr: desc_i.msg_addr
-      };
-    end
-    if (reject) stage_status_q <= stage_abort ? ST_ABORTED : check_status;
-  end
-
-  // READ BUDGET
-  // Pass 1 and pass 2 each read every encoding and record once. A VERIFY_AGG reads each record
-  // and its key a third time to check every key before it takes pages, and its message length
-  // comes from the record, so the budget allows the longest message for each pair.
-  localparam int unsigned BudgetW = 20;  // 192 + 127 * 4480 at most
-
-  logic [BudgetW-1:0] budget_bytes;
-  logic [BudgetW-1:0] key_bytes;
-  logic [BudgetW-1:0] count_wide;
-
-  assign count_wide = BudgetW'(stage_q.count[COUNT_W-1:0]);
-  assign key_bytes  = stage_q.kfmt_affine ? (count_wide << 7) + (count_wide << 6) :
-                                            (count_wide << 6) + (count_wide << 5);
-
-  always_comb begin
-    case (stage_q.job)
-      JOB_HASH_G2: budget_bytes = BudgetW'(stage_q.msg_len);
-      JOB_CHECK_G1: budget_bytes = BudgetW'(32'd96);
-      JOB_CHECK_G2: budget_bytes = BudgetW'(32'd192);
-      JOB_VERIFY_FAST: budget_bytes = BudgetW'(32'd192) + key_bytes + BudgetW'(stage_q.msg_len);
-      default:
-      budget_bytes = BudgetW'(32'd192) + key_bytes + (key_bytes >> 1) + (count_wide << 12) +
-          (count_wide << 6) + (count_wide << 5);
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) budget_valid_o <= 1'b0;
-    else budget_valid_o <= admit;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (admit) begin
-      budget_ctx_o   <= admit_ctx;
-      budget_bytes_o <= 32'(budget_bytes);
-    end
-  end
-
-  // PARAMETER RAM
-  logic                issue_grant;
-  logic    [CTX_W-1:0] issue_ctx;
-  params_t             params;
-
-  // Only a running context issues and only a free one is admitted, so the addresses differ.
-  hbv_ram_1r1w #(
-      .Width      ($bits(params_t)),
-      .Depth      (MAX_CONTEXTS),
-      .NoCollision(1'b1)
-  ) u_params (
-      .clk_i  (clk_i),
-      .we_i   (admit),
-      .waddr_i(admit_ctx),
-      .wdata_i(stage_params_q),
-      .re_i   (issue_grant),
-      .raddr_i(issue_ctx),
-      .rdata_o(params)
+  hbv_jobs_admit #(
+      .Cfg   (Cfg),
+      .desc_t(desc_t)
+  ) u_admit (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .desc_valid_i  (desc_valid_i),
+      .desc_ready_o  (desc_ready_o),
+      .desc_i        (desc_i),
+      .desc_index_i  (desc_index_i),
+      .abort_valid_i (abort_valid_i),
+      .abort_tag_i   (abort_tag_i),
+      .const_locked_i(const_locked_i),
+      .dst_valid_i   (dst_valid_i),
+      .free_i        (free),
+      .closed_i      (stage_closed),
+      .stage_valid_o (stage_valid_q),
+      .stage_o       (stage_q),
+      .stage_params_o(stage_params_q),
+      .stage_status_o(stage_status_q),
+      .stage_abort_o (stage_abort),
+      .admit_o       (admit),
+      .admit_ctx_o   (admit_ctx),
+      .reject_o      (reject),
+      .budget_valid_o(budget_valid_o),
+      .budget_ctx_o  (budget_ctx_o),
+      .budget_bytes_o(budget_bytes_o)
   );
 
   // COMMAND ISSUE
   // One command per cycle is chosen among the contexts, its descriptor fields are read in the
   // next cycle, and the command is placed in the output register of its port.
-  logic       [    NumPorts-1:0]              port_valid_q;
-  logic       [    NumPorts-1:0][  CTX_W-1:0] port_ctx;
-  logic       [    NumPorts-1:0]              port_ready;
-  logic       [    NumPorts-1:0]              port_free;
-  logic       [MAX_CONTEXTS-1:0][NumCmds-1:0] issuable;
-  logic       [MAX_CONTEXTS-1:0]              issue_request;
-  logic                                       issue_any;
-  logic       [     NumCmds-1:0]              issue_command;
-  logic       [       PortW-1:0]              issue_port;
-  logic                                       issue_valid_q;
-  logic       [       CTX_W-1:0]              issue_ctx_q;
-  logic       [     NumCmds-1:0]              issue_command_q;
-  logic       [       PortW-1:0]              issue_port_q;
-  /* verilator lint_off UNUSEDSIGNAL */  // the row is kept whole, the payload uses part of it
-  hbv_phase_t                                 issue_phase_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                       load;
-  start_t     [             3:0]              start_q;
-  xmd_start_t                                 xmd_q;
-  parse_cmd_t                                 parse_q;
-  out_req_t                                   out_q;
-  page_req_t                                  page_q;
+  logic       [   JOB_PORTS-1:0]               port_valid_q;
+  logic       [   JOB_PORTS-1:0][   CTX_W-1:0] port_ctx;
+  logic       [   JOB_PORTS-1:0]               port_free;
+  logic       [MAX_CONTEXTS-1:0][NUM_CMDS-1:0] issuable;
+  logic       [MAX_CONTEXTS-1:0]               issue_request;
+  logic                                        issue_grant;
+  logic       [       CTX_W-1:0]               issue_ctx;
+  logic                                        issue_any;
+  logic       [    NUM_CMDS-1:0]               issue_command;
+  logic       [  JOB_PORT_W-1:0]               issue_port;
+  logic                                        issue_valid_q;
+  logic       [       CTX_W-1:0]               issue_ctx_q;
+  logic       [    NUM_CMDS-1:0]               issue_command_q;
+  logic       [  JOB_PORT_W-1:0]               issue_port_q;
+  hbv_phase_t                                  issue_phase_q;
+  logic                                        load;
 
-  assign port_ready = {
-    page_req_ready_i,
-    out_ready_i,
-    parse_cmd_ready_i,
-    xmd_start_ready_i,
-    pair_start_ready_i,
-    g1_start_ready_i,
-    g2_start_ready_i,
-    map_start_ready_i
-  };
-
-  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+  for (genvar p = 0; p < JOB_PORTS; p++) begin : g_port
     assign port_free[p] = !port_valid_q[p] && !(issue_valid_q && int'(issue_port_q) == p);
   end
 
-  for (genvar u = 0; u < 4; u++) begin : g_start_ctx
-    assign port_ctx[u] = start_q[u].ctx;
-  end
-  assign port_ctx[PortXmd]   = xmd_q.ctx;
-  assign port_ctx[PortParse] = parse_q.ctx;
-  assign port_ctx[PortOut]   = out_q.ctx;
-  assign port_ctx[PortPages] = page_q.ctx;
-
   for (genvar c = 0; c < MAX_CONTEXTS; c++) begin : g_issuable
     assign issuable[c] = pending_q[c] & {
-      port_free[PortPages],
-      port_free[PortOut],
-      port_free[PortParse],
-      port_free[PortXmd],
-      port_free[PortW'(phase[c].unit)]
+      port_free[JOB_PORT_PAGES],
+      port_free[JOB_PORT_OUT],
+      port_free[JOB_PORT_PARSE],
+      port_free[JOB_PORT_XMD],
+      port_free[JOB_PORT_W'(phase[c].unit)]
     };
     assign issue_request[c] = running_q[c] && !fresh_q[c] && (|issuable[c]);
   end
@@ -439,15 +260,15 @@ module hbv_jobs
 
   always_comb begin
     issue_command = '0;
-    for (int unsigned k = NumCmds; k > 0; k--) begin
-      if (issuable[issue_ctx][k-1]) issue_command = NumCmds'(1'b1) << (k - 1);
+    for (int unsigned k = NUM_CMDS; k > 0; k--) begin
+      if (issuable[issue_ctx][k-1]) issue_command = NUM_CMDS'(1'b1) << (k - 1);
     end
     case (1'b1)
-      issue_command[CmdXmd]: issue_port = PortW'(PortXmd);
-      issue_command[CmdParse]: issue_port = PortW'(PortParse);
-      issue_command[CmdOut]: issue_port = PortW'(PortOut);
-      issue_command[CmdPages]: issue_port = PortW'(PortPages);
-      default: issue_port = PortW'(phase[issue_ctx].unit);
+      issue_command[CMD_XMD]: issue_port = JOB_PORT_W'(JOB_PORT_XMD);
+      issue_command[CMD_PARSE]: issue_port = JOB_PORT_W'(JOB_PORT_PARSE);
+      issue_command[CMD_OUT]: issue_port = JOB_PORT_W'(JOB_PORT_OUT);
+      issue_command[CMD_PAGES]: issue_port = JOB_PORT_W'(JOB_PORT_PAGES);
+      default: issue_port = JOB_PORT_W'(phase[issue_ctx].unit);
     endcase
   end
 
@@ -466,121 +287,62 @@ module hbv_jobs
   end
 
   // OUTPUT REGISTERS
-  // A command whose job committed while its fields were read is dropped here. A command
-  // already in its output register stays until taken, and the flush of its context waits.
-  logic [COUNT_W-1:0] routine_count;
-  logic [COUNT_W-1:0] parse_count;
-  logic [  GEN_W-1:0] issue_gen;
-  logic [COUNT_W-1:0] issue_n;
-
-  logic [AXI_ADDR_W-1:0] record_offset;
+  hbv_jobs_output #(
+      .Cfg        (Cfg),
+      .start_t    (start_t),
+      .xmd_start_t(xmd_start_t),
+      .parse_cmd_t(parse_cmd_t),
+      .out_req_t  (out_req_t),
+      .page_req_t (page_req_t)
+  ) u_output (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .admit_i           (admit),
+      .admit_ctx_i       (admit_ctx),
+      .admit_params_i    (stage_params_q),
+      .read_i            (issue_grant),
+      .read_ctx_i        (issue_ctx),
+      .load_i            (load),
+      .load_ctx_i        (issue_ctx_q),
+      .load_port_i       (issue_port_q),
+      .load_phase_i      (issue_phase_q),
+      .gen_i             (gen_q[issue_ctx_q]),
+      .count_i           (count_q[issue_ctx_q]),
+      .record_i          (record_q[issue_ctx_q]),
+      .record_addr_i     (record_addr_q[issue_ctx_q]),
+      .affine_i          (affine_q[issue_ctx_q]),
+      .msg_len_i         (msg_len_q[issue_ctx_q]),
+      .dst_slot_i        (dst_slot_q[issue_ctx_q]),
+      .port_valid_o      (port_valid_q),
+      .port_ctx_o        (port_ctx),
+      .map_start_valid_o (map_start_valid_o),
+      .map_start_ready_i (map_start_ready_i),
+      .map_start_o       (map_start_o),
+      .g2_start_valid_o  (g2_start_valid_o),
+      .g2_start_ready_i  (g2_start_ready_i),
+      .g2_start_o        (g2_start_o),
+      .g1_start_valid_o  (g1_start_valid_o),
+      .g1_start_ready_i  (g1_start_ready_i),
+      .g1_start_o        (g1_start_o),
+      .pair_start_valid_o(pair_start_valid_o),
+      .pair_start_ready_i(pair_start_ready_i),
+      .pair_start_o      (pair_start_o),
+      .xmd_start_valid_o (xmd_start_valid_o),
+      .xmd_start_ready_i (xmd_start_ready_i),
+      .xmd_start_o       (xmd_start_o),
+      .parse_cmd_valid_o (parse_cmd_valid_o),
+      .parse_cmd_ready_i (parse_cmd_ready_i),
+      .parse_cmd_o       (parse_cmd_o),
+      .out_valid_o       (out_valid_o),
+      .out_ready_i       (out_ready_i),
+      .out_o             (out_o),
+      .page_req_valid_o  (page_req_valid_o),
+      .page_req_ready_i  (page_req_ready_i),
+      .page_req_o        (page_req_o)
+  );
 
   assign load = issue_valid_q && running_q[issue_ctx_q];
-  assign record_offset = AXI_ADDR_W'(record_q[issue_ctx_q]) << 5;
-  assign issue_gen = gen_q[issue_ctx_q];
-  assign issue_n = count_q[issue_ctx_q];
 
-  logic [PAIR_SLOT_W-1:0] start_pair;
-
-  always_comb begin
-    case (issue_phase_q.pair)
-      PAIR_NUMBER_FIRST_DATA: start_pair = PAIR_SLOT_W'(PAIR_FIRST_DATA);
-      PAIR_NUMBER_RECORD: start_pair = record_q[issue_ctx_q] + 1'b1;
-      default: start_pair = PAIR_SLOT_W'(PAIR_SIG);
-    endcase
-    case (issue_phase_q.routine_count)
-      AMOUNT_ONE: routine_count = COUNT_W'(1'b1);
-      AMOUNT_TWO: routine_count = COUNT_W'(2'd2);
-      AMOUNT_N: routine_count = issue_n;
-      default: routine_count = issue_n + COUNT_W'(1'b1);
-    endcase
-    parse_count = (issue_phase_q.parse_count == AMOUNT_N) ? issue_n : COUNT_W'(1'b1);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      port_valid_q <= '0;
-    end else begin
-      for (int unsigned p = 0; p < NumPorts; p++) begin
-        if (load && issue_port_q == PortW'(p)) port_valid_q[p] <= 1'b1;
-        else if (port_ready[p]) port_valid_q[p] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (load) begin
-      for (int unsigned u = 0; u < 4; u++) begin
-        if (issue_port_q == PortW'(u)) begin
-          start_q[u] <= '{
-              ctx: issue_ctx_q,
-              gen: issue_gen,
-              routine: issue_phase_q.routine_id,
-              count: routine_count,
-              kfmt_affine: affine_q[issue_ctx_q],
-              pair: start_pair
-          };
-        end
-      end
-      if (issue_port_q == PortW'(PortXmd)) begin
-        xmd_q <= '{
-            ctx: issue_ctx_q,
-            gen: issue_gen,
-            msg_addr: issue_phase_q.per_record ? record_addr_q[issue_ctx_q] : params.msg_addr,
-            msg_len: msg_len_q[issue_ctx_q],
-            dst_slot: dst_slot_q[issue_ctx_q]
-        };
-      end
-      if (issue_port_q == PortW'(PortParse)) begin
-        parse_q.ctx   <= issue_ctx_q;
-        parse_q.gen   <= issue_gen;
-        // A screen reads the first pass from the load buffer, so that pass writes it too.
-        parse_q.pass2 <= issue_phase_q.parse_pass2 || (issue_phase_q.routine &&
-            !(issue_phase_q.screen && affine_q[issue_ctx_q] && !Cfg.has_g1));
-        parse_q.count <= issue_phase_q.per_record ? COUNT_W'(1'b1) : parse_count;
-        parse_q.slot  <= FirstPointSlot;
-        parse_q.key_affine <= affine_q[issue_ctx_q];
-        case (issue_phase_q.parse_source)
-          SOURCE_SIG: begin
-            parse_q.enc  <= ENC_G2_COMPRESSED;
-            parse_q.addr <= params.sig_addr;
-          end
-          SOURCE_KEY: begin
-            parse_q.enc  <= affine_q[issue_ctx_q] ? ENC_G1_AFFINE : ENC_G1_COMPRESSED;
-            parse_q.addr <= params.key_addr;
-          end
-          default: begin
-            parse_q.enc  <= ENC_PAIR_RECORD;
-            parse_q.addr <= issue_phase_q.per_record ? params.key_addr + record_offset :
-                                                        params.key_addr;
-          end
-        endcase
-      end
-      if (issue_port_q == PortW'(PortOut)) begin
-        out_q <= '{ctx: issue_ctx_q, gen: issue_gen, out_addr: params.out_addr};
-      end
-      if (issue_port_q == PortW'(PortPages)) begin
-        page_q <= '{ctx: issue_ctx_q, gen: issue_gen, pages: hbv_pages_for(issue_n)};
-      end
-    end
-  end
-
-  assign map_start_valid_o  = port_valid_q[PortMap];
-  assign g2_start_valid_o   = port_valid_q[PortG2];
-  assign g1_start_valid_o   = port_valid_q[PortG1];
-  assign pair_start_valid_o = port_valid_q[PortPair];
-  assign xmd_start_valid_o  = port_valid_q[PortXmd];
-  assign parse_cmd_valid_o  = port_valid_q[PortParse];
-  assign out_valid_o        = port_valid_q[PortOut];
-  assign map_start_o        = start_q[PortMap];
-  assign g2_start_o         = start_q[PortG2];
-  assign g1_start_o         = start_q[PortG1];
-  assign pair_start_o       = start_q[PortPair];
-  assign xmd_start_o        = xmd_q;
-  assign parse_cmd_o        = parse_q;
-  assign out_o              = out_q;
-  assign page_req_valid_o   = port_valid_q[PortPages];
-  assign page_req_o         = page_q;
 
   // A context is held from flush while a command of it waits in the issue pipeline.
   logic [MAX_CONTEXTS-1:0] held;
@@ -588,74 +350,59 @@ module hbv_jobs
   always_comb begin
     held = '0;
     if (issue_valid_q) held[issue_ctx_q] = 1'b1;
-    for (int unsigned p = 0; p < NumPorts; p++) begin
+    for (int unsigned p = 0; p < JOB_PORTS; p++) begin
       if (port_valid_q[p]) held[port_ctx[p]] = 1'b1;
     end
   end
 
   // EVENTS
-  // Within one cycle a failure wins over the end of the job, and both win over an abort.
   assign barrier_ready_o = 1'b1;
 
-  logic        [MAX_CONTEXTS-1:0]              end_now;
-  hbv_status_e [MAX_CONTEXTS-1:0]              end_status;
-  logic        [MAX_CONTEXTS-1:0]              advance;
-  logic        [MAX_CONTEXTS-1:0]              abort_match;
-  logic        [MAX_CONTEXTS-1:0][NumCmds-1:0] wait_left;
+  logic        [MAX_CONTEXTS-1:0]               end_now;
+  hbv_status_e [MAX_CONTEXTS-1:0]               end_status;
+  logic        [MAX_CONTEXTS-1:0]               advance;
+  logic        [MAX_CONTEXTS-1:0]               abort_match;
+  logic        [MAX_CONTEXTS-1:0][NUM_CMDS-1:0] wait_left;
 
-  always_comb begin
-    for (int unsigned c = 0; c < MAX_CONTEXTS; c++) begin
-      logic barrier_hit;
-      logic xmd_hit;
-      logic parse_hit;
-      logic out_hit;
-      logic page_hit;
-      logic row_done;
-      logic dma_fail_hit;
-      logic parse_fail_hit;
-      logic leg_fail_hit;
+  hbv_jobs_events #(
+      .barrier_t (barrier_t),
+      .fail_t    (fail_t),
+      .done_t    (done_t),
+      .out_done_t(out_done_t)
+  ) u_events (
+      .barrier_valid_i   (barrier_valid_i),
+      .barrier_i         (barrier_i),
+      .xmd_done_valid_i  (xmd_done_valid_i),
+      .xmd_done_i        (xmd_done_i),
+      .parse_done_valid_i(parse_done_valid_i),
+      .parse_done_i      (parse_done_i),
+      .out_done_valid_i  (out_done_valid_i),
+      .out_done_i        (out_done_i),
+      .page_grant_valid_i(page_grant_valid_i),
+      .page_grant_i      (page_grant_i),
+      .dma_fail_valid_i  (dma_fail_valid_i),
+      .dma_fail_i        (dma_fail_i),
+      .parse_fail_valid_i(parse_fail_valid_i),
+      .parse_fail_i      (parse_fail_i),
+      .leg_fail_valid_i  (leg_fail_valid_i),
+      .leg_fail_i        (leg_fail_i),
+      .abort_valid_i     (abort_valid_i),
+      .abort_tag_i       (abort_tag_i),
+      .running_i         (running_q),
+      .fresh_i           (fresh_q),
+      .no_return_i       (no_return_q),
+      .pending_i         (pending_q),
+      .wait_i            (wait_q),
+      .gen_i             (gen_q),
+      .tag_i             (tag_q),
+      .phase_i           (phase),
+      .end_now_o         (end_now),
+      .end_status_o      (end_status),
+      .advance_o         (advance),
+      .abort_match_o     (abort_match),
+      .wait_left_o       (wait_left)
+  );
 
-      barrier_hit = barrier_valid_i && barrier_i.ctx == CTX_W'(c) && running_q[c] &&
-          wait_q[c][CmdRoutine];
-      xmd_hit = xmd_done_valid_i && xmd_done_i.ctx == CTX_W'(c) && xmd_done_i.gen == gen_q[c];
-      parse_hit = parse_done_valid_i && parse_done_i.ctx == CTX_W'(c) &&
-          parse_done_i.gen == gen_q[c];
-      out_hit = out_done_valid_i && out_done_i.ctx == CTX_W'(c) && out_done_i.gen == gen_q[c];
-      page_hit = page_grant_valid_i && page_grant_i.ctx == CTX_W'(c) &&
-          page_grant_i.gen == gen_q[c];
-      dma_fail_hit = dma_fail_valid_i && dma_fail_i.ctx == CTX_W'(c) && dma_fail_i.gen == gen_q[c];
-      parse_fail_hit = parse_fail_valid_i && parse_fail_i.ctx == CTX_W'(c) &&
-          parse_fail_i.gen == gen_q[c];
-      leg_fail_hit = leg_fail_valid_i && leg_fail_i.ctx == CTX_W'(c) && leg_fail_i.gen == gen_q[c];
-
-      wait_left[c] = wait_q[c] & ~{page_hit, out_hit, parse_hit, xmd_hit, barrier_hit};
-      row_done = running_q[c] && !fresh_q[c] && pending_q[c] == '0 && wait_left[c] == '0;
-      abort_match[c] = abort_valid_i && running_q[c] && !no_return_q[c] &&
-          tag_q[c] == abort_tag_i && !(row_done && phase[c].no_return);
-
-      end_now[c] = running_q[c];
-      advance[c] = 1'b0;
-      if (barrier_hit && barrier_i.fail) begin
-        end_status[c] = barrier_i.status;
-      end else if (dma_fail_hit) begin
-        end_status[c] = dma_fail_i.status;
-      end else if (parse_fail_hit) begin
-        end_status[c] = parse_fail_i.status;
-      end else if (leg_fail_hit) begin
-        end_status[c] = leg_fail_i.status;
-      end else if (out_hit && wait_q[c][CmdOut] && out_done_i.err) begin
-        end_status[c] = ST_BUS_ERROR;
-      end else if (row_done && phase[c].last) begin
-        end_status[c] = ST_OK;
-      end else if (abort_match[c]) begin
-        end_status[c] = ST_ABORTED;
-      end else begin
-        end_status[c] = ST_OK;
-        end_now[c] = 1'b0;
-        advance[c] = row_done;
-      end
-    end
-  end
 
   // COMMIT ORDER
   logic [Slots-1:0] commit;
@@ -764,7 +511,7 @@ module hbv_jobs
             running_q[c]) begin
           record_seen_q[c] <= 1'b1;
         end
-        if (issue_grant && issue_ctx == CTX_W'(c) && issue_command[CmdParse] &&
+        if (issue_grant && issue_ctx == CTX_W'(c) && issue_command[CMD_PARSE] &&
             phase[c].per_record) begin
           record_seen_q[c] <= 1'b0;
         end
@@ -883,7 +630,7 @@ module hbv_jobs
     if (!rst_ni) begin
       pages_taken_q <= '0;
     end else begin
-      if (load && issue_command_q[CmdPages]) pages_taken_q[issue_ctx_q] <= 1'b1;
+      if (load && issue_command_q[CMD_PAGES]) pages_taken_q[issue_ctx_q] <= 1'b1;
       if (admit) pages_taken_q[admit_ctx] <= 1'b0;
     end
   end
@@ -892,26 +639,26 @@ module hbv_jobs
     a_start_owner :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         load && int'(issue_port_q) == u |->
-        busy_q[issue_ctx_q] && issue_command_q[CmdRoutine] && unit_idle[0][issue_ctx_q] &&
+        busy_q[issue_ctx_q] && issue_command_q[CMD_ROUTINE] && unit_idle[0][issue_ctx_q] &&
         unit_idle[1][issue_ctx_q] && unit_idle[2][issue_ctx_q] && unit_idle[3][issue_ctx_q]);
   end
 
   // The message of a record is reported before its parse command completes.
   a_record_seen :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      load && issue_command_q[CmdXmd] && issue_phase_q.per_record |-> record_seen_q[issue_ctx_q]);
+      load && issue_command_q[CMD_XMD] && issue_phase_q.per_record |-> record_seen_q[issue_ctx_q]);
 
   a_unit_built :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      load |-> (Cfg.has_g1 || issue_port_q != PortW'(PortG1)) &&
-               (Cfg.has_pairing || !(issue_port_q inside {PortW'(PortPair), PortW'(PortPages)})));
+      load |-> (Cfg.has_g1 || issue_port_q != JOB_PORT_W'(JOB_PORT_G1)) &&
+               (Cfg.has_pairing || !(issue_port_q inside {JOB_PORT_W'(JOB_PORT_PAIR), JOB_PORT_W'(JOB_PORT_PAGES)})));
 
   a_flush_not_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       flush_valid_o |-> !running_q[flush_ctx_o]);
   a_barrier_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      barrier_valid_i && running_q[barrier_i.ctx] |-> wait_q[barrier_i.ctx][CmdRoutine]);
+      barrier_valid_i && running_q[barrier_i.ctx] |-> wait_q[barrier_i.ctx][CMD_ROUTINE]);
 
   // outputs hold until taken
   property p_stable(valid, ready, payload);
@@ -920,22 +667,6 @@ module hbv_jobs
     );
   endproperty
 
-  a_map_stable :
-  assert property (p_stable(map_start_valid_o, map_start_ready_i, map_start_o));
-  a_g2_stable :
-  assert property (p_stable(g2_start_valid_o, g2_start_ready_i, g2_start_o));
-  a_g1_stable :
-  assert property (p_stable(g1_start_valid_o, g1_start_ready_i, g1_start_o));
-  a_pair_stable :
-  assert property (p_stable(pair_start_valid_o, pair_start_ready_i, pair_start_o));
-  a_xmd_stable :
-  assert property (p_stable(xmd_start_valid_o, xmd_start_ready_i, xmd_start_o));
-  a_parse_stable :
-  assert property (p_stable(parse_cmd_valid_o, parse_cmd_ready_i, parse_cmd_o));
-  a_out_stable :
-  assert property (p_stable(out_valid_o, out_ready_i, out_o));
-  a_page_stable :
-  assert property (p_stable(page_req_valid_o, page_req_ready_i, page_req_o));
   a_cpl_stable :
   assert property (p_stable(cpl_valid_o, cpl_ready_i, cpl_o));
 `endif

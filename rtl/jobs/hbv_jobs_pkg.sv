@@ -61,6 +61,47 @@ package hbv_jobs_pkg;
     logic                 last;
   } hbv_phase_t;
 
+  // command bits of a phase row, also the order of issue within one context
+  localparam int unsigned CMD_ROUTINE = 0;
+  localparam int unsigned CMD_XMD = 1;
+  localparam int unsigned CMD_PARSE = 2;
+  localparam int unsigned CMD_OUT = 3;
+  localparam int unsigned CMD_PAGES = 4;
+  localparam int unsigned NUM_CMDS = 5;
+
+  // command ports, the four microcode units first in unit order
+  localparam int unsigned JOB_PORT_MAP = 0;
+  localparam int unsigned JOB_PORT_G2 = 1;
+  localparam int unsigned JOB_PORT_G1 = 2;
+  localparam int unsigned JOB_PORT_PAIR = 3;
+  localparam int unsigned JOB_PORT_XMD = 4;
+  localparam int unsigned JOB_PORT_PARSE = 5;
+  localparam int unsigned JOB_PORT_OUT = 6;
+  localparam int unsigned JOB_PORT_PAGES = 7;
+  localparam int unsigned JOB_PORTS = 8;
+  localparam int unsigned JOB_PORT_W = 3;
+
+  // descriptor addresses, kept in the parameter RAM
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] out_addr;
+    logic [AXI_ADDR_W-1:0] sig_addr;
+    logic [AXI_ADDR_W-1:0] key_addr;
+    logic [AXI_ADDR_W-1:0] msg_addr;
+  } hbv_job_params_t;
+
+  // descriptor fields under validation
+  typedef struct packed {
+    logic                  known;
+    hbv_job_e              job;
+    logic [TAG_W-1:0]      tag;
+    logic                  kfmt_affine;
+    logic                  kfmt_bad;
+    logic [15:0]           count;
+    logic [7:0]            dst_slot;
+    logic [MSG_LEN_W-1:0]  msg_len;
+    logic [RING_IDX_W-1:0] ring_index;
+  } hbv_job_stage_t;
+
   // completion fields of one finished job
   typedef struct packed {
     logic [RING_IDX_W-1:0] ring_index;
