@@ -69,7 +69,6 @@ module hbv_sched
   localparam int unsigned CountW = $clog2(MOP_QUEUE_DEPTH + 1);
   localparam int unsigned AgeLimit = 8;
   localparam int unsigned HoldLimit = 16;  // linear head waits before it claims its banks
-  localparam int unsigned HoldW = $clog2(HoldLimit + 1);
   localparam int unsigned MulPendDepth = MUL_LAT + 2;
   localparam int unsigned LinPendDepth = LIN_LAT + 2;
   localparam int unsigned ResvBase = ORF_RD_LAT + LIN_LAT + 2;  // first linear write, from now
@@ -126,8 +125,6 @@ module hbv_sched
   logic [MAX_CONTEXTS-1:0][LB_SLOTS-1:0] consumed_q;
   logic [MAX_CONTEXTS-1:0][LegCountW-1:0] leg_count_q;
   logic [MAX_CONTEXTS-1:0][LegCountW-1:0] leg_count_d;
-  logic [MAX_CONTEXTS-1:0][HoldW-1:0] hold_q;
-  logic [MAX_CONTEXTS-1:0][HoldW-1:0] hold_d;
   logic [MAX_CONTEXTS-1:0] store_pending;
   logic [MAX_CONTEXTS-1:0] store_any;
   logic [MAX_CONTEXTS-1:0] quiet;
@@ -148,8 +145,6 @@ module hbv_sched
   // LANE STATE
   logic [MAX_CONTEXTS-1:0] grant_mul;
   logic [MAX_CONTEXTS-1:0] grant_lin;
-  logic [MAX_CONTEXTS-1:0] grant_leg;
-  logic [MAX_CONTEXTS-1:0] grant_barrier;
   logic [MAX_CONTEXTS-1:0] leg_take;
   logic [MAX_CONTEXTS-1:0] leg_sent;
   logic [MAX_CONTEXTS-1:0] barrier_take;
@@ -157,60 +152,24 @@ module hbv_sched
   logic [MAX_CONTEXTS-1:0] barrier_held;
   logic [MAX_CONTEXTS-1:0] mul_seq_hot;
   logic [MAX_CONTEXTS-1:0] lin_seq_hot;
-  logic mul_free;
-  logic lin_free;
   logic mul_active;
   logic lin_active;
   logic [CTX_W-1:0] mul_ctx;
   logic [CTX_W-1:0] lin_ctx;
   // Each lane uses only the fields of an operation and a slot that its issue carries.
   /* verilator lint_off UNUSEDSIGNAL */
-  hbv_mop_t mul_mop;
-  hbv_mop_t lin_mop;
   logic mul_emit;
   logic lin_emit;
   hbv_sched_slot_t mul_issue_slot;
   hbv_sched_slot_t lin_issue_slot;
   /* verilator lint_on UNUSEDSIGNAL */
-  hbv_mop_t mul_grant_mop;
-  hbv_mop_t lin_grant_mop;
-  logic [CTX_W-1:0] mul_grant_ctx;
-  logic [CTX_W-1:0] lin_grant_ctx;
   pend_t [MulPendDepth-1:0] mul_pend;
   pend_t mul_pend_entry;
   pend_t lin_pend_entry;
   pend_t [LinPendDepth-1:0] lin_pend;
   logic [NUM_BANKS-1:0] claim_q;
-  logic [NUM_BANKS-1:0] claim_d;
   logic [NUM_BANKS-1:0][ResvWindow-1:0] resv;
-  logic leg_valid_q;
-  logic leg_sent_q;  // taken, operand read pending
-  logic [CTX_W-1:0] leg_ctx_q;
-  logic barrier_valid_q;
-  logic [CTX_W-1:0] barrier_ctx_q;
   logic lin_seq_store;
-
-  function automatic logic [CTX_W-1:0] encode(logic [MAX_CONTEXTS-1:0] onehot);
-    logic [CTX_W-1:0] result;
-    result = '0;
-    for (int unsigned c = 0; c < MAX_CONTEXTS; c++) if (onehot[c]) result |= CTX_W'(unsigned'(c));
-    return result;
-  endfunction
-
-  function automatic logic [MAX_CONTEXTS-1:0] ctx_decode(logic [CTX_W-1:0] index, logic enable);
-    logic [MAX_CONTEXTS-1:0] result;
-    result = '0;
-    result[index] = enable;
-    return result;
-  endfunction
-
-  function automatic hbv_mop_t head_of(hbv_mop_t [MAX_CONTEXTS-1:0] heads,
-                                       logic [MAX_CONTEXTS-1:0] onehot);
-    hbv_mop_t result;
-    result = '0;
-    for (int unsigned c = 0; c < MAX_CONTEXTS; c++) if (onehot[c]) result |= heads[c];
-    return result;
-  endfunction
 
   function automatic logic [NUM_REGS-1:0] wb_mask(logic valid, logic write,
                                                   logic [CTX_W-1:0] source, logic [REG_W-1:0] index,
@@ -292,7 +251,6 @@ module hbv_sched
   end
 
   // STORES IN FLIGHT
-  assign lin_seq_store = lin_active && lin_mop.op inside {MOP_STORE, MOP_FP2_STORE};
 
   for (genvar c = 0; c < MAX_CONTEXTS; c++) begin : g_store
     logic late;
@@ -314,8 +272,6 @@ module hbv_sched
   // READINESS
   assign mul_seq_hot = ctx_decode(mul_ctx, mul_active);
   assign lin_seq_hot = ctx_decode(lin_ctx, lin_active);
-  assign leg_held = ctx_decode(leg_ctx_q, leg_valid_q);
-  assign barrier_held = ctx_decode(barrier_ctx_q, barrier_valid_q);
 
   for (genvar c = 0; c < MAX_CONTEXTS; c++) begin : g_ready
     always_comb begin
@@ -370,98 +326,60 @@ module hbv_sched
     end
   end
 
-  // LANE ARBITERS
-  hbv_sched_arbiter #(
-      .Requesters(MAX_CONTEXTS),
-      .AgeLimit  (AgeLimit)
-  ) u_mul_arbiter (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(ready_mul_q & ~flush_hot),
-      .enable_i (mul_free),
-      .clear_i  (flush_hot),
-      .grant_o  (grant_mul)
+  // LANE ISSUE
+  hbv_sched_issue #(
+      .AgeLimit   (AgeLimit),
+      .HoldLimit  (HoldLimit),
+      .mul_issue_t(mul_issue_t),
+      .lin_issue_t(lin_issue_t),
+      .leg_issue_t(leg_issue_t),
+      .barrier_t  (barrier_t)
+  ) u_issue (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .ready_mul_i      (ready_mul_q),
+      .ready_lin_i      (ready_lin_q),
+      .depend_lin_i     (depend_lin_q),
+      .ready_leg_i      (ready_leg_q),
+      .ready_barrier_i  (ready_barrier_q),
+      .flush_hot_i      (flush_hot),
+      .pop_i            (pop),
+      .head_i           (head),
+      .head_banks_i     (head_banks),
+      .flags_i          (flags_q),
+      .ctx_gen_i        (ctx_gen_i),
+      .grant_mul_o      (grant_mul),
+      .grant_lin_o      (grant_lin),
+      .leg_sent_o       (leg_sent),
+      .leg_take_o       (leg_take),
+      .leg_held_o       (leg_held),
+      .barrier_take_o   (barrier_take),
+      .barrier_held_o   (barrier_held),
+      .mul_active_o     (mul_active),
+      .mul_ctx_o        (mul_ctx),
+      .mul_emit_o       (mul_emit),
+      .mul_slot_o       (mul_issue_slot),
+      .lin_active_o     (lin_active),
+      .lin_ctx_o        (lin_ctx),
+      .lin_emit_o       (lin_emit),
+      .lin_slot_o       (lin_issue_slot),
+      .lin_store_o      (lin_seq_store),
+      .claim_o          (claim_q),
+      .mul_issue_valid_o(mul_issue_valid_o),
+      .mul_issue_o      (mul_issue_o),
+      .lin_issue_valid_o(lin_issue_valid_o),
+      .lin_issue_o      (lin_issue_o),
+      .leg_issue_valid_o(leg_issue_valid_o),
+      .leg_ready_i      (leg_ready_i),
+      .leg_issue_o      (leg_issue_o),
+      .barrier_valid_o  (barrier_valid_o),
+      .barrier_ready_i  (barrier_ready_i),
+      .barrier_o        (barrier_o),
+      .perf_mul_issue_o (perf_mul_issue_o),
+      .perf_lin_issue_o (perf_lin_issue_o)
   );
 
-  hbv_sched_arbiter #(
-      .Requesters(MAX_CONTEXTS),
-      .AgeLimit  (AgeLimit)
-  ) u_lin_arbiter (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(ready_lin_q & ~flush_hot),
-      .enable_i (lin_free),
-      .clear_i  (flush_hot),
-      .grant_o  (grant_lin)
-  );
 
-  assign mul_grant_mop = head_of(head, grant_mul);
-  assign lin_grant_mop = head_of(head, grant_lin);
-  assign mul_grant_ctx = encode(grant_mul);
-  assign lin_grant_ctx = encode(grant_lin);
-
-  // LANE SEQUENCERS
-  hbv_sched_seq u_mul_seq (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .grant_i    (grant_mul != '0),
-      .grant_ctx_i(mul_grant_ctx),
-      .grant_mop_i(mul_grant_mop),
-      .free_o     (mul_free),
-      .active_o   (mul_active),
-      .ctx_o      (mul_ctx),
-      .mop_o      (mul_mop),
-      .emit_o     (mul_emit),
-      .slot_o     (mul_issue_slot)
-  );
-
-  hbv_sched_seq u_lin_seq (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .grant_i    (grant_lin != '0),
-      .grant_ctx_i(lin_grant_ctx),
-      .grant_mop_i(lin_grant_mop),
-      .free_o     (lin_free),
-      .active_o   (lin_active),
-      .ctx_o      (lin_ctx),
-      .mop_o      (lin_mop),
-      .emit_o     (lin_emit),
-      .slot_o     (lin_issue_slot)
-  );
-
-  // ISSUE TO THE OPERAND STORE
-  always_comb begin
-    mul_issue_o          = '0;
-    mul_issue_o.ctx      = mul_ctx;
-    mul_issue_o.op       = hbv_mul_op_e'(mul_issue_slot.op[2:0]);
-    mul_issue_o.wr       = mul_issue_slot.wr;
-    mul_issue_o.dst      = mul_issue_slot.dst.index[REG_W-1:0];
-    mul_issue_o.cond     = mul_issue_slot.flag_wr ? mul_mop.cond : COND_NONE;
-    mul_issue_o.flag_dst = mul_mop.flag_dst;
-    mul_issue_o.src_a    = mul_issue_slot.src_a;
-    mul_issue_o.src_b    = mul_issue_slot.src_b;
-  end
-
-  always_comb begin
-    lin_issue_o          = '0;
-    lin_issue_o.ctx      = lin_ctx;
-    lin_issue_o.gen      = ctx_gen_i[lin_ctx*GEN_W+:GEN_W];
-    lin_issue_o.op       = hbv_lin_op_e'(lin_issue_slot.op);
-    lin_issue_o.dst      = lin_issue_slot.dst;
-    lin_issue_o.cond     = lin_issue_slot.flag_wr ? lin_mop.cond : COND_NONE;
-    lin_issue_o.flag_dst = lin_mop.flag_dst;
-    lin_issue_o.flag_and = lin_issue_slot.flag_and && lin_issue_slot.flag_wr;
-    lin_issue_o.sel      = flags_q[lin_ctx][lin_mop.flag_a];
-    lin_issue_o.sel_b    = flags_q[lin_ctx][lin_mop.flag_b];
-    lin_issue_o.truth    = lin_mop.truth;
-    lin_issue_o.src_a    = lin_issue_slot.src_a;
-    lin_issue_o.src_b    = lin_issue_slot.src_b;
-  end
-
-  assign mul_issue_valid_o = mul_emit;
-  assign lin_issue_valid_o = lin_emit;
-  assign perf_mul_issue_o  = mul_emit;
-  assign perf_lin_issue_o  = lin_emit;
 
   // PENDING WRITE-BACKS
   always_comb begin
@@ -502,86 +420,6 @@ module hbv_sched
       .entries_o(lin_pend)
   );
 
-  // LEGENDRE ISSUE
-  // The operand store may read a Legendre operand some cycles after it takes the issue, and
-  // it holds leg_ready_i low until then. The head therefore leaves its queue only when ready
-  // returns, so nothing later in the context can overwrite the operand before the read.
-  assign leg_sent = leg_held & {MAX_CONTEXTS{leg_valid_q && !leg_sent_q && leg_ready_i}};
-  assign leg_take = leg_held & {MAX_CONTEXTS{leg_sent_q && leg_ready_i}};
-
-  hbv_sched_arbiter #(
-      .Requesters(MAX_CONTEXTS),
-      .AgeLimit  (AgeLimit)
-  ) u_leg_arbiter (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(ready_leg_q & ~flush_hot & ~leg_held),
-      .enable_i (!leg_valid_q || (leg_sent_q && leg_ready_i)),
-      .clear_i  (flush_hot),
-      .grant_o  (grant_leg)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      leg_valid_q <= 1'b0;
-      leg_sent_q  <= 1'b0;
-      leg_ctx_q   <= '0;
-    end else if (grant_leg != '0) begin
-      leg_valid_q <= 1'b1;
-      leg_sent_q  <= 1'b0;
-      leg_ctx_q   <= encode(grant_leg);
-    end else if (leg_valid_q && (flush_hot[leg_ctx_q] || (leg_sent_q && leg_ready_i))) begin
-      leg_valid_q <= 1'b0;
-      leg_sent_q  <= 1'b0;
-    end else if (leg_valid_q && leg_ready_i) begin
-      leg_sent_q <= 1'b1;
-    end
-  end
-
-  always_comb begin
-    leg_issue_o       = '0;
-    leg_issue_o.ctx   = leg_ctx_q;
-    leg_issue_o.gen   = ctx_gen_i[leg_ctx_q*GEN_W+:GEN_W];
-    leg_issue_o.src_a = head[leg_ctx_q].src_a;
-  end
-
-  assign leg_issue_valid_o = leg_valid_q && !leg_sent_q;
-
-  // BARRIERS
-  assign barrier_take = barrier_held & {MAX_CONTEXTS{barrier_ready_i}};
-
-  hbv_sched_arbiter #(
-      .Requesters(MAX_CONTEXTS),
-      .AgeLimit  (AgeLimit)
-  ) u_barrier_arbiter (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(ready_barrier_q & ~flush_hot & ~barrier_held),
-      .enable_i (!barrier_valid_q || barrier_ready_i),
-      .clear_i  (flush_hot),
-      .grant_o  (grant_barrier)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      barrier_valid_q <= 1'b0;
-      barrier_ctx_q   <= '0;
-    end else if (grant_barrier != '0) begin
-      barrier_valid_q <= 1'b1;
-      barrier_ctx_q   <= encode(grant_barrier);
-    end else if (barrier_valid_q && (barrier_ready_i || flush_hot[barrier_ctx_q])) begin
-      barrier_valid_q <= 1'b0;
-    end
-  end
-
-  always_comb begin
-    barrier_o        = '0;
-    barrier_o.ctx    = barrier_ctx_q;
-    barrier_o.fail   = (head[barrier_ctx_q].op == MOP_FAIL);
-    barrier_o.status = head[barrier_ctx_q].status;
-  end
-
-  assign barrier_valid_o = barrier_valid_q;
 
   // SCOREBOARD
   for (genvar c = 0; c < MAX_CONTEXTS; c++) begin : g_busy
@@ -692,35 +530,6 @@ module hbv_sched
     end
   end
 
-  // BANK CLAIMS
-  // A linear head that waits HoldLimit cycles with its operands ready claims its destination
-  // banks, and multiply operations that write a claimed bank wait until it has issued. Without
-  // this, independent products of other contexts could take the bank every cycle forever.
-  for (genvar c = 0; c < MAX_CONTEXTS; c++) begin : g_hold
-    always_comb begin
-      hold_d[c] = hold_q[c];
-      if (pop[c] || flush_hot[c]) hold_d[c] = '0;
-      else if (depend_lin_q[c] && hold_q[c] != HoldW'(HoldLimit)) hold_d[c] = hold_q[c] + 1'b1;
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) hold_q[c] <= '0;
-      else hold_q[c] <= hold_d[c];
-    end
-  end
-
-  always_comb begin
-    claim_d = '0;
-    for (int unsigned c = 0; c < MAX_CONTEXTS; c++) begin
-      if (hold_d[c] == HoldW'(HoldLimit)) claim_d |= head_banks[c];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) claim_q <= '0;
-    else claim_q <= claim_d;
-  end
-
   // SPACE AND IDLE
   for (genvar c = 0; c < MAX_CONTEXTS; c++) begin : g_status
     logic idle_d;
@@ -767,25 +576,10 @@ module hbv_sched
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       lin_pend[0].wr |-> lin_wb_i.ctx == lin_pend[0].ctx && lin_wb_i.dst == lin_pend[0].dst);
 
-  a_one_lane_per_ctx :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (grant_mul & grant_lin) == '0);
-
-  a_leg_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      leg_valid_q && !leg_sent_q && !leg_ready_i && !flush_hot[leg_ctx_q] |=>
-          leg_valid_q && $stable(
-      leg_issue_o
-  ));
-  a_barrier_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      barrier_valid_q && !barrier_ready_i && !flush_hot[barrier_ctx_q] |=>
-          barrier_valid_q && $stable(
-      barrier_o
-  ));
   a_barrier_is_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      barrier_valid_q |-> head_valid[barrier_ctx_q] &&
-          head[barrier_ctx_q].op inside {MOP_DONE, MOP_FAIL});
+      barrier_valid_o |-> head_valid[barrier_o.ctx] &&
+          head[barrier_o.ctx].op inside {MOP_DONE, MOP_FAIL});
 
   for (genvar c = 0; c < MAX_CONTEXTS; c++) begin : g_check
     logic [7:0] mul_wait_q;

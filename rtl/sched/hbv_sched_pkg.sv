@@ -240,6 +240,13 @@ package hbv_sched_pkg;
     return result;
   endfunction
 
+  function automatic logic [MAX_CONTEXTS-1:0] ctx_decode(logic [CTX_W-1:0] index, logic enable);
+    logic [MAX_CONTEXTS-1:0] result;
+    result = '0;
+    result[index] = enable;
+    return result;
+  endfunction
+
   /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

@@ -5,4 +5,5 @@ rtl/sched/hbv_sched_arbiter.sv
 rtl/sched/hbv_sched_pending.sv
 rtl/sched/hbv_sched_ready.sv
 rtl/sched/hbv_sched_seq.sv
+rtl/sched/hbv_sched_issue.sv
 rtl/sched/hbv_sched.sv
