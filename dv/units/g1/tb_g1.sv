@@ -5,7 +5,8 @@ module tb_g1;
   localparam int unsigned Workers = 4;
   localparam int unsigned FirstContext = 1;
   localparam int unsigned ContextStride = 4;
-  localparam longint unsigned TotalLimit = 8_000_000;
+  localparam int unsigned UcodePorts = 1;
+  localparam longint unsigned WatchdogCycles = 8_000_000;
 
   typedef struct {
     string           name;
@@ -37,26 +38,14 @@ module tb_g1;
     int unsigned num_runs;
   } case_t;
 
-  logic clk;
-  logic rst_n;
+`include "tb_ucode_harness.svh"
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  // UNIT AND ENGINE
-  logic                                       start_valid;
-  logic                                       start_ready;
-  hbv_start_t                                 start;
-  logic                                       flush_valid;
-  logic          [                 CTX_W-1:0] flush_ctx;
-  logic          [          MAX_CONTEXTS-1:0] idle;
-  logic          [                       0:0] mop_valid;
-  hbv_mop_push_t                              mop             [1];
-  logic          [          MAX_CONTEXTS-1:0] mop_space;
-  logic          [MAX_CONTEXTS*NUM_FLAGS-1:0] flags;
-  logic          [          MAX_CONTEXTS-1:0] flag_busy;
-  logic          [ MAX_CONTEXTS*LB_SLOTS-1:0] lb_valid;
-  hbv_page_map_t                              page_map;
+  // UNIT
+  logic                            start_valid;
+  logic                            start_ready;
+  hbv_start_t                      start;
+  logic          [MAX_CONTEXTS-1:0] idle;
+  hbv_page_map_t                   page_map;
 
   hbv_g1 u_g1 (
       .clk_i        (clk),
@@ -76,29 +65,6 @@ module tb_g1;
       .page_map_i   (page_map)
   );
 
-  tb_field_exec #(
-      .Ports(1)
-  ) u_exec (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .mop_valid_i  (mop_valid),
-      .mop_i        (mop),
-      .mop_space_o  (mop_space),
-      .flags_o      (flags),
-      .flag_busy_o  (flag_busy),
-      .lb_valid_o   (lb_valid),
-      .flush_valid_i(flush_valid),
-      .flush_ctx_i  (flush_ctx)
-  );
-
-  logic [CONST_W-1:0] rom_index;
-  fp_t                rom_data;
-
-  hbv_const_rom u_rom (
-      .index_i(rom_index),
-      .data_o (rom_data)
-  );
-
   // VECTORS
   case_t           cases       [$];
   run_t            runs        [$];
@@ -110,21 +76,7 @@ module tb_g1;
   int unsigned     preset_register[$];
   fp_t             preset_value   [$];
 
-  int unsigned     passed;
-  int unsigned     failed;
   int unsigned     known;
-  int unsigned     next_case;
-  logic            start_lock;
-  longint unsigned cycles;
-
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > TotalLimit) begin
-      $display("watchdog: no end after %0d cycles", cycles);
-      $display("%0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "watchdog");
-    end
-  end
 
   function automatic hbv_routine_e routine_of(int unsigned id);
     return hbv_routine_e'(id);
@@ -231,9 +183,7 @@ module tb_g1;
     int unsigned fed;
 
     task automatic start_routine(int unsigned run_index);
-      while (start_lock) @(posedge clk);
-      start_lock = 1'b1;
-      @(negedge clk);
+      take_lock();
       start_valid = 1'b1;
       start = '{
           ctx: CTX_W'(Ctx),
@@ -250,14 +200,7 @@ module tb_g1;
     endtask
 
     task automatic flush_context();
-      while (start_lock) @(posedge clk);
-      start_lock = 1'b1;
-      @(negedge clk);
-      flush_valid = 1'b1;
-      flush_ctx   = CTX_W'(Ctx);
-      @(negedge clk);
-      flush_valid = 1'b0;
-      start_lock  = 1'b0;
+      send_flush(Ctx);
       while (!idle[Ctx]) @(posedge clk);
     endtask
 
@@ -444,32 +387,14 @@ module tb_g1;
     if (!$value$plusargs("vectors=%s", path)) path = "g1.vectors";
     read_vectors(path);
 
-    passed = 0;
-    failed = 0;
     known = 0;
-    cycles = 0;
-    next_case = 0;
-    start_lock = 1'b0;
     start_valid = 1'b0;
     start = '0;
-    flush_valid = 1'b0;
-    flush_ctx = '0;
-    rst_n = 1'b0;
     for (int unsigned c = 0; c < MAX_CONTEXTS; c++) begin
       for (int unsigned g = 0; g < POOL_PAGES; g++) page_map[c][g] = PAGE_W'((c + g) % POOL_PAGES);
     end
-
-    for (int unsigned k = 0; k < NUM_CONSTS; k++) begin
-      rom_index = CONST_W'(k);
-      #1;
-      u_exec.const_table[k] = (k < CONST_LOADED_BASE) ? rom_data : '0;
-    end
-    for (int unsigned c = 0; c < MAX_CONTEXTS; c++) u_exec.clear_context(c);
-
-    repeat (5) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
-    repeat (2) @(posedge clk);
+    for (int unsigned k = 0; k < NUM_CONSTS; k++) loaded_consts[k] = '0;
+    reset_engine();
 
     // the cube root of the ROM against the model
     if (u_exec.const_table[C_BETA] == beta) begin
@@ -482,11 +407,7 @@ module tb_g1;
     ->vectors_read;
     wait (finished == Workers);
 
-    if (u_exec.errors != 0) begin
-      failed += u_exec.errors;
-      $display("FAIL executor reported %0d errors", u_exec.errors);
-    end
-    $display("%0d cycles, %0d context-cycles with a full queue", cycles, u_exec.full_cycles);
+    report_engine();
     $display("%0d passed, %0d failed, %0d known issues", passed, failed, known);
     if (failed != 0) $fatal(1, "g1 unit test failed");
     $finish;

@@ -5,7 +5,8 @@ module tb_map;
   localparam int unsigned RecordWords = 32;
   localparam int unsigned MaxCases = 64;
   localparam int unsigned Workers = 4;
-  localparam longint unsigned Watchdog = 4_000_000;
+  localparam int unsigned UcodePorts = 2;
+  localparam longint unsigned WatchdogCycles = 4_000_000;
 
   // record layout written by gen_map_vectors.py
   localparam int unsigned RecFlags = 8;
@@ -23,30 +24,18 @@ module tb_map;
   localparam int unsigned SigPairs[2] = '{0, 26};
   localparam int unsigned KeyPairs[3] = '{1, 3, 40};
 
-  logic clk;
-  logic rst_n;
-
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+`include "tb_ucode_harness.svh"
 
   // MICROCODE UNITS
-  logic                                       map_start_valid;
-  logic                                       map_start_ready;
-  hbv_start_t                                 map_start;
-  logic                                       g2_start_valid;
-  logic                                       g2_start_ready;
-  hbv_start_t                                 g2_start;
-  logic                                       flush_valid;
-  logic          [                 CTX_W-1:0] flush_ctx;
-  logic          [          MAX_CONTEXTS-1:0] map_idle;
-  logic          [          MAX_CONTEXTS-1:0] g2_idle;
-  logic          [                       1:0] mop_valid;
-  hbv_mop_push_t                              mop             [2];
-  logic          [          MAX_CONTEXTS-1:0] mop_space;
-  logic          [MAX_CONTEXTS*NUM_FLAGS-1:0] flags;
-  logic          [          MAX_CONTEXTS-1:0] flag_busy;
-  logic          [ MAX_CONTEXTS*LB_SLOTS-1:0] lb_valid;
-  hbv_page_map_t                              page_map;
+  logic                             map_start_valid;
+  logic                             map_start_ready;
+  hbv_start_t                       map_start;
+  logic                             g2_start_valid;
+  logic                             g2_start_ready;
+  hbv_start_t                       g2_start;
+  logic          [MAX_CONTEXTS-1:0] map_idle;
+  logic          [MAX_CONTEXTS-1:0] g2_idle;
+  hbv_page_map_t                    page_map;
 
   // Every context holds all 16 pages in its own order, and the four workers' contexts
   // (0, 5, 10, 15) map their first pages to different ones.
@@ -92,33 +81,8 @@ module tb_map;
       .page_map_i   (page_map)
   );
 
-  tb_field_exec #(
-      .Ports(2)
-  ) u_exec (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .mop_valid_i  (mop_valid),
-      .mop_i        (mop),
-      .mop_space_o  (mop_space),
-      .flags_o      (flags),
-      .flag_busy_o  (flag_busy),
-      .lb_valid_o   (lb_valid),
-      .flush_valid_i(flush_valid),
-      .flush_ctx_i  (flush_ctx)
-  );
-
-  // FIXED CONSTANTS FROM THE DESIGN ROM, LOADED ONES FROM THE MODEL TABLE
-  logic [CONST_W-1:0] rom_index;
-  fp_t                rom_data;
-
-  hbv_const_rom u_rom (
-      .index_i(rom_index),
-      .data_o (rom_data)
-  );
-
   // CASES
   fp_t             cases      [MaxCases*RecordWords];
-  fp_t             loaded     [          NUM_CONSTS];
   string           names      [            MaxCases];
   fp_t             sigs       [   MaxCases*SigWords];
   fp_t             minus_g1   [                   2];
@@ -128,20 +92,6 @@ module tb_map;
   string           sig_names  [            MaxCases];
   int unsigned     num_sigs;
   int unsigned     num_cases;
-  int unsigned     passed;
-  int unsigned     failed;
-  int unsigned     next_case;
-  logic            start_lock;
-  longint unsigned cycles;
-
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > Watchdog) begin
-      $display("watchdog: no progress after %0d cycles", cycles);
-      $display("%0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "watchdog");
-    end
-  end
 
   function automatic fp_t word(int unsigned index, int unsigned offset);
     return cases[index*RecordWords+offset];
@@ -184,9 +134,7 @@ module tb_map;
   task automatic start_routine(int unsigned ctx, hbv_routine_e routine, logic on_g2,
                                int unsigned pair = 0);
     hbv_start_t start;
-    while (start_lock) @(posedge clk);
-    start_lock = 1'b1;
-    @(negedge clk);
+    take_lock();
     start = '{
         ctx: CTX_W'(ctx),
         gen: '0,
@@ -210,14 +158,7 @@ module tb_map;
   endtask
 
   task automatic flush_context(int unsigned ctx);
-    while (start_lock) @(posedge clk);
-    start_lock = 1'b1;
-    @(negedge clk);
-    flush_valid = 1'b1;
-    flush_ctx   = CTX_W'(ctx);
-    @(negedge clk);
-    flush_valid = 1'b0;
-    start_lock  = 1'b0;
+    send_flush(ctx);
     while (!(map_idle[ctx] && g2_idle[ctx])) @(posedge clk);
   endtask
 
@@ -328,11 +269,6 @@ module tb_map;
       $display("FAIL signature %0d (%s) context %0d: %s", index, sig_names[index], ctx, what);
     end
   endtask
-
-  function automatic fp_t fp2_mul_half(fp_t a0, fp_t a1, fp_t b0, fp_t b1, logic imaginary);
-    if (imaginary) return u_exec.add_mod(u_exec.mont(a0, b1), u_exec.mont(a1, b0));
-    return u_exec.sub_mod(u_exec.mont(a0, b0), u_exec.mont(a1, b1));
-  endfunction
 
   // The ladder leaves [x]Q in Jacobian registers 28, 30 and 32.
   function automatic logic ladder_matches(int unsigned ctx, int unsigned index);
@@ -578,7 +514,7 @@ module tb_map;
     int unsigned finished;
     if (!$value$plusargs("vectors=%s", dir)) dir = ".";
     $readmemh({dir, "/cases.hex"}, cases);
-    $readmemh({dir, "/consts.hex"}, loaded);
+    $readmemh({dir, "/consts.hex"}, loaded_consts);
     $readmemh({dir, "/sigs.hex"}, sigs);
     $readmemh({dir, "/minus_g1.hex"}, minus_g1);
     $readmemh({dir, "/keys.hex"}, keys);
@@ -592,31 +528,12 @@ module tb_map;
       names[num_cases] = "isogeny kernel";
     end
 
-    passed = 0;
-    failed = 0;
-    cycles = 0;
-    next_case = 0;
-    start_lock = 1'b0;
     map_start_valid = 1'b0;
     g2_start_valid = 1'b0;
     map_start = '0;
     g2_start = '0;
-    flush_valid = 1'b0;
-    flush_ctx = '0;
     kernel_armed = '0;
-    rst_n = 1'b0;
-
-    for (int unsigned k = 0; k < NUM_CONSTS; k++) begin
-      rom_index = CONST_W'(k);
-      #1;
-      u_exec.const_table[k] = (k < CONST_LOADED_BASE) ? rom_data : loaded[k];
-    end
-    for (int unsigned c = 0; c < MAX_CONTEXTS; c++) u_exec.clear_context(c);
-
-    repeat (5) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
-    repeat (2) @(posedge clk);
+    reset_engine();
 
     run_flush(3);
     run_infinity_subgroup(3);
@@ -634,11 +551,7 @@ module tb_map;
     end
     wait (finished == Workers);
 
-    if (u_exec.errors != 0) begin
-      failed += u_exec.errors;
-      $display("FAIL executor reported %0d errors", u_exec.errors);
-    end
-    $display("%0d cycles, %0d context-cycles with a full queue", cycles, u_exec.full_cycles);
+    report_engine();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "map unit test failed");
     $finish;

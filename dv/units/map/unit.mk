@@ -13,9 +13,9 @@ test-seq: $(BUILD)/seq/obj/Vtb_seq rtl/seq/gen_exp_rom.py
 	cmp $(BUILD)/seq/hbv_exp_rom_pkg.sv rtl/seq/hbv_exp_rom_pkg.sv
 	$(BUILD)/seq/obj/Vtb_seq $(SIM_ARGS)
 
-$(BUILD)/map/obj/Vtb_map: $(MAP_TB_FILES)
+$(BUILD)/map/obj/Vtb_map: $(MAP_TB_FILES) dv/units/map/tb_ucode_harness.svh
 	@mkdir -p $(BUILD)/map
-	$(VERILATE) --top-module tb_map -Mdir $(BUILD)/map/obj $(MAP_TB_FILES)
+	$(VERILATE) -Idv/units/map --top-module tb_map -Mdir $(BUILD)/map/obj $(MAP_TB_FILES)
 
 test-map: $(BUILD)/map/obj/Vtb_map dv/units/map/gen_map_vectors.py dv/tests/cases/loaded_consts.hex
 	$(PYTHON) dv/units/map/gen_map_vectors.py --out $(BUILD)/map --seed $(SEED)

@@ -12,26 +12,16 @@ module tb_pair;
   localparam longint unsigned MillerPerPair = 26_000;
   localparam longint unsigned FinalLimit = 90_000;
   localparam longint unsigned PageLimit = 1_000;  // the cases never wait for a released page
+  localparam int unsigned UcodePorts = 1;
+  localparam longint unsigned WatchdogCycles = 0;  // every routine has a deadline of its own
 
-  logic clk;
-  logic rst_n;
+`include "tb_ucode_harness.svh"
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  // UNIT AND ENGINE
+  // UNIT
   logic                                          start_valid;
   logic                                          start_ready;
   hbv_start_t                                    start;
-  logic                                          flush_valid;
-  logic            [                 CTX_W-1:0]  flush_ctx;
   logic            [          MAX_CONTEXTS-1:0]  idle;
-  logic            [                       0:0]  mop_valid;
-  hbv_mop_push_t                                 mop         [1];
-  logic            [          MAX_CONTEXTS-1:0]  mop_space;
-  logic            [MAX_CONTEXTS*NUM_FLAGS-1:0]  flags;
-  logic            [          MAX_CONTEXTS-1:0]  flag_busy;
-  logic            [ MAX_CONTEXTS*LB_SLOTS-1:0]  lb_valid;
   logic                                          page_req_valid;
   logic                                          page_req_ready;
   hbv_page_req_t                                 page_req;
@@ -64,39 +54,11 @@ module tb_pair;
       .page_owner_o      (page_owner)
   );
 
-  tb_field_exec #(
-      .Ports(1)
-  ) u_exec (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .mop_valid_i  (mop_valid),
-      .mop_i        (mop),
-      .mop_space_o  (mop_space),
-      .flags_o      (flags),
-      .flag_busy_o  (flag_busy),
-      .lb_valid_o   (lb_valid),
-      .flush_valid_i(flush_valid),
-      .flush_ctx_i  (flush_ctx)
-  );
-
-  logic [CONST_W-1:0] rom_index;
-  fp_t                rom_data;
-
-  hbv_const_rom u_rom (
-      .index_i(rom_index),
-      .data_o (rom_data)
-  );
-
   // CASES
   fp_t             words      [MaxWords*32];
   int unsigned     first_word [   MaxCases];
   string           names      [   MaxCases];
   int unsigned     num_cases;
-  int unsigned     passed;
-  int unsigned     failed;
-  int unsigned     next_case;
-  logic            bus_lock;
-  longint unsigned cycles;
 
   // SEQUENCER STEPS, one context advances at most every third cycle
   longint unsigned steps      [MAX_CONTEXTS];
@@ -140,21 +102,6 @@ module tb_pair;
     end
   end
 
-  // WATCHDOG, one deadline per context
-  longint unsigned deadline   [MAX_CONTEXTS];
-  string           activity   [MAX_CONTEXTS];
-
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    for (int unsigned c = 0; c < MAX_CONTEXTS; c++) begin
-      if (deadline[c] != 0 && cycles > deadline[c]) begin
-        $display("watchdog: context %0d over its cycle limit in %s", c, activity[c]);
-        $display("%0d passed, %0d failed", passed, failed + 1);
-        $fatal(1, "watchdog");
-      end
-    end
-  end
-
   function automatic fp_t word(int unsigned index, int unsigned offset);
     return words[first_word[index]+offset];
   endfunction
@@ -175,12 +122,7 @@ module tb_pair;
     return 2 + PairWords * pair_count(index);
   endfunction
 
-  // FP2 ARITHMETIC ON MONTGOMERY VALUES
-  function automatic fp_t fp2_mul_half(fp_t a0, fp_t a1, fp_t b0, fp_t b1, logic imaginary);
-    if (imaginary) return u_exec.add_mod(u_exec.mont(a0, b1), u_exec.mont(a1, b0));
-    return u_exec.sub_mod(u_exec.mont(a0, b0), u_exec.mont(a1, b1));
-  endfunction
-
+  // FP2 PRODUCTS
   function automatic logic fp2_equal_products(fp_t a0, fp_t a1, fp_t b0, fp_t b1, fp_t c0, fp_t c1,
                                               fp_t d0, fp_t d1);
     for (int h = 0; h < 2; h++) begin
@@ -258,14 +200,8 @@ module tb_pair;
   endtask
 
   // HANDSHAKES
-  task automatic take_bus();
-    while (bus_lock) @(posedge clk);
-    bus_lock = 1'b1;
-    @(negedge clk);
-  endtask
-
   task automatic start_routine(int unsigned ctx, hbv_routine_e routine, int unsigned count);
-    take_bus();
+    take_lock();
     start_valid = 1'b1;
     start = '{
         ctx: CTX_W'(ctx),
@@ -278,7 +214,7 @@ module tb_pair;
     do @(posedge clk); while (!start_ready);
     @(negedge clk);
     start_valid = 1'b0;
-    bus_lock = 1'b0;
+    start_lock = 1'b0;
   endtask
 
   task automatic request_pages(int unsigned ctx, int unsigned pairs);
@@ -287,25 +223,20 @@ module tb_pair;
     if (pages == '0) return;
     deadline[ctx] = cycles + PageLimit;
     activity[ctx] = "page request";
-    take_bus();
+    take_lock();
     page_req_valid = 1'b1;
     page_req = '{ctx: CTX_W'(ctx), gen: '0, pages: pages};
     do @(posedge clk); while (!page_req_ready);
     @(negedge clk);
     page_req_valid = 1'b0;
-    bus_lock = 1'b0;
+    start_lock = 1'b0;
     while (!(page_grant_valid && page_grant.ctx == CTX_W'(ctx))) @(posedge clk);
     @(negedge clk);
     deadline[ctx] = 0;
   endtask
 
   task automatic flush_context(int unsigned ctx);
-    take_bus();
-    flush_valid = 1'b1;
-    flush_ctx   = CTX_W'(ctx);
-    @(negedge clk);
-    flush_valid = 1'b0;
-    bus_lock = 1'b0;
+    send_flush(ctx);
     while (!idle[ctx]) @(posedge clk);
   endtask
 
@@ -444,36 +375,17 @@ module tb_pair;
     $fclose(fd);
     if (num_cases == 0) $fatal(1, "no cases in %s", dir);
 
-    passed = 0;
-    failed = 0;
-    cycles = 0;
-    next_case = 0;
-    bus_lock = 1'b0;
     start_valid = 1'b0;
     start = '0;
-    flush_valid = 1'b0;
-    flush_ctx = '0;
     page_req_valid = 1'b0;
     page_req = '0;
     for (int unsigned c = 0; c < MAX_CONTEXTS; c++) begin
-      deadline[c] = 0;
       steps[c] = 0;
       mul_conflicts[c] = 0;
       lin_conflicts[c] = 0;
     end
-    rst_n = 1'b0;
-
-    for (int unsigned k = 0; k < NUM_CONSTS; k++) begin
-      rom_index = CONST_W'(k);
-      #1;
-      u_exec.const_table[k] = (k < CONST_LOADED_BASE) ? rom_data : '0;
-    end
-    for (int unsigned c = 0; c < MAX_CONTEXTS; c++) u_exec.clear_context(c);
-
-    repeat (5) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
-    repeat (2) @(posedge clk);
+    for (int unsigned k = 0; k < NUM_CONSTS; k++) loaded_consts[k] = '0;
+    reset_engine();
 
     if ($test$plusargs("flush")) run_flush(1, 9);
 
@@ -489,11 +401,7 @@ module tb_pair;
     end
     wait (finished == workers);
 
-    if (u_exec.errors != 0) begin
-      failed += u_exec.errors;
-      $display("FAIL executor reported %0d errors", u_exec.errors);
-    end
-    $display("%0d cycles, %0d context-cycles with a full queue", cycles, u_exec.full_cycles);
+    report_engine();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "pairing unit test failed");
     $finish;
