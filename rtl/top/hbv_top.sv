@@ -739,4 +739,54 @@ module hbv_top
       .idle_o          (fmul_idle)
   );
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // The ports stay closed while the synchronized reset holds the logic, which covers rst_ni
+  // low and the two edges of the synchronizer after it rises, so these use rst_n undisabled.
+  a_reset_register_port :
+  assert property (@(posedge clk_i)
+      !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid &&
+          !s_axil_rvalid);
+  a_reset_memory_port :
+  assert property (@(posedge clk_i)
+      !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid && !m_axi_bready &&
+          !m_axi_rready);
+
+  // outputs hold until taken
+  property p_hold(valid, ready, payload);
+    @(posedge clk_i) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+        payload
+    );
+  endproperty
+
+  a_aw_hold :
+  assert property (p_hold(
+      m_axi_awvalid,
+      m_axi_awready,
+      {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst}
+  ));
+  a_w_hold :
+  assert property (p_hold(m_axi_wvalid, m_axi_wready, {m_axi_wdata, m_axi_wstrb, m_axi_wlast}));
+  a_ar_hold :
+  assert property (p_hold(
+      m_axi_arvalid,
+      m_axi_arready,
+      {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst}
+  ));
+  a_b_hold :
+  assert property (p_hold(s_axil_bvalid, s_axil_bready, s_axil_bresp));
+  a_r_hold :
+  assert property (p_hold(s_axil_rvalid, s_axil_rready, {s_axil_rdata, s_axil_rresp}));
+
+  // The interrupt output is registered, so it follows IRQ_STATUS & IRQ_ENABLE one cycle late.
+  logic irq_cause;
+
+  assign irq_cause = |(u_csr.irq_status_q & u_csr.irq_enable_q);
+
+  a_irq_has_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_n) irq_o |-> $past(irq_cause));
+  a_irq_raised :
+  assert property (@(posedge clk_i) disable iff (!rst_n) irq_cause |=> irq_o);
+`endif
+
 endmodule
