@@ -651,7 +651,8 @@ module hbv_jobs
   a_unit_built :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       load |-> (Cfg.has_g1 || issue_port_q != JOB_PORT_W'(JOB_PORT_G1)) &&
-               (Cfg.has_pairing || !(issue_port_q inside {JOB_PORT_W'(JOB_PORT_PAIR), JOB_PORT_W'(JOB_PORT_PAGES)})));
+               (Cfg.has_pairing ||
+                !(issue_port_q inside {JOB_PORT_W'(JOB_PORT_PAIR), JOB_PORT_W'(JOB_PORT_PAGES)})));
 
   a_flush_not_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

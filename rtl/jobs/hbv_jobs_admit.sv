@@ -42,6 +42,7 @@ module hbv_jobs_admit
   localparam int unsigned FastMaxCount = 128;
   localparam int unsigned AggMaxCount = Cfg.num_pairs - 1;  // the signature takes one pair
 
+  // VALIDATION
   logic            stage_valid_q;
   logic            stage_rejected_q;
   hbv_job_stage_t  stage_q;
@@ -173,6 +174,7 @@ module hbv_jobs_admit
     end
   end
 
+  // STAGE TO THE CONTEXT TABLE
   assign stage_valid_o  = stage_valid_q;
   assign stage_o        = stage_q;
   assign stage_params_o = stage_params_q;

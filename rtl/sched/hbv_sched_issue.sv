@@ -1,4 +1,4 @@
-// Lane issue of the scheduler: arbiters, lane sequencers, Legendre and barrier issue, bank claims.
+// Scheduler lane issue: arbiters, lane sequencers, Legendre and barrier issue, bank claims.
 module hbv_sched_issue
   import hbv_pkg::*;
   import hbv_sched_pkg::*;
@@ -62,6 +62,7 @@ module hbv_sched_issue
 
   localparam int unsigned HoldW = $clog2(HoldLimit + 1);
 
+  // LANE STATE
   logic [MAX_CONTEXTS-1:0] grant_mul;
   logic [MAX_CONTEXTS-1:0] grant_lin;
   logic [MAX_CONTEXTS-1:0] grant_leg;
@@ -115,6 +116,7 @@ module hbv_sched_issue
     return result;
   endfunction
 
+  // CONTEXTS HELD BY AN ISSUE
   assign leg_held = ctx_decode(leg_ctx_q, leg_valid_q);
   assign barrier_held = ctx_decode(barrier_ctx_q, barrier_valid_q);
 
