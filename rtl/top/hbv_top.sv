@@ -743,13 +743,15 @@ module hbv_top
 `ifndef SYNTHESIS
   // The ports stay closed while the synchronized reset holds the logic, which covers rst_ni
   // low and the two edges of the synchronizer after it rises, so these use rst_n undisabled.
+  // The first edge of a run is not checked, because flops keep their power-up state until then
+  // when the synchronizer already powered up low and rst_n had no falling edge.
   a_reset_register_port :
   assert property (@(posedge clk_i)
-      !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid &&
-          !s_axil_rvalid);
+      1'b1 ##1 !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready &&
+          !s_axil_bvalid && !s_axil_rvalid);
   a_reset_memory_port :
   assert property (@(posedge clk_i)
-      !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid && !m_axi_bready &&
+      1'b1 ##1 !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid && !m_axi_bready &&
           !m_axi_rready);
 
   // outputs hold until taken
