@@ -8,6 +8,7 @@ from hbv_model import cases as cs  # noqa: E402
 from hbv_model import corners as cn  # noqa: E402
 from hbv_model import encoding as enc  # noqa: E402
 from hbv_model import field as fd  # noqa: E402
+from hbv_model import hash_to_curve as h2c  # noqa: E402
 from hbv_model import txn  # noqa: E402
 from hbv_model.curve import E2, G1, G1_GEN  # noqa: E402
 from hbv_model.encoding import Status  # noqa: E402
@@ -721,6 +722,203 @@ def mix_cases(cases, count):
         cases.close(draw(f"mix_{k}"))
 
 
+# SIGN BITS, CONTEXT REUSE, STALE PAIRS, POOL PAGES AND REWRITES
+
+def montgomery_sign_differs(value):
+    """The above-half test on the Montgomery form of value disagrees with the canonical one."""
+    return (fd.to_mont(value) > fd.HALF_P) != (value > fd.HALF_P)
+
+
+def g2_sign_differs(y):
+    """The same for the sign of a G2 y, which y.c0 decides only when y.c1 is zero."""
+    return montgomery_sign_differs(y[1] if y[1] != 0 else y[0])
+
+
+def flip_sign(data):
+    return bytes([data[0] ^ enc.FLAG_S]) + data[1:]
+
+
+def sign_cases(cases):
+    """Keys and signatures whose sign a test on Montgomery values would get wrong, with each sign
+    bit. A CHECK accepts either root, so VERIFY_FAST jobs carry such a key and signature, and the
+    same job with either sign bit flipped must fail."""
+    rng = cases.rng
+    hashed = h2c.hash_to_g2(b"x", b"y", cases.table)
+
+    def g1_point():
+        while True:
+            secret = cases.secret()
+            point = G1.mul(G1_GEN, secret)
+            if montgomery_sign_differs(point[1]):
+                return secret, point
+
+    def g2_point():
+        while True:
+            point = E2.mul(hashed, cases.secret())
+            if g2_sign_differs(point[1]):
+                return point
+
+    def check(name, opcode, data, expected):
+        case = cases.new(name, opcode)
+        if opcode == txn.OPC_CHECK_G2:
+            case.desc.sig_addr = case.put(cs.SIG_OFFSET, data)
+        else:
+            case.desc.key_addr = case.put(cs.KEY_OFFSET, data)
+        cases.close(case, expected)
+
+    for k in range(2):
+        _, point = g1_point()
+        check(f"g1_sign_{k}", txn.OPC_CHECK_G1, enc.g1_compress(point), Status.OK)
+        check(f"g1_sign_{k}_negated", txn.OPC_CHECK_G1, enc.g1_compress(G1.neg(point)), Status.OK)
+        point = g2_point()
+        check(f"g2_sign_{k}", txn.OPC_CHECK_G2, enc.g2_compress(point), Status.OK)
+        check(f"g2_sign_{k}_negated", txn.OPC_CHECK_G2, enc.g2_compress(E2.neg(point)), Status.OK)
+    while True:
+        point = g2_point_real_y(rng)
+        if montgomery_sign_differs(point[1][0]):
+            break
+    check("g2_sign_y_c1_zero", txn.OPC_CHECK_G2, enc.g2_compress(point), Status.NOT_IN_SUBGROUP)
+    check("g2_sign_y_c1_zero_negated", txn.OPC_CHECK_G2, enc.g2_compress(E2.neg(point)),
+          Status.NOT_IN_SUBGROUP)
+
+    secret, key = g1_point()
+    while True:
+        msg = cases.message(32)
+        signature = E2.mul(h2c.hash_to_g2(msg, cs.DST_TABLE[cs.DST_MAIN], cases.table), secret)
+        if g2_sign_differs(signature[1]):
+            break
+    for name, key_data, sig_data, expected in (
+            ("fast_sign", enc.g1_compress(key), enc.g2_compress(signature), Status.OK),
+            ("fast_sign_key_flipped", flip_sign(enc.g1_compress(key)), enc.g2_compress(signature),
+             Status.INVALID),
+            ("fast_sign_signature_flipped", enc.g1_compress(key), flip_sign(enc.g2_compress(signature)),
+             Status.INVALID)):
+        case = cases.new(name, txn.OPC_VERIFY_FAST, count=1, msg_len=len(msg))
+        case.desc.msg_addr = case.put(cs.MSG_OFFSET, msg)
+        case.desc.key_addr = case.put(cs.KEY_OFFSET, key_data)
+        case.desc.sig_addr = case.put(cs.SIG_OFFSET, sig_data)
+        cases.close(case, expected)
+
+
+def reuse_cases(cases):
+    """A key table whose last beat fails while 15 jobs run, then a job in the context it frees."""
+    case = cases.verify_fast("key_table_last_beat_error", [cases.secret() for _ in range(64)])
+    case.memory.read_errors.append((case.desc.key_addr + 64 * txn.G1_COMPRESSED_BYTES - txn.BEAT_BYTES,
+                                    txn.BEAT_BYTES))
+    cases.close(case, Status.BUS_ERROR)
+    for k in range(5):
+        cases.close(*cases.hash_job(f"busy_hash_{k}"))
+        case = cases.new(f"busy_g2_{k}", txn.OPC_CHECK_G2)
+        case.desc.sig_addr = case.put(cs.SIG_OFFSET, cases.valid_signature())
+        cases.close(case, Status.OK)
+        case = cases.new(f"busy_g1_{k}", txn.OPC_CHECK_G1)
+        case.desc.key_addr = case.put(cs.KEY_OFFSET, enc.g1_compress(G1.mul(G1_GEN, cases.secret())))
+        cases.close(case, Status.OK)
+    cases.close(cases.verify_fast("reuse_fast", [cases.secret() for _ in range(2)]), Status.OK)
+
+
+def stale_pair_cases(cases):
+    """VERIFY_FAST jobs that leave (-g1, S1) as pair 0 of every context, and VERIFY_AGG jobs after
+    them. The forged one's records verify against S1 but not against its own signature."""
+    affine = txn.KFMT_AFFINE_TRUSTED
+    secret = cases.secret()
+    msg = cases.message(32)
+    signature = enc.g2_compress(E2.mul(h2c.hash_to_g2(msg, cs.DST_TABLE[cs.DST_MAIN], cases.table), secret))
+    key = enc.g1_uncompressed(G1.mul(G1_GEN, secret))
+    for k in range(16):
+        case = cases.new(f"prime_{k}", txn.OPC_VERIFY_FAST, kfmt=affine, count=1, msg_len=len(msg))
+        case.desc.msg_addr = case.put(cs.MSG_OFFSET, msg)
+        case.desc.key_addr = case.put(cs.KEY_OFFSET, key)
+        case.desc.sig_addr = case.put(cs.SIG_OFFSET, signature)
+        cases.close(case, Status.OK)
+    cases.close(cases.verify_agg("agg_forged", 1, kfmt=affine, secrets=[secret], messages=[msg],
+                                 sig_override=cases.valid_signature()), Status.INVALID)
+    cases.close(cases.verify_agg("agg_own", 1, kfmt=affine), Status.OK)
+
+
+POOL_HOLDER_TAG = 0xC0
+
+
+def pool_cases(cases):
+    """Fifteen holders of one pool page each under one tag, a job that waits for two pages, and two
+    jobs that need all 16 pages and fail on the first message they read after the grant."""
+    affine = txn.KFMT_AFFINE_TRUSTED
+    for k in range(15):
+        case = cases.verify_agg(f"holder_{k}", 9, kfmt=affine)
+        case.desc.tag = POOL_HOLDER_TAG
+        cases.close(case, Status.OK)
+    cases.close(cases.verify_agg("waiter", 10, kfmt=affine), Status.OK)
+    for k in range(2):
+        case = cases.verify_agg(f"full_{k}", txn.MAX_PAIRS, kfmt=affine, sig_override=cases.valid_signature())
+        first_msg = txn.unpack_pair_record(case.memory.read(case.desc.key_addr, txn.PAIR_RECORD_BYTES))[1]
+        case.memory.read_errors.append((first_msg, txn.BEAT_BYTES))
+        cases.close(case, Status.BUS_ERROR)
+
+
+# Host memory of each rewrite case after its first reading, and the status that the list expects
+# besides the one on the expect line
+REWRITES = {}
+ALT_STATUS = {}
+
+
+def rewrite_cases(cases):
+    """Keys and signatures rewritten by the host after the first reading of a job."""
+    rng = cases.rng
+
+    def rewrite(case, addr, data):
+        after = txn.HostMemory.from_regions(dict(case.memory.regions()))
+        after.write(addr, data)
+        statuses = txn.run_job_rewritten(case.desc, case.memory, after, cs.DST_TABLE, table=cases.table)
+        case.outcome = txn.Outcome(statuses[0])
+        if len(statuses) > 1:
+            ALT_STATUS[case.name] = statuses[1]
+        REWRITES[case.name] = (addr, data)
+
+    def check(name, opcode, data, new_data):
+        case = cases.new(name, opcode)
+        if opcode == txn.OPC_CHECK_G2:
+            addr = case.desc.sig_addr = case.put(cs.SIG_OFFSET, data)
+        else:
+            addr = case.desc.key_addr = case.put(cs.KEY_OFFSET, data)
+        cases.close(case, Status.OK)
+        rewrite(case, addr, new_data)
+
+    def g1_key():
+        return enc.g1_compress(G1.mul(G1_GEN, cases.secret()))
+
+    check("g1_to_infinity", txn.OPC_CHECK_G1, g1_key(), cn.INFINITY_G1)
+    check("g2_to_infinity", txn.OPC_CHECK_G2, cases.valid_signature(), cn.INFINITY_G2)
+    check("g1_to_other_key", txn.OPC_CHECK_G1, g1_key(), g1_key())
+    check("g1_to_outside_subgroup", txn.OPC_CHECK_G1, g1_key(), enc.g1_compress(cn.g1_outside_subgroup(rng)))
+    key = g1_key()
+    check("g1_to_bad_flags", txn.OPC_CHECK_G1, key, cn.with_flags(key, 0, enc.FLAG_C))
+    x = cn.g2_x_off_curve(rng)
+    check("g2_to_off_curve", txn.OPC_CHECK_G2, cases.valid_signature(), cn.raw_x_encoding([x[1], x[0]], enc.FLAG_C))
+    case = cases.verify_fast("fast_key_to_infinity", [cases.secret() for _ in range(2)])
+    cases.close(case, Status.OK)
+    rewrite(case, case.desc.key_addr + txn.G1_COMPRESSED_BYTES, cn.INFINITY_G1)
+    if case.outcome.status != Status.INFINITY:
+        raise AssertionError("a key rewritten to infinity must complete INFINITY")
+
+
+def add_rewrites(path):
+    """rewrite and alt_status lines ahead of each rewrite case's end."""
+    lines = []
+    name = None
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if words and words[0] == "case":
+            name = words[2]
+        if words == ["end"] and name in REWRITES:
+            addr, data = REWRITES[name]
+            for piece_addr, piece in cs._chunks(addr, data):
+                lines.append(f"rewrite {piece_addr:016x} {len(piece)} {cs._le_hex(piece)}")
+        if words == ["end"] and name in ALT_STATUS:
+            lines.append(f"alt_status {ALT_STATUS[name]} {Status.NAMES[ALT_STATUS[name]]}")
+        lines.append(line)
+    path.write_text("\n".join(lines) + "\n")
+
+
 def add_offending(path):
     """An offending line, the address of the deciding byte, ahead of each annotated case's end."""
     lines = []
@@ -745,6 +943,7 @@ def main(argv=None):
     parser = argparse.ArgumentParser(prog="python3 dv/tb/gen_cases.py")
     parser.add_argument("--out", default="dv/tests/cases")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--only", nargs="+", metavar="FILE", help="write only these case files")
     args = parser.parse_args(argv)
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
@@ -767,14 +966,22 @@ def main(argv=None):
         ("top_verify_latency.cases", cs.CaseList(args.seed + 13), verify_latency_cases),
         ("top_robust.cases", cs.CaseList(args.seed + 4),
          lambda c: (cs.hash_batch_cases(c, 256), robust_cases(c, 256))),
+        ("top_sign.cases", cs.CaseList(args.seed + 14), sign_cases),
+        ("top_reuse.cases", cs.CaseList(args.seed + 15), reuse_cases),
+        ("top_stale_pair.cases", cs.CaseList(args.seed + 16), stale_pair_cases),
+        ("top_pool.cases", cs.CaseList(args.seed + 17), pool_cases),
+        ("top_rewrite.cases", cs.CaseList(args.seed + 18), rewrite_cases),
     ]
     for name, cases, fill in lists:
+        if args.only and name not in args.only:
+            continue
         fill(cases)
         path = out / name
         cs.write_case_file(path, cases, command)
         lines = path.read_text().split("\n", 1)
         path.write_text(f"// generated by {command}\n" + lines[1])
         add_offending(path)
+        add_rewrites(path)
         print(f"{name}: {len(cases.cases)} cases")
     return 0
 

@@ -292,3 +292,16 @@ def run_job(desc, memory, dst_table, consts_locked=True, table=None, build="defa
     except JobFailed as failure:
         return Outcome(failure.status, [], failure.reason)
     return Outcome(Status.OK, writes)
+
+
+def run_job_rewritten(desc, before, after, dst_table, consts_locked=True, table=None, build="default"):
+    """Statuses allowed for a job whose inputs the host rewrites between two readings. Either
+    reading may decide, but an infinity encoding in either reading of an input completes the job
+    with INFINITY. Returns the statuses as a sorted list, one entry when the outcome is fixed."""
+    outcomes = [run_job(desc, memory, dst_table, consts_locked, table, build) for memory in (before, after)]
+    statuses = {outcome.status for outcome in outcomes}
+    # A decode failure names its status first, which tells an infinity encoding from an aggregate
+    # that sums to infinity.
+    if any(outcome.reason.startswith(f"{Status.NAMES[Status.INFINITY]}:") for outcome in outcomes):
+        return [Status.INFINITY]
+    return sorted(statuses)
