@@ -77,6 +77,7 @@ module hbv_tb_checker
     check(zeros, $sformatf("completion entry %0d has nonzero reserved bytes", index));
     cq_next = (index + 1) % RING_ENTRIES;
     completions_seen++;
+    select_sharer(tag, 32'(entry[4]));
     if (!expected[tag].pending) begin
       check(0, $sformatf(
             "completion for tag %0d that has no job in flight (status %s)", tag, status_name(status)
@@ -86,7 +87,7 @@ module hbv_tb_checker
     expected[tag].pending = 0;
     expected[tag].cpl_aw_cycle = w.aw_cycle;
     expected[tag].completed_status = status;
-    check(status == expected[tag].status, $sformatf(
+    check(status == expected[tag].status || status == expected[tag].alt_status, $sformatf(
           "tag %0d (%s): status %s, expected %s",
           tag,
           cases[expected[tag].case_index].name,

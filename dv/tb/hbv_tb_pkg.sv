@@ -220,9 +220,20 @@ package hbv_tb_pkg;
     logic [63:0]  sig_addr;
     bit           has_offending;
     logic [63:0]  offending;  // byte that decides a flag or range rejection
+    int unsigned  alt_status;  // a second allowed status, or ST_FROM_CASE for none
   } job_case_t;
 
   job_case_t cases[$];
+
+  // Host memory that a test writes between two readings of a job's inputs
+  typedef struct {
+    int unsigned  case_index;
+    logic [63:0]  addr;
+    int unsigned  length;
+    logic [127:0] value;
+  } rewrite_t;
+
+  rewrite_t rewrites[$];
   int unsigned dst_length[8];
   logic [7:0] dst_bytes[8][256];
   bit dst_present[8];
@@ -250,6 +261,7 @@ package hbv_tb_pkg;
 
     cases.delete();
     error_windows.delete();
+    rewrites.delete();
     foreach (dst_present[i]) dst_present[i] = 0;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open case file %s", path);
@@ -275,6 +287,7 @@ package hbv_tb_pkg;
           current.write_error = 0;
           current.status = 0;
           current.has_offending = 0;
+          current.alt_status = ST_FROM_CASE;
         end
         "mem": begin
           void'($sscanf(line, "mem %h %d %h", addr, length, value));
@@ -306,6 +319,15 @@ package hbv_tb_pkg;
           current.has_offending = 1;
           current.offending = addr;
         end
+        "rewrite": begin
+          rewrite_t r;
+          void'($sscanf(line, "rewrite %h %d %h", r.addr, r.length, r.value));
+          r.case_index = unsigned'(cases.size());
+          rewrites.push_back(r);
+        end
+        "alt_status": begin
+          void'($sscanf(line, "alt_status %d", current.alt_status));
+        end
         "expect": begin
           void'($sscanf(line, "expect %h %d", current.tag, current.status));
         end
@@ -332,9 +354,15 @@ package hbv_tb_pkg;
     longint      submit_cycle;
     longint      cpl_aw_cycle;  // address handshake of the completion write
     int unsigned completed_status;
+    int unsigned alt_status;  // also accepted, ST_FROM_CASE for none
   } expect_t;
 
   expect_t expected[256];
+
+  // With shared_tags set, a job posted under a tag already in flight waits here until the
+  // completion that names its ring index
+  bit shared_tags = 0;
+  expect_t tag_sharers[$];
   int unsigned completions_seen = 0;
   int unsigned completions_expected = 0;
   logic [63:0] cq_base = 0;
@@ -385,13 +413,21 @@ package hbv_tb_pkg;
   function automatic void expect_job(int unsigned case_index, int unsigned ring_index,
                                      int unsigned status);
     int unsigned tag = cases[case_index].tag;
-    if (expected[tag].pending) $fatal(1, "tag %0d submitted twice while in flight", tag);
-    expected[tag].pending = 1;
-    expected[tag].case_index = case_index;
-    expected[tag].ring_index = ring_index;
-    expected[tag].status = status;
-    expected[tag].submit_cycle = cycle;
-    expected[tag].cpl_aw_cycle = -1;
+    expect_t     entry;
+    entry.pending = 1;
+    entry.case_index = case_index;
+    entry.ring_index = ring_index;
+    entry.status = status;
+    entry.submit_cycle = cycle;
+    entry.cpl_aw_cycle = -1;
+    entry.completed_status = ST_FROM_CASE;
+    entry.alt_status = status == cases[case_index].status ? cases[case_index].alt_status : ST_FROM_CASE;
+    if (expected[tag].pending) begin
+      if (!shared_tags) $fatal(1, "tag %0d submitted twice while in flight", tag);
+      tag_sharers.push_back(entry);
+    end else begin
+      expected[tag] = entry;
+    end
     completions_expected++;
     forget_writes(cases[case_index].out_addr, RESULT_BYTES);
     if (cases[case_index].has_offending) forget_reads(cases[case_index].offending, 1);
@@ -404,9 +440,25 @@ package hbv_tb_pkg;
     end
   endfunction
 
+  // A completion names the ring index of its descriptor, which picks the job among those that
+  // share its tag. The chosen job moves into expected[tag].
+  function automatic void select_sharer(int unsigned tag, int unsigned ring_index);
+    if (expected[tag].pending && expected[tag].ring_index == ring_index) return;
+    foreach (tag_sharers[i]) begin
+      if (cases[tag_sharers[i].case_index].tag == tag && tag_sharers[i].ring_index == ring_index) begin
+        expect_t chosen = tag_sharers[i];
+        tag_sharers.delete(i);
+        if (expected[tag].pending) tag_sharers.push_back(expected[tag]);
+        expected[tag] = chosen;
+        return;
+      end
+    end
+  endfunction
+
   // Forget every job, as a reset does
   function automatic void clear_expectations();
     foreach (expected[i]) expected[i].pending = 0;
+    tag_sharers.delete();
     completions_seen = 0;
     completions_expected = 0;
     cq_next = 0;

@@ -1190,3 +1190,268 @@ task automatic test_no_g1();
   wait_all();
   expect_no_error("build without G1");
 endtask
+
+// SIGN BITS
+// CHECK_G1 and CHECK_G2 accept either root, so their status cannot show a wrong sign. The
+// VERIFY_FAST jobs carry a key and a signature of the same kind, and flipping either sign bit
+// must turn OK into INVALID.
+task automatic test_sign();
+  load_cases("dv/tests/cases/top_sign.cases", RESP_SLVERR);
+  bring_up();
+  step("keys and signatures whose Montgomery form has the other sign, with each sign bit");
+  foreach (cases[i]) post(unsigned'(i));
+  doorbell();
+  wait_all();
+  expect_no_error("sign bits");
+endtask
+
+// Budget of the jobs still in flight, for a wait after a long job of the batch has failed early
+function automatic void rebudget();
+  batch_solo  = 0;
+  batch_share = 0;
+  foreach (expected[i]) begin
+    if (expected[i].pending) begin
+      longint solo;
+      longint share;
+      job_cycles(cases[expected[i].case_index], solo, share);
+      if (solo > batch_solo) batch_solo = solo;
+      batch_share += share;
+    end
+  end
+endfunction
+
+// CONTEXT REUSE AFTER A KEY TABLE ERROR
+// The failing job's context is the only one free while the 15 others run, so the next job is
+// admitted there.
+task automatic test_reuse();
+  job_case_t   job;
+  job_case_t   reuse;
+  longint      start;
+  bit          found;
+  int unsigned busy_done;
+
+  load_cases("dv/tests/cases/top_reuse.cases", RESP_SLVERR);
+  bring_up();
+
+  step("key table error behind 15 jobs, then an abort of its tag");
+  job = cases[find_case("key_table_last_beat_error")];
+  foreach (cases[i]) if (has_prefix(cases[i].name, "busy_")) post(unsigned'(i));
+  post(find_case(job.name));
+  doorbell();
+  start = cycle;
+  while (expected[job.tag].pending && cycle - start < 100_000) wait_cycles(16);
+  check(!expected[job.tag].pending, "key_table_last_beat_error completed");
+  rebudget();
+  abort(job.tag);
+  expect_error(EV_ABORT_UNKNOWN_TAG, job.tag, "abort after the key table error");
+
+  step("a new job in the context of the failed one");
+  reuse = cases[find_case("reuse_fast")];
+  start = cycle;
+  submit(find_case(reuse.name));
+  wait_burst(reuse.sig_addr, reuse.sig_addr + 96, 0, start, 50_000, found);
+  check(found, "signature read of reuse_fast");
+  busy_done = 0;
+  foreach (cases[i]) begin
+    if (has_prefix(cases[i].name, "busy_") && !expected[cases[i].tag].pending) busy_done++;
+  end
+  check(busy_done == 0, $sformatf(
+        "%0d busy jobs completed before reuse_fast was admitted, so its context is not known",
+        busy_done));
+  wait_all();
+  expect_no_error("context reuse after the key table error");
+endtask
+
+// VERIFY_AGG AFTER VERIFY_FAST
+// Sixteen VERIFY_FAST jobs of one signature S1 run together, one in each context, and are aborted
+// once they hash, after pair 0 holds (-g1, S1). Whichever context a VERIFY_AGG then takes, a
+// stale pair 0 would pass the forged job and fail the other.
+task automatic test_stale_pair();
+  job_case_t job;
+  longint    start;
+  bit        found;
+
+  load_cases("dv/tests/cases/top_stale_pair.cases", RESP_SLVERR);
+  bring_up();
+
+  step("16 VERIFY_FAST jobs of one signature, aborted in their hash");
+  start = cycle;
+  for (int unsigned k = 0; k < 16; k++) post(find_case($sformatf("prime_%0d", k)), ST_ABORTED);
+  doorbell();
+  for (int unsigned k = 0; k < 16; k++) begin
+    job = cases[find_case($sformatf("prime_%0d", k))];
+    wait_burst(job.msg_addr, job.msg_addr + 64, 0, start, 400_000, found);
+    check(found && expected[job.tag].pending, $sformatf("message read of %s while in flight", job.name));
+  end
+  for (int unsigned k = 0; k < 16; k++) abort(cases[find_case($sformatf("prime_%0d", k))].tag);
+  wait_all(100_000);
+
+  step("VERIFY_AGG jobs in contexts that last held a VERIFY_FAST");
+  submit_named("agg_forged");
+  submit_named("agg_own");
+  wait_all();
+  expect_no_error("VERIFY_AGG after VERIFY_FAST");
+endtask
+
+// POOL PAGES
+// Little-endian address in host memory, such as a field of a pair record
+function automatic logic [63:0] mem_address(logic [63:0] addr);
+  logic [63:0] value;
+  for (int unsigned k = 0; k < 8; k++) value[8*k+:8] = mem_peek(addr + 64'(k));
+  return value;
+endfunction
+
+// Message of the first record, which a VERIFY_AGG reads only once it holds its pages
+function automatic logic [63:0] first_message(job_case_t job);
+  return mem_address(job.key_addr + 64'd8);
+endfunction
+
+// Count the readings of one beat from now on, by forgetting it each time it is read
+task automatic count_readings(logic [63:0] beat, int unsigned count, longint limit, output bit found);
+  longint      start = cycle;
+  int unsigned seen = 0;
+  forget_reads(beat, BEAT_BYTES);
+  while (seen < count && cycle - start < limit) begin
+    @(posedge clk);
+    if (read_cycle_of.exists(beat)) begin
+      seen++;
+      forget_reads(beat, BEAT_BYTES);
+    end
+  end
+  found = seen == count;
+endtask
+
+task automatic test_pool();
+  job_case_t   job;
+  job_case_t   waiter;
+  job_case_t   full[2];
+  longint      start;
+  longint      granted[2];
+  bit          found;
+  logic [63:0] last_key;
+
+  load_cases("dv/tests/cases/top_pool.cases", RESP_SLVERR);
+  bring_up();
+  shared_tags = 1;
+
+  step("15 holders of one page each, all under one tag");
+  start = cycle;
+  for (int unsigned k = 0; k < 15; k++) post(find_case($sformatf("holder_%0d", k)), ST_ABORTED);
+  doorbell();
+  for (int unsigned k = 0; k < 15; k++) begin
+    job = cases[find_case($sformatf("holder_%0d", k))];
+    wait_burst(first_message(job), first_message(job) + 64, 0, start, 400_000, found);
+    check(found, $sformatf("%s granted its page (first message read)", job.name));
+  end
+
+  // The waiter reads its keys twice before it asks for pages (the first pass and the key check)
+  // and a third time once it holds them, starting with the first record.
+  step("a job that needs two pages waits, and is aborted there");
+  waiter = cases[find_case("waiter")];
+  last_key = mem_address(waiter.key_addr + 64'(32 * (waiter.count - 1)));
+  start = cycle;
+  post(find_case(waiter.name), ST_ABORTED);
+  doorbell();
+  count_readings(last_key, 2, 400_000, found);
+  check(found, "second reading of the waiter's last key");
+  wait_cycles(20_000);
+  wait_burst(first_message(waiter), first_message(waiter) + 64, 0, start, 1, found);
+  check(!found && expected[waiter.tag].pending, "the waiter holds no page and is in flight");
+  abort(waiter.tag);
+  start = cycle;
+  while (expected[waiter.tag].pending && cycle - start < 20_000) wait_cycles(16);
+  check(!expected[waiter.tag].pending, "the waiter completed after its abort");
+
+  step("one ABORT ends the 15 page holders");
+  job = cases[find_case("holder_0")];
+  check(expected[job.tag].pending && tag_sharers.size() == 14, $sformatf(
+        "15 holders in flight before their abort, %0d found", tag_sharers.size() + 1));
+  abort(job.tag);
+  wait_all(50_000);
+
+  step("two jobs that each need all 16 pages");
+  start = cycle;
+  for (int unsigned k = 0; k < 2; k++) begin
+    full[k] = cases[find_case($sformatf("full_%0d", k))];
+    post(find_case(full[k].name));
+  end
+  doorbell();
+  wait_all(600_000);
+  for (int unsigned k = 0; k < 2; k++) begin
+    wait_burst(first_message(full[k]), first_message(full[k]) + 64, 0, start, 1, found);
+    check(found, $sformatf("%s was granted its pages", full[k].name));
+    granted[k] = -1;
+    foreach (burst_events[i]) begin
+      if (!burst_events[i].is_write && burst_events[i].addr == first_message(full[k])
+          && burst_events[i].cycle >= start && granted[k] < 0) begin
+        granted[k] = burst_events[i].cycle;
+      end
+    end
+  end
+  check(granted[0] > expected[full[1].tag].cpl_aw_cycle
+        || granted[1] > expected[full[0].tag].cpl_aw_cycle, $sformatf(
+        "the 16-page grants overlap: first message reads at %0d and %0d, completions at %0d and %0d",
+        granted[0], granted[1], expected[full[0].tag].cpl_aw_cycle,
+        expected[full[1].tag].cpl_aw_cycle));
+  shared_tags = 0;
+  expect_no_error("pool pages");
+endtask
+
+// HOST REWRITES BETWEEN READINGS
+// Once every beat of the region has been read, the rewrite goes into host memory at once, and
+// the next reading must come after it.
+task automatic rewrite_after_first_reading(int unsigned index, longint limit);
+  logic   [63:0] lo = '1;
+  logic   [63:0] hi = '0;
+  longint        start = cycle;
+  longint        written;
+  bit            all_read = 0;
+  foreach (rewrites[i]) begin
+    if (rewrites[i].case_index == index) begin
+      if (rewrites[i].addr < lo) lo = rewrites[i].addr;
+      if (rewrites[i].addr + 64'(rewrites[i].length) > hi) hi = rewrites[i].addr + 64'(rewrites[i].length);
+    end
+  end
+  while (!all_read && cycle - start < limit) begin
+    @(posedge clk);
+    all_read = 1;
+    for (logic [63:0] beat = lo & ~64'hF; beat < hi; beat += 64'(BEAT_BYTES)) begin
+      if (!read_cycle_of.exists(beat)) all_read = 0;
+    end
+  end
+  check(all_read, $sformatf("%s: first reading of %h", cases[index].name, lo));
+  foreach (rewrites[i]) begin
+    if (rewrites[i].case_index == index) begin
+      for (int unsigned k = 0; k < rewrites[i].length; k++) begin
+        mem_poke(rewrites[i].addr + 64'(k), rewrites[i].value[8*k+:8]);
+      end
+    end
+  end
+  written = cycle;
+  forget_reads(lo, 32'(hi - lo));
+  while (!read_cycle_of.exists(lo & ~64'hF) && cycle - start < limit) @(posedge clk);
+  check(read_cycle_of.exists(lo & ~64'hF) && read_cycle_of[lo & ~64'hF] > written + 3, $sformatf(
+        "%s: second reading %0s after the rewrite at %0d", cases[index].name,
+        read_cycle_of.exists(lo & ~64'hF) ? "too close" : "not seen", written));
+endtask
+
+task automatic test_rewrite();
+  load_cases("dv/tests/cases/top_rewrite.cases", RESP_SLVERR);
+  bring_up();
+  step("keys and signatures rewritten between their readings");
+  foreach (rewrites[i]) forget_reads(rewrites[i].addr, rewrites[i].length);
+  foreach (cases[i]) post(unsigned'(i));
+  doorbell();
+  foreach (cases[i]) begin
+    fork
+      automatic int unsigned index = unsigned'(i);
+      rewrite_after_first_reading(index, 200_000);
+    join_none
+  end
+  wait fork;
+  wait_all();
+  foreach (cases[i]) begin
+    $display("%s: %s", cases[i].name, status_name(expected[cases[i].tag].completed_status));
+  end
+  expect_no_error("rewrites");
+endtask

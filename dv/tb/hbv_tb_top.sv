@@ -494,10 +494,13 @@ module hbv_tb_top;
     mem.trace = trace;
     host.trace = trace;
 
-    // A falling edge before the first clock edge resets the flops from their random state
+    // A falling edge before the first clock edge resets the flops from their random state. The
+    // memory model is reset with them, because the block's outputs are still random at the first
+    // edge and a random AW handshake there would reach the model.
     #0.5 rst_n = 1'b0;
+    fabric_rst_n = 1'b0;
     reset_dut();
-    if (!(test inside {"regs", "rings", "validate", "hash", "split", "abort", "perf", "no_pairing", "check_g2", "check_g1", "reset_drain", "verify", "verify_agg_127", "verify_figure", "mix", "no_g1", "verify_latency", "perf_robust", "verify_busy"})) begin
+    if (!(test inside {"regs", "rings", "validate", "hash", "split", "abort", "perf", "no_pairing", "check_g2", "check_g1", "reset_drain", "verify", "verify_agg_127", "verify_figure", "mix", "no_g1", "verify_latency", "perf_robust", "verify_busy", "sign", "reuse", "stale_pair", "pool", "rewrite"})) begin
       $fatal(1, "unknown test %s", test);
     end
     test_name = test;
@@ -660,6 +663,46 @@ module hbv_tb_top;
     wait (test_go);
     if (test_name == "no_g1") begin
       test_no_g1();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "sign") begin
+      test_sign();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "reuse") begin
+      test_reuse();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "stale_pair") begin
+      test_stale_pair();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "pool") begin
+      test_pool();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "rewrite") begin
+      test_rewrite();
       end_test();
     end
   end

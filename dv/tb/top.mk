@@ -108,3 +108,24 @@ perf-robust: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +test=perf_robust +ready=random +perf_baseline=$(PERF_BASELINE)
 .PHONY: $(KNOWN_FAIL_TESTS) $(SLOW_KNOWN_FAIL_TESTS) known-slow test-top-verify-agg-127 test-top-no-g1 \
 	figure-verify-fast test-top-verify-full test-top-mix-full perf perf-robust
+
+# DESIGN REVIEW CASES
+# Sign bits (R4), context reuse after a key table error (R6), a stale pair 0 (P1), pool pages
+# (P2, P3) and host rewrites between readings (P6)
+TOP_REVIEW_TESTS := test-top-sign test-top-reuse test-top-stale-pair test-top-pool test-top-rewrite
+TOP_TESTS += $(TOP_REVIEW_TESTS)
+
+test-top-sign: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=sign
+
+test-top-reuse: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=reuse
+
+test-top-stale-pair: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=stale_pair
+
+test-top-pool: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=pool
+
+test-top-rewrite: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=rewrite
