@@ -61,8 +61,11 @@ First review
      - LOAD sets the sign and infinity flags from the load-buffer side bits.
        Parity and half-range flags come from a product by raw one.
      - ``test-map``: sgn0 cases where Montgomery and canonical parity differ,
-       and signature decompression with both sign bits. Top-level CHECK_G1 and
-       CHECK_G2 with both signs not yet written.
+       and signature decompression with both sign bits. ``test-top-sign``:
+       CHECK_G1 and CHECK_G2 with either sign bit on points whose Montgomery
+       form has the other sign (and a G2 point with y.c1 = 0). A CHECK accepts
+       either root, so VERIFY_FAST jobs carry such a key and signature and must
+       complete OK, and INVALID with either sign bit flipped.
    * - R5
      - Two SWU maps in lockstep with a 4- or 5-bit window needed 64 to 96
        registers, against 60 free.
@@ -80,15 +83,18 @@ First review
        bit and clears the load buffer.
      - ``test-jobs`` (stale reports), ``test-orf`` (stale load-buffer writes),
        ``test-parse-flush-race`` (a report of a flushed command is dropped).
-       Top-level bus error on the last beat of a key table with 15 jobs
-       running, then an abort and a new job, not yet written.
+       ``test-top-verify-busy``: a bus error on the last beat of a 64-key table
+       with 15 jobs running, then an abort of its tag. ``test-top-reuse``: the
+       same, then a VERIFY_FAST admitted while the 15 jobs still hold the other
+       contexts, so it runs in the failed job's context.
    * - R7
      - The pair pool leaked pages to aborted waiters, and a double release gave
        one page to two jobs.
      - high
      - Pending requests are withdrawn at drain, pages are owned by context and
        generation and released once.
-     - Not yet written (the pairing is not built).
+     - ``test-top-pool``: a VERIFY_AGG aborted while it waits for two pages,
+       then jobs that need all 16 pages. No test has INVALID with a waiter.
    * - R8
      - A bus error on a descriptor fetch or on a completion write lost a
        completion or replayed an old one.
@@ -248,8 +254,11 @@ the requirements, the plan and the change.
      - VERIFY_AGG decompresses and subgroup-checks its signature and stores
        (−g1, signature) as pair 0 before any key is checked, as VERIFY_FAST
        does.
-     - ``test-jobs`` (phase reference). Top-level VERIFY_AGG after VERIFY_FAST
-       in one context not yet run.
+     - ``test-jobs`` (phase reference). ``test-top-stale-pair``: 16 VERIFY_FAST
+       jobs of one signature, one in each context, are aborted once they hash,
+       after pair 0 is stored. A VERIFY_AGG whose records verify only against
+       that signature then completes INVALID, and one with its own signature
+       OK.
    * - P2
      - A page request still on its way to the allocator when its job ends
        could be granted to the dead job and hold the pool.
@@ -259,14 +268,17 @@ the requirements, the plan and the change.
        reaches the allocator before the flush, which withdraws it, and a
        flush beats a grant of its own context in the same cycle.
      - ``test-pages`` (flush of a waiting head and of a waiting request behind
-       it, flush against grant). Top-level abort sweep not yet written.
+       it, flush against grant). ``test-top-pool``: a VERIFY_AGG aborted while
+       it waits for pages, after which jobs that need all 16 pages are granted
+       them. The race of a request still on its way is left to the unit test.
    * - P3
      - One ABORT of 16 jobs with one tag ends 16 page holders at once, and a
        flush port of one context per cycle could lose 15 releases.
      - medium
      - The job table queues flushes and sends one context per cycle, so every
        ended job is flushed, one cycle apart.
-     - Not yet written (no test aborts many page holders at once).
+     - ``test-top-pool``: one ABORT ends 15 page holders that share a tag, and
+       two jobs that each need all 16 pages are then granted them in turn.
    * - P4
      - VERIFY_AGG reads every record and key three times (first pass, the key
        check before pages, the per-pair pass), but its byte budget allowed two
@@ -292,7 +304,10 @@ the requirements, the plan and the change.
        input, in both readings. The G1 screen also fails it, and the second
        pass reads only the sign.
      - ``test-parse`` (infinity of every encoding in both passes),
-       ``test-g1``. A host rewrite between the readings is not tested.
+       ``test-g1``. ``test-top-rewrite``: the host rewrites a key or signature
+       between its readings. A rewrite to infinity completes INFINITY (CHECK_G1,
+       CHECK_G2 and a VERIFY_FAST key), and other rewrites complete with the
+       status of one of the readings.
    * - P7
      - For an AFFINE_TRUSTED key with only I set, INFINITY and NOT_ON_CURVE
        were both possible.

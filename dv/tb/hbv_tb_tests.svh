@@ -1280,7 +1280,7 @@ task automatic test_stale_pair();
   doorbell();
   for (int unsigned k = 0; k < 16; k++) begin
     job = cases[find_case($sformatf("prime_%0d", k))];
-    wait_burst(job.msg_addr, job.msg_addr + 64, 0, start, 400_000, found);
+    wait_burst(job.msg_addr, job.msg_addr + 64, 0, start, 250_000, found);
     check(found && expected[job.tag].pending, $sformatf("message read of %s while in flight", job.name));
   end
   for (int unsigned k = 0; k < 16; k++) abort(cases[find_case($sformatf("prime_%0d", k))].tag);
@@ -1340,7 +1340,7 @@ task automatic test_pool();
   doorbell();
   for (int unsigned k = 0; k < 15; k++) begin
     job = cases[find_case($sformatf("holder_%0d", k))];
-    wait_burst(first_message(job), first_message(job) + 64, 0, start, 400_000, found);
+    wait_burst(first_message(job), first_message(job) + 64, 0, start, 250_000, found);
     check(found, $sformatf("%s granted its page (first message read)", job.name));
   end
 
@@ -1352,7 +1352,7 @@ task automatic test_pool();
   start = cycle;
   post(find_case(waiter.name), ST_ABORTED);
   doorbell();
-  count_readings(last_key, 2, 400_000, found);
+  count_readings(last_key, 2, 200_000, found);
   check(found, "second reading of the waiter's last key");
   wait_cycles(20_000);
   wait_burst(first_message(waiter), first_message(waiter) + 64, 0, start, 1, found);
@@ -1376,7 +1376,7 @@ task automatic test_pool();
     post(find_case(full[k].name));
   end
   doorbell();
-  wait_all(600_000);
+  wait_all(200_000);
   for (int unsigned k = 0; k < 2; k++) begin
     wait_burst(first_message(full[k]), first_message(full[k]) + 64, 0, start, 1, found);
     check(found, $sformatf("%s was granted its pages", full[k].name));
