@@ -85,8 +85,9 @@ First review
        ``test-parse-flush-race`` (a report of a flushed command is dropped).
        ``test-top-verify-busy``: a bus error on the last beat of a 64-key table
        with 15 jobs running, then an abort of its tag. ``test-top-reuse``: the
-       same, then a VERIFY_FAST admitted while the 15 jobs still hold the other
-       contexts, so it runs in the failed job's context.
+       same error and abort behind 15 HASH_G2, CHECK_G1 and CHECK_G2 jobs, then
+       a VERIFY_FAST admitted while those still hold the other contexts, so it
+       runs in the failed job's context and completes OK.
    * - R7
      - The pair pool leaked pages to aborted waiters, and a double release gave
        one page to two jobs.
@@ -278,7 +279,9 @@ the requirements, the plan and the change.
      - The job table queues flushes and sends one context per cycle, so every
        ended job is flushed, one cycle apart.
      - ``test-top-pool``: one ABORT ends 15 page holders that share a tag, and
-       two jobs that each need all 16 pages are then granted them in turn.
+       two jobs that each need all 16 pages are then granted them in turn. They
+       end BUS_ERROR on the first message read after the grant, because a job
+       that hashes 121 or more messages is too long for the test.
    * - P4
      - VERIFY_AGG reads every record and key three times (first pass, the key
        check before pages, the per-pair pass), but its byte budget allowed two
