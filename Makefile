@@ -41,7 +41,7 @@ include $(sort $(wildcard dv/units/*/unit.mk))
 -include dv/formal/formal.mk
 -include tools/tools.mk
 
-.PHONY: all lint test elab coverage formal mutants perf clean $(UNIT_TESTS) $(TOP_TESTS)
+.PHONY: all lint test elab coverage formal mutants mutant-proofs perf clean $(UNIT_TESTS) $(TOP_TESTS)
 
 all: lint test elab
 
@@ -73,8 +73,12 @@ clean:
 	rm -rf $(BUILD)
 
 # MUTANTS
-# Units whose own tests pass; their rows of the mutant table run in CI.
-MUTANT_UNITS ?= fmul csr dma xmd parse orf jobs g2 sched seq pair g1
-mutants:
+# Units whose own tests pass; their rows of the mutant table run in CI. The equivalence proofs of
+# the surviving rows run first.
+MUTANT_UNITS ?= fmul csr dma xmd parse orf jobs g2 sched seq pair g1 top
+mutants: mutant-proofs
 	@if [ -z "$(strip $(MUTANT_UNITS))" ]; then echo "mutants: no unit has drawn mutants" >&2; exit 1; fi
 	bash dv/mutants/run.sh $(MUTANT_UNITS)
+
+mutant-proofs:
+	PROOF_JOBS=$(JOBS) bash dv/mutants/prove.sh

@@ -30,7 +30,7 @@ operators=(
 
 if [[ ! -f "$table" ]]; then
   printf '# Deliberate test bugs: each row is one planted fault, applied only to a copy of the tree by run.sh.\n' > "$table"
-  printf 'id\tunit\tfile\tline\tkind\told text\tnew text\ttest\n' >> "$table"
+  printf 'id\tunit\tfile\tline\tkind\told text\tnew text\ttest\tif it survives\n' >> "$table"
 fi
 
 # Lines outside the simulation-only assertion sections.
@@ -63,7 +63,7 @@ draw() {
       if [[ "$text" == *"$old"* ]]; then
         last=$(grep -o -E '^M[0-9]+' "$table" | tr -d M | sort -n | tail -1)
         id=$(printf 'M%02d' "$((10#${last:-0} + 1))")
-        printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$file" "$line" "$kind" \
+        printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t-\n' "$id" "$unit" "$file" "$line" "$kind" \
           "$text" "${text/"$old"/"$new"}" "$test_target" >> "$table"
         break
       fi

@@ -23,7 +23,9 @@ run_one() {
     return 2
   fi
   OLD="$old" NEW="$new" LINE="$line" perl -i -pe 'if ($. == $ENV{LINE}) { $_ = $ENV{NEW} . "\n" }' "$copy/$file"
-  timeout "${MUTANT_TIMEOUT:-900}" make -C "$copy" --no-print-directory -j"$build_jobs" BUILD=build JOBS="$build_jobs" "$target" > "$copy/run.log" 2>&1
+  local limit=${MUTANT_TIMEOUT:-900}
+  [[ $target == test-top-* ]] && limit=${MUTANT_TOP_TIMEOUT:-2400}
+  timeout "$limit" make -C "$copy" --no-print-directory -j"$build_jobs" BUILD=build JOBS="$build_jobs" "$target" > "$copy/run.log" 2>&1
   local status=$?
   if [[ $status -eq 0 ]]; then
     echo "$id SURVIVED: $file:$line ($target)"
@@ -44,33 +46,52 @@ run_one() {
 export -f run_one
 export work build_jobs
 
-rows=$(grep -v -e '^#' -e '^id' "$table" | while IFS=$'\t' read -r id unit file line kind old new target; do
+# Rows of top-level tests go first: each builds a whole top-level testbench, and the unit rows
+# fill the other slots meanwhile.
+rows=$(grep -v -e '^#' -e '^id' "$table" | while IFS=$'\t' read -r id unit file line kind old new target survives; do
   [[ "$units" == "  " || "$units" == *" $unit "* ]] || continue
-  printf '%s\n' "$id"
-done)
+  printf '%d %s\n' "$([[ $target == test-top-* ]]; echo $?)" "$id"
+done | sort -s -k1,1n | cut -d' ' -f2)
 [[ -n "$rows" ]] || { echo "mutants: no rows selected"; exit 1; }
 
 results=$work/results.txt
 : > "$results"
 for id in $rows; do
-  IFS=$'\t' read -r _ unit file line kind old new target < <(grep -P "^$id\t" "$table")
+  IFS=$'\t' read -r _ unit file line kind old new target survives < <(grep -P "^$id\t" "$table")
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$target"
 done | xargs -0 -n 6 -P "$parallel" bash -c 'run_one "$@"' _ | tee "$results"
 
-# A survivor listed in known_survivors.txt is a known issue: reported, but it does not fail the run.
+# A survivor passes only where its row says it is proved equivalent (the proofs run before this
+# script) or waived, and a waiver needs its reason in known_survivors.txt. A row proved
+# equivalent that its test fails is a failure too.
 known=dv/mutants/known_survivors.txt
-killed=$(grep -c ' killed by ' "$results")
+killed=0
 failed=0
-listed=0
+equivalent=0
+waived=0
 while read -r id rest; do
-  if [[ "$rest" == *"killed by"* ]]; then continue; fi
-  if [[ -f "$known" ]] && grep -q -E "^$id\b" "$known"; then
-    listed=$((listed + 1))
-    echo "$id is a listed known issue: $(grep -E "^$id\b" "$known")"
+  survives=$(grep -P "^$id\t" "$table" | cut -f9)
+  if [[ "$rest" == *"killed by"* ]]; then
+    if [[ "$survives" == "proved equivalent"* ]]; then
+      echo "$id is proved equivalent, but its test fails"
+      failed=$((failed + 1))
+    else
+      killed=$((killed + 1))
+    fi
+  elif [[ "$rest" == SURVIVED* && "$survives" == "proved equivalent"* ]]; then
+    echo "$id survives, $survives"
+    equivalent=$((equivalent + 1))
+  elif [[ "$rest" == SURVIVED* && "$survives" == waived* ]] && grep -q -E "^$id\b" "$known"; then
+    echo "$id survives, waived: $(grep -E "^$id\b" "$known")"
+    waived=$((waived + 1))
   else
     failed=$((failed + 1))
   fi
 done < "$results"
-echo "mutants listed as known issues: $listed"
-echo "mutants: $killed passed, $failed failed"
-[[ $failed -eq 0 ]]
+missing=$(( $(wc -w <<< "$rows") - $(wc -l < "$results") ))
+if [[ $missing -ne 0 ]]; then
+  echo "mutants: $missing rows gave no result"
+  failed=$((failed + missing))
+fi
+echo "mutants: $killed killed, $equivalent proved equivalent, $waived waived, $failed failed"
+[[ $failed -eq 0 && $waived -le 2 ]]

@@ -1,0 +1,58 @@
+#!/usr/bin/env bash
+# Equivalence proofs of the mutants that survive their tests; every proof must pass.
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+root=$PWD
+table=dv/mutants/mutants.tsv
+work=$(realpath -m "${BUILD:-build}")/mutants/proofs
+rm -rf "$work"
+mkdir -p "$work"
+failed=0
+
+for tool in sby eqy; do
+  command -v "$tool" >/dev/null || { echo "proofs: $tool not found"; exit 1; }
+done
+
+# SYMBIYOSYS
+# The invariant that makes the mutant equivalent, proved by k-induction, and a cover trace that
+# shows the properties reached.
+for proof in m13 m32 m33; do
+  if (cd dv/mutants/proofs && sby -f --prefix "$work/$proof" "$proof.sby" prove cover) > "$work/$proof.log" 2>&1; then
+    echo "${proof^^} proved: $(grep -h -o 'successful proof by k-induction' "$work/${proof}_prove/logfile.txt")"
+  else
+    echo "${proof^^} proof failed: $work/$proof.log"
+    failed=$((failed + 1))
+  fi
+done
+
+# EQY
+# The original unit against a copy with the mutant applied.
+mutant_copy() {
+  local id=$1 folder=$2 unit file line old new
+  IFS=$'\t' read -r _ unit file line _ old new _ < <(grep -P "^$id\t" "$table")
+  mkdir -p "$folder"
+  cp "$file" "$folder/"
+  if [[ "$(sed -n "${line}p" "$file")" != "$old" ]]; then
+    echo "$id: $file:$line no longer holds the drawn text"
+    return 1
+  fi
+  NEW="$new" LINE="$line" perl -i -pe 'if ($. == $ENV{LINE}) { $_ = $ENV{NEW} . "\n" }' \
+    "$folder/$(basename "$file")"
+}
+
+folder=$work/m22
+mkdir -p "$folder"
+cp rtl/pkg/hbv_pkg.sv rtl/common/hbv_fifo.sv rtl/jobs/hbv_jobs_pkg.sv rtl/jobs/hbv_jobs_order.sv \
+  dv/mutants/proofs/m22.eqy "$folder/"
+if mutant_copy M22 "$folder/mutant" &&
+   (cd "$folder" && eqy -f -j "${PROOF_JOBS:-2}" m22.eqy > "$work/m22.log" 2>&1) &&
+   grep -q 'Successfully proved designs equivalent' "$work/m22.log"; then
+  echo "M22 proved: $(grep -c 'Proved equivalence of partition' "$work/m22.log") partitions equivalent"
+else
+  echo "M22 proof failed: $work/m22.log"
+  failed=$((failed + 1))
+fi
+
+cd "$root"
+echo "mutant proofs: $failed failed"
+[[ $failed -eq 0 ]]
