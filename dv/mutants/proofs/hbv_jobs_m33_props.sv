@@ -1,21 +1,21 @@
 // G1 start properties of the job table without G1, bound into the unit for the M33 proof.
 module hbv_jobs_m33_props (
-    input logic                                         clk_i,
-    input logic                                         rst_ni,
-    input logic                                         stage_valid_q,
-    input logic                                         stage_known,
-    input hbv_jobs_pkg::hbv_job_e                       stage_job,
-    input logic                                         stage_affine,
-    input logic               [hbv_pkg::MAX_CONTEXTS-1:0] running_q,
-    input hbv_jobs_pkg::hbv_job_e [hbv_pkg::MAX_CONTEXTS-1:0] job_q,
-    input logic               [hbv_pkg::MAX_CONTEXTS-1:0] affine_q,
-    input logic               [hbv_pkg::MAX_CONTEXTS-1:0] fresh_q,
-    input logic [hbv_pkg::MAX_CONTEXTS-1:0][4:0]          pending_q,
-    input logic [hbv_pkg::MAX_CONTEXTS-1:0][4:0]          commands,
-    input logic                                         issue_valid_q,
-    input logic               [                      2:0] issue_port_q,
-    input logic               [                      7:0] port_valid_q,
-    input logic                                         g1_start_valid_o
+    input logic                                                    clk_i,
+    input logic                                                    rst_ni,
+    input logic                                                    stage_valid_q,
+    input logic                                                    stage_known,
+    input hbv_jobs_pkg::hbv_job_e                                  stage_job,
+    input logic                                                    stage_affine,
+    input logic                   [hbv_pkg::MAX_CONTEXTS-1:0]      running_q,
+    input hbv_jobs_pkg::hbv_job_e [hbv_pkg::MAX_CONTEXTS-1:0]      job_q,
+    input logic                   [hbv_pkg::MAX_CONTEXTS-1:0]      affine_q,
+    input logic                   [hbv_pkg::MAX_CONTEXTS-1:0]      fresh_q,
+    input logic                   [hbv_pkg::MAX_CONTEXTS-1:0][4:0] pending_q,
+    input logic                   [hbv_pkg::MAX_CONTEXTS-1:0][4:0] commands,
+    input logic                                                    issue_valid_q,
+    input logic                   [                      2:0]      issue_port_q,
+    input logic                   [                      7:0]      port_valid_q,
+    input logic                                                    g1_start_valid_o
 );
 
   import hbv_pkg::*;
