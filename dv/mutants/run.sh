@@ -35,7 +35,8 @@ run_one() {
     echo "$id wall-clock time-out: $file:$line (not a kill)"
     return 2
   fi
-  if grep -q -E '%Error: Exiting due to|\.(cpp|h):[0-9]+:[0-9]+: error:' "$copy/run.log"; then
+  if grep -q -E '%Error: Exiting due to|%Error: Command Failed|\.(cpp|h):[0-9]+:[0-9]+: error:' \
+      "$copy/run.log"; then
     echo "$id build error: $file:$line (not a kill)"
     return 2
   fi
