@@ -462,6 +462,12 @@ def verify_cases(cases):
 def verify_agg_127_cases(cases):
     cases.close(cases.verify_agg("agg_127_pairs", 127), Status.OK)
 
+    # the last record's message differs from the signed one in its last byte
+    case = cases.verify_agg("agg_127_wrong_message", 127)
+    addr = case.base + cs.PAIR_MSG_OFFSET + cs.PAIR_MSG_STRIDE * 126 + 31
+    case.memory.write(addr, bytes([case.memory.read(addr, 1)[0] ^ 1]))
+    cases.close(case, Status.INVALID)
+
 
 def verify_latency_cases(cases):
     """Rejections of a signature or key in VERIFY_FAST and VERIFY_AGG, each annotated with the byte

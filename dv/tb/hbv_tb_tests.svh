@@ -589,24 +589,56 @@ task automatic test_perf();
 endtask
 
 // ROBUSTNESS
-// The perf run with a malformed job after each good one. Good job k shares its tag with the
-// malformed job posted 128 good jobs away, and a job waits while another of its tag is in flight.
+// The 256 good jobs of the perf run alone, then again with a malformed job after each good one,
+// on the same seed and ready pattern. Good job k shares its tag with the malformed job posted 128
+// good jobs away, and a job waits while another of its tag is in flight. Each figure is the
+// cycles from the first post to the last good completion, per good job.
 task automatic test_perf_robust();
   int unsigned good_jobs = 256;
   int unsigned posted = 0;
+  int unsigned seen_before;
   int unsigned good_done = 0;
   int unsigned index;
   bit          counted[256];
   bit          rung;
   longint      start;
   longint      good_last = 0;
-  longint      baseline;
+  real         per_good_alone;
   real         per_good;
+  real         drop;
 
   load_cases("dv/tests/cases/top_robust.cases", RESP_DECERR);
   bring_up();
+
+  step("good jobs alone");
   start = cycle;
-  while (completions_seen < 2 * good_jobs && cycle - start < 40_000_000) begin
+  while (completions_seen < good_jobs && cycle - start < 20_000_000) begin
+    rung = 0;
+    while (posted < good_jobs && posted - completions_seen < 48) begin
+      post(posted);
+      posted++;
+      rung = 1;
+    end
+    if (rung) doorbell();
+    wait_cycles(256);
+    service_completions();
+  end
+  wait_all(100_000);
+  for (int unsigned k = 0; k < good_jobs; k++) begin
+    if (expected[k].cpl_aw_cycle > good_last) good_last = expected[k].cpl_aw_cycle;
+  end
+  check(completions_seen == good_jobs, $sformatf(
+        "%0d of %0d good jobs completed alone", completions_seen, good_jobs));
+  per_good_alone = real'(good_last - start) / real'(good_jobs);
+  $display("perf-robust: %0d good jobs alone, %0d cycles to the last completion", good_jobs,
+           good_last - start);
+
+  step("good and malformed jobs");
+  posted = 0;
+  good_last = 0;
+  seen_before = completions_seen;
+  start = cycle;
+  while (completions_seen - seen_before < 2 * good_jobs && cycle - start < 40_000_000) begin
     for (int unsigned k = 0; k < good_jobs; k++) begin
       if (!counted[k] && posted > 2 * k && expected[k].case_index == k && !expected[k].pending) begin
         counted[k] = 1;
@@ -616,7 +648,7 @@ task automatic test_perf_robust();
     end
 
     rung = 0;
-    while (posted < 2 * good_jobs && posted - completions_seen < 48) begin
+    while (posted < 2 * good_jobs && posted - (completions_seen - seen_before) < 48) begin
       index = posted % 2 == 0 ? posted / 2 : good_jobs + (posted / 2 + good_jobs / 2) % good_jobs;
       if (expected[cases[index].tag].pending) break;
       post(index);
@@ -639,17 +671,15 @@ task automatic test_perf_robust();
 
   check(good_done == good_jobs, $sformatf("%0d of %0d good jobs completed", good_done, good_jobs));
   per_good = real'(good_last - start) / real'(good_jobs);
+  drop = 100.0 * (1.0 - per_good_alone / per_good);
   $display("perf-robust: %0d jobs, %0d cycles to the last good completion, %0d to the last",
            2 * good_jobs, good_last - start, last_completion_cycle - start);
-  if (!$value$plusargs("perf_baseline=%d", baseline)) begin
-    check(0, "perf-robust: no +perf_baseline, the cycles per completion of the run without malformed jobs");
-    return;
-  end
-  $display("figure: cycles per good completion with a malformed job after each %.0f, without %0d (target at most %0d)",
-           per_good, baseline, baseline * 10 / 9);
-  check(per_good <= real'(baseline * 10 / 9), $sformatf(
-        "good-job throughput %.1f%% below the run without malformed jobs",
-        100.0 * (1.0 - real'(baseline) / per_good)));
+  $display("figure: cycles per good completion %.0f alone, %.0f with a malformed job after each",
+           per_good_alone, per_good);
+  $display("figure: good-job throughput %.1f%% below the run without malformed jobs (limit 10%%)",
+           drop);
+  check(drop <= 10.0, $sformatf("good-job throughput %.1f%% below the run without malformed jobs",
+                                drop));
 endtask
 
 // BUILD WITHOUT PAIRING
@@ -1130,12 +1160,15 @@ task automatic test_verify_latency();
   expect_no_error("verify rejections");
 endtask
 
+// One job of 127 records per run, agg_127_pairs unless +case names the other
 task automatic test_verify_agg_127();
+  string name;
+  if (!$value$plusargs("case=%s", name)) name = "agg_127_pairs";
   load_cases("dv/tests/cases/top_verify_agg_127.cases", RESP_SLVERR);
   bring_up();
-  submit_named("agg_127_pairs");
+  submit_named(name);
   wait_all();
-  expect_no_error("VERIFY_AGG of 127 pairs");
+  expect_no_error($sformatf("VERIFY_AGG of 127 records (%s)", name));
 endtask
 
 // Doorbell write to the completion's address handshake, on an idle engine

@@ -66,9 +66,21 @@ test-top-verify-busy: $(TB_DEFAULT)
 test-top-mix: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +test=mix +mix_every=12
 
-# Outside make test: VERIFY_AGG of 127 pairs, the build without G1 and the VERIFY_FAST figure
-test-top-verify-agg-127: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +test=verify_agg_127
+# Outside make test: VERIFY_AGG of 127 records, the build without G1 and the VERIFY_FAST figure.
+# The 127-record jobs run on a binary of their own, compiled at -O2 for speed, one with every
+# record signed and one whose last message differs from the signed one.
+TB_LONG := $(BUILD)/tb/long/hbv_tb_top
+$(TB_LONG): SIM_CXX_FLAGS = OPT_FAST=-O2 OPT_SLOW= OPT_GLOBAL=-O2 CXXFLAGS=-march=x86-64
+$(TB_LONG): $(TB_FILES) dv/tb/hbv_tb_tests.svh $(RTL_FILES)
+	@mkdir -p $(BUILD)/tb/long
+	$(VERILATE) --timescale 1ns/10ps -Idv/tb --top-module hbv_tb_top -Mdir $(BUILD)/tb/long \
+		-o hbv_tb_top -f rtl/hbv_default.f $(TB_FILES) > $(BUILD)/tb/long/build.log
+
+test-top-verify-agg-127: $(TB_LONG)
+	$(TB_LONG) $(SIM_ARGS) +test=verify_agg_127 +case=agg_127_pairs
+
+test-top-verify-agg-127-invalid: $(TB_LONG)
+	$(TB_LONG) $(SIM_ARGS) +test=verify_agg_127 +case=agg_127_wrong_message
 
 test-top-no-g1: $(TB_NO_G1)
 	$(TB_NO_G1) $(SIM_ARGS) +test=no_g1 +g1=0
@@ -101,10 +113,9 @@ top-known-fail: $(TB_DEFAULT) $(TB_NO_PAIRING)
 perf: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +test=perf +ready=random
 
-# The same with a malformed job after each good one. The baseline is the cycles per completion
-# that make perf measured on seed 1.
-PERF_BASELINE ?= 9382
+# The same 256 jobs alone, then with a malformed job after each good one, in one run
 perf-robust: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +test=perf_robust +ready=random +perf_baseline=$(PERF_BASELINE)
-.PHONY: $(KNOWN_FAIL_TESTS) $(SLOW_KNOWN_FAIL_TESTS) known-slow test-top-verify-agg-127 test-top-no-g1 \
+	$(TB_DEFAULT) $(SIM_ARGS) +test=perf_robust +ready=random
+.PHONY: $(KNOWN_FAIL_TESTS) $(SLOW_KNOWN_FAIL_TESTS) known-slow test-top-verify-agg-127 \
+	test-top-verify-agg-127-invalid test-top-no-g1 \
 	figure-verify-fast test-top-verify-full test-top-mix-full perf perf-robust
