@@ -50,3 +50,4 @@ synth:
 	  status=$$?; cat $(BUILD)/syn/top/hbv_top.rpt; exit $$status
 
 .PHONY: synth
+-include tools/sva.mk
