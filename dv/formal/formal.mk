@@ -5,7 +5,8 @@ FORMAL_BUILD = $(BUILD)/formal
 # PROOFS
 # Each entry is FILE.TASK of a proof file in dv/formal. The file states the size, the engine and,
 # for a bounded check, the depth.
-FORMAL_PROOFS = fifo.depth1 fifo.depth3 fifo.depth4 ram.write_through ram.no_collision
+FORMAL_PROOFS = fifo.depth1 fifo.depth3 fifo.depth4 ram.write_through ram.no_collision \
+	pages.order pages.owner pages.cover dma.bmc dma.cover jobs.bmc jobs.cover sched.bmc sched.cover
 
 # A proof leaves the status line of its run. A run that ends without one, or a crash of the
 # prover, is recorded as ERROR, so that the report fails.
@@ -22,7 +23,7 @@ $(FORMAL_BUILD)/%.status: dv/formal/formal.mk $(RTL_FILES) $(wildcard dv/formal/
 # a fixed seed. A run passes when the simulator reports no failure, or, where SVA_EXPECT names an
 # assertion, when the run fails on that assertion and no other. The simulator's rule for
 # sva-RUN.status is in tools/, and without it no run can pass.
-SVA_RUNS = fifo ram ram_collision
+SVA_RUNS = fifo ram ram_collision pages pages_layout dma jobs sched sched_chain sched_hold sched_old_read
 
 SVA_TOP_fifo = tb_formal_fifo
 SVA_FILES_fifo = rtl/common/hbv_fifo.sv dv/formal/hbv_fifo_props.sv dv/formal/hbv_fifo_bind.sv \
@@ -39,17 +40,54 @@ SVA_FILES_ram_collision = $(SVA_FILES_ram)
 SVA_ARGS_ram_collision = +collide
 SVA_EXPECT_ram_collision = a_collision_flagged a_no_collision
 
+# Unit testbenches, with the property modules bound into the units. The scheduler runs are the
+# random mix, the dependency chains of Fp2 products and the bank holds, and the build timed for
+# an operand store without write-through.
+SVA_TOP_pages = tb_pair_pages
+SVA_FILES_pages = rtl/pkg/hbv_pkg.sv rtl/pair/hbv_pair_pages.sv dv/formal/hbv_pair_pages_props.sv \
+	dv/formal/hbv_pair_pages_bind.sv dv/units/pages/tb_pair_pages.sv
+SVA_ARGS_pages = +seed=$(SEED)
+SVA_TOP_pages_layout = tb_pair_pages
+SVA_FILES_pages_layout = +define+TB_CFG=HBV_CFG_LAYOUT $(SVA_FILES_pages)
+SVA_ARGS_pages_layout = +seed=$(SEED)
+
+SVA_TOP_dma = tb_hbv_dma
+SVA_FILES_dma = rtl/pkg/hbv_pkg.sv -f rtl/dma/dma.f dv/formal/hbv_dma_props.sv \
+	dv/formal/hbv_dma_bind.sv dv/units/dma/axi_mem_model.sv dv/units/dma/tb_hbv_dma.sv
+
+SVA_TOP_jobs = tb_hbv_jobs
+SVA_FILES_jobs = rtl/pkg/hbv_pkg.sv rtl/common/hbv_fifo.sv rtl/common/hbv_ram_1r1w.sv \
+	-f rtl/jobs/jobs.f dv/formal/hbv_jobs_props.sv dv/formal/hbv_jobs_bind.sv \
+	dv/formal/hbv_fifo_props.sv dv/formal/hbv_fifo_bind.sv dv/formal/hbv_ram_1r1w_props.sv \
+	dv/formal/hbv_ram_1r1w_bind.sv dv/units/jobs/tb_jobs_ref_pkg.sv \
+	dv/units/jobs/tb_jobs_build.sv dv/units/jobs/tb_hbv_jobs.sv
+
+SVA_TOP_sched = tb_sched
+SVA_FILES_sched = rtl/pkg/hbv_pkg.sv -f rtl/sched/sched.f dv/formal/hbv_sched_props.sv \
+	dv/formal/hbv_sched_bind.sv dv/units/sched/tb_sched.sv
+SVA_ARGS_sched = +mode=random +flush=300 +seed=$(SEED)
+SVA_TOP_sched_chain = tb_sched
+SVA_FILES_sched_chain = $(SVA_FILES_sched)
+SVA_ARGS_sched_chain = +mode=chain +kind=fp2 +ops=300 +seed=$(SEED)
+SVA_TOP_sched_hold = tb_sched
+SVA_FILES_sched_hold = $(SVA_FILES_sched)
+SVA_ARGS_sched_hold = +mode=hold +kind=fp2 +ops=600 +seed=$(SEED)
+SVA_TOP_sched_old_read = tb_sched
+SVA_FILES_sched_old_read = +define+SCHED_OLD_READ $(SVA_FILES_sched)
+SVA_ARGS_sched_old_read = +mode=random +seed=$(SEED)
+
 # REPORT
 # One line per proof and per simulator run. Anything but PASS fails the target.
 formal: $(addprefix $(FORMAL_BUILD)/,$(addsuffix .status,$(FORMAL_PROOFS) $(addprefix sva-,$(SVA_RUNS))))
 	@bad=0; for proof in $(FORMAL_PROOFS); do \
-	  file=dv/formal/$${proof%%.*}.sby; \
+	  file=dv/formal/$${proof%%.*}.sby; task=$${proof#*.}; \
+	  option() { sed -n "s/^\($$task: \)\{0,1\}$$1 //p" $$file | tail -1; }; \
 	  status=$$(cat $(FORMAL_BUILD)/$$proof.status); \
-	  engine=$$(sed -n '/^\[engines\]/{n;p;q}' $$file); \
-	  mode=$$(sed -n 's/^mode //p' $$file); \
-	  depth=$$(sed -n 's/^depth //p' $$file); \
+	  engine=$$(sed -n '/^\[engines\]/,/^\[/p' $$file | sed -n "s/^\($$task: \)\{0,1\}\(smtbmc\|abc\)/\2/p" | head -1); \
+	  mode=$$(option mode); depth=$$(option depth); \
 	  case $$mode in \
 	    bmc) scope="bounded, $$depth cycles";; \
+	    cover) scope="cover, $$depth cycles";; \
 	    prove) scope="full proof";; \
 	    *) scope="mode $$mode";; \
 	  esac; \

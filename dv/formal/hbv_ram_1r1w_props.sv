@@ -51,7 +51,7 @@ module hbv_ram_1r1w_props #(
 `else
   a_read_data : assert property (@(posedge clk_i) expect_known_q |-> rdata_o == expect_q);
   if (NoCollision) begin : g_no_collision
-    a_collision_flagged : assert property (@(posedge clk_i) !collision);
+    a_collision_flagged : assert property (@(posedge clk_i) we_i && re_i |-> waddr_i != raddr_i);
   end
 `endif
 

@@ -1,0 +1,5 @@
+// Operand and progress checks bound into hbv_sched.
+bind hbv_sched hbv_sched_props #(
+    .NumCtx      (Cfg.num_contexts),
+    .WriteThrough(WriteThrough)
+) u_sched_props (.*);
