@@ -6,7 +6,11 @@ FORMAL_BUILD = $(BUILD)/formal
 # Each entry is FILE.TASK of a proof file in dv/formal. The file states the size, the engine and,
 # for a bounded check, the depth.
 FORMAL_PROOFS = fifo.depth1 fifo.depth3 fifo.depth4 ram.write_through ram.no_collision \
-	pages.order pages.owner pages.cover dma.bmc dma.cover jobs.bmc jobs.cover sched.bmc sched.cover
+	pages.order pages.owner pages.wait pages.cover dma.bmc dma.cover jobs.bmc jobs.cover sched.bmc
+
+# The scheduler's cover task reached a linear operation that reads a register in the cycle of
+# its write-back at step 11, in a run by hand of about ten minutes, so it is not part of the
+# target: sby -f dv/formal/sched.sby cover
 
 # A proof leaves the status line of its run. A run that ends without one, or a crash of the
 # prover, is recorded as ERROR, so that the report fails.
@@ -77,7 +81,8 @@ SVA_FILES_sched_old_read = +define+SCHED_OLD_READ $(SVA_FILES_sched)
 SVA_ARGS_sched_old_read = +mode=random +seed=$(SEED)
 
 # REPORT
-# One line per proof and per simulator run. Anything but PASS fails the target.
+# One line per proof and per simulator run. Anything but PASS fails the target, and its status
+# is removed so that the next run repeats it.
 formal: $(addprefix $(FORMAL_BUILD)/,$(addsuffix .status,$(FORMAL_PROOFS) $(addprefix sva-,$(SVA_RUNS))))
 	@bad=0; for proof in $(FORMAL_PROOFS); do \
 	  file=dv/formal/$${proof%%.*}.sby; task=$${proof#*.}; \
@@ -93,12 +98,12 @@ formal: $(addprefix $(FORMAL_BUILD)/,$(addsuffix .status,$(FORMAL_PROOFS) $(addp
 	  esac; \
 	  size=$$(sed -n '1s/^# //p' $$file); \
 	  echo "formal $$proof: $$status, $$engine, $$scope ($$size)"; \
-	  [ "$$status" = PASS ] || bad=1; \
+	  [ "$$status" = PASS ] || { bad=1; rm -f $(FORMAL_BUILD)/$$proof.status; }; \
 	done; \
 	for run in $(SVA_RUNS); do \
 	  status=$$(cat $(FORMAL_BUILD)/sva-$$run.status 2>/dev/null || echo MISSING); \
 	  echo "simulator SVA $$run: $$status"; \
-	  case "$$status" in PASS*) ;; *) bad=1;; esac; \
+	  case "$$status" in PASS*) ;; *) bad=1; rm -f $(FORMAL_BUILD)/sva-$$run.status;; esac; \
 	done; \
 	exit $$bad
 

@@ -35,11 +35,12 @@ module hbv_jobs_props
   localparam int unsigned IndexW = (Indexes > 1) ? $clog2(Indexes) : 1;
 
   // SHADOW STATE
-  // Every descriptor taken and not yet completed, by ring index. A job is followed in its
-  // context only while the ports tell for certain that it has not committed: for CHECK_G1 and
-  // CHECK_G2 until a failure report or their third routine barrier, for HASH_G2 until a failure
-  // report or its second barrier, after which the result write makes it immune to an abort.
-  // The commit of such a job is seen when a failure report or an abort ends it.
+  // Every descriptor taken and not yet completed, by ring index. A CHECK_G1, CHECK_G2 or
+  // HASH_G2 job is followed in its context from its admission (the budget output) for as long as
+  // the ports tell for certain that it has not committed. Its commit is seen at the ports when a
+  // failure report of its generation, a failing barrier, the third barrier of a CHECK job or an
+  // abort ends it. The second barrier of HASH_G2 ends the following without a commit, because the
+  // result write that follows makes the job immune to an abort.
   logic [Indexes-1:0]              outstanding_q;
   logic [Indexes-1:0]              expect_abort_q;
   logic [Indexes-1:0]              committed_q;  // commit seen at the ports
@@ -190,9 +191,9 @@ module hbv_jobs_props
   // PROPERTIES
   // Exactly one completion for every descriptor taken, none for any other, and all of them
   // out once the table is idle. Completions follow the commits seen at the ports, and an abort
-  // ends every job of its tag that has not committed or passed its point of no return (interface
-  // specification, Abort and Ordering rules). While the completion ring is full the block holds
-  // at most the contexts plus four descriptors (interface specification, Rings).
+  // ends every followed job of its tag, and a staged CHECK descriptor of its tag, with ABORTED
+  // (interface specification, Abort and Ordering rules). The table holds at most the contexts
+  // plus four descriptors without a completion (interface specification, Rings).
   logic cpl_known;
   logic cpl_status_ok;
   logic cpl_in_order;

@@ -48,6 +48,61 @@ module hbv_pair_pages_formal
     end
   end
 
+  // STATE INVARIANTS
+  // The allocator's registers follow the request-order model, so that induction closes. They
+  // name internal registers and serve the full proof only.
+`ifdef PAGES_INVARIANTS
+  logic [PAGE_COUNT_W+4-1:0] held_total;
+
+  always_comb begin
+    held_total = '0;
+    for (int unsigned c = 0; c < NumCtx; c++) held_total += (PAGE_COUNT_W + 4)'(u_props.held_q[c]);
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni && !u_props.started_q) begin
+      assert (u_props.waiting_q == '0 && u_props.held_q == '0 && u_props.headed_q == '0);
+      assert (u_props.hold_age_q == '0 && u_props.hold_max_q == '0);
+      assert (u_pages.waiting_q == '0 && u_pages.held_count_q == '0);
+      assert (u_pages.free_count_q == PAGE_COUNT_W'(POOL_PAGES));
+      for (int unsigned p = 0; p < POOL_PAGES; p++) assert (!u_pages.owner_q[p].valid);
+    end
+    if (u_props.check) begin
+      assert (u_pages.ready_q);
+      assert (32'(held_total) <= POOL_PAGES);
+      assert (32'(u_pages.free_count_q) + 32'(held_total) == POOL_PAGES);
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        begin
+          assert (u_pages.waiting_q[c] == u_props.waiting_q[c]);
+          assert (u_pages.held_count_q[c] == u_props.held_q[c]);
+          assert (!(u_props.waiting_q[c] && u_props.held_q[c] != '0));
+          assert (32'(u_props.held_q[c]) <= POOL_PAGES);
+          assert (!u_props.older_q[c][c]);
+          if (u_props.waiting_q[c]) begin
+            assert ((u_pages.older_q[c] & u_pages.waiting_q) ==
+                    MAX_CONTEXTS'(u_props.older_q[c] & u_props.waiting_q));
+            assert (u_pages.wait_gen_q[c] == u_props.wait_gen_q[c]);
+            assert (u_pages.wait_pages_q[c] == u_props.wait_pages_q[c]);
+            assert (u_props.wait_pages_q[c] != '0 && 32'(u_props.wait_pages_q[c]) <= POOL_PAGES);
+          end
+          for (int unsigned d = 0; d < NumCtx; d++) begin
+            if (c != d && u_props.waiting_q[c] && u_props.waiting_q[d]) begin
+              assert (u_pages.older_q[c][d] == u_props.older_q[c][d]);
+              assert (u_props.older_q[c][d] != u_props.older_q[d][c]);
+              for (int unsigned e = 0; e < NumCtx; e++) begin
+                if (u_props.waiting_q[e] && e != c && e != d) begin
+                  assert (!(u_props.older_q[c][d] && u_props.older_q[d][e] &&
+                            u_props.older_q[e][c]));
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+`endif
+
   hbv_pair_pages #(
       .Cfg(Cfg)
   ) u_pages (
@@ -82,5 +137,12 @@ module hbv_pair_pages_formal
       .owner_o      (owner),
       .idle_o       (idle)
   );
+
+  // REACHED STATES
+  // A request granted after waiting behind another, and a whole pool in use.
+  c_granted_behind : cover property (@(posedge clk_i)
+      u_props.check && grant_valid && u_props.headed_q[grant.ctx] != '0);
+  c_pool_full : cover property (@(posedge clk_i) u_props.check && owner[0].valid && owner[15].valid &&
+      owner[0].ctx != owner[15].ctx);
 
 endmodule

@@ -192,7 +192,7 @@ module hbv_pair_pages_props
     wait_in_bound = 1'b1;
     for (int unsigned c = 0; c < NumCtx; c++) begin
       idle_model[c] = !waiting_q[c] && held_q[c] == '0;
-      if (head[c] && headed_q[c] > hold_max_q + 1'b1) wait_in_bound = 1'b0;
+      if (head[c] && (TimeW + 1)'(headed_q[c]) > (TimeW + 1)'(hold_max_q) + 1'b1) wait_in_bound = 1'b0;
     end
   end
 

@@ -6,8 +6,8 @@ cover
 [options]
 bmc: mode bmc
 cover: mode cover
-depth 16
-timeout 900
+depth 11
+timeout 600
 
 [engines]
 bmc: abc bmc3

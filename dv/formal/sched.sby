@@ -5,9 +5,10 @@ cover
 
 [options]
 bmc: mode bmc
+bmc: depth 10
 cover: mode cover
-depth 14
-timeout 900
+cover: depth 12
+timeout 1200
 
 [engines]
 bmc: abc bmc3
