@@ -281,5 +281,8 @@ module hbv_jobs_formal
       rst_ni && cpl_valid && cpl.status == 8'(ST_ABORTED));
   c_check_done : cover property (@(posedge clk_i)
       rst_ni && cpl_valid && cpl.status == 8'(ST_OK));
+  c_ordered : cover property (@(posedge clk_i)
+      rst_ni && cpl_valid && cpl_ready_i && u_props.committed_q[cpl.ring_index[2:0]] &&
+      u_props.committed_before_q[cpl.ring_index[2:0]] != '0);
 
 endmodule
