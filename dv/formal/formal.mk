@@ -13,7 +13,8 @@ FORMAL_PROOFS = fifo.depth1 fifo.depth3 fifo.depth4 ram.write_through ram.no_col
 # target: sby -f dv/formal/sched.sby cover
 
 # A proof leaves the status line of its run. A run that ends without one, or a crash of the
-# prover, is recorded as ERROR, so that the report fails.
+# prover, is recorded as ERROR, so that the report fails. A counterexample found by abc bmc3 also
+# ends as ERROR, because sby fails to convert its trace; rerun that task with smtbmc for a trace.
 $(FORMAL_BUILD)/%.status: dv/formal/formal.mk $(RTL_FILES) $(wildcard dv/formal/*.sv dv/formal/*.sby)
 	@mkdir -p $(FORMAL_BUILD)
 	@proof=$*; file=dv/formal/$${proof%%.*}.sby; task=$${proof#*.}; \
