@@ -632,8 +632,8 @@ module hbv_g1
       L_TAIL_A + 11: i = flag_op(F_REJECTED, F_REJECTED, F_OK, TRUTH_OR);
       L_TAIL_A + 12: i = ret();
 
-      // Repeated blocks are decoded by comparing the address with each word of each copy, so that
-      // the ROM needs no arithmetic on the address.
+      // Each word of a repeated block is matched against the address. The table is filled at
+      // elaboration, so none of these compares is built.
       default: begin
         i = fail(ST_INVALID);
 
@@ -688,6 +688,14 @@ module hbv_g1
     return i;
   endfunction
 
+  function automatic hbv_seq_rom_t g1_rom_table();
+    hbv_seq_rom_t words;
+    for (int unsigned a = 0; a < ROM_WORDS; a++) words[a] = g1_rom(PC_W'(a));
+    return words;
+  endfunction
+
+  localparam hbv_seq_word_t G1Rom[ROM_WORDS] = g1_rom_table();
+
   // ENTRY POINTS
   function automatic logic [PC_W-1:0] entry(hbv_routine_e routine, logic affine);
     case (routine)
@@ -705,13 +713,13 @@ module hbv_g1
   logic [      PC_W-1:0] rom_addr;
   logic [EXP_ADDR_W-1:0] exp_addr;
 
-  // The deepest path uses eight return entries. A ninth keeps the depth off a power of two,
-  // where the core leaves the top bit of its stack pointer unread and lint fails.
+  // The deepest call path holds eight return entries: aggregation tree levels 6 to 3, a block of
+  // keys, the key's subgroup check, the ladder and its doubling.
   hbv_seq_core #(
       .Cfg       (Cfg),
       .start_t   (start_t),
       .push_t    (push_t),
-      .StackDepth(9)
+      .StackDepth(8)
   ) u_core (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -723,7 +731,7 @@ module hbv_g1
       .flush_ctx_i  (flush_ctx_i),
       .idle_o       (idle_o),
       .rom_addr_o   (rom_addr),
-      .rom_data_i   (g1_rom(rom_addr)),
+      .rom_data_i   (hbv_seq_instr_t'(G1Rom[rom_addr])),
       .exp_addr_o   (exp_addr),
       .exp_entry_i  (hbv_exp_rom(exp_addr)),
       .mop_valid_o  (mop_valid_o),
@@ -741,10 +749,96 @@ module hbv_g1
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // The simulator's table is compared with run-time calls of the microcode function.
+  initial begin
+    for (int unsigned a = 0; a < ROM_WORDS; a++) begin
+      a_table_word : assert (G1Rom[a] == hbv_seq_word_t'(g1_rom(PC_W'(a))));
+    end
+  end
+
+  // Shadow state of each context: the routine and pair of its start, and the level coordinates
+  // that differ from the empty point (0 : 1 : 0), from the moves the unit has mop_o.mop.
+  localparam int unsigned KeySlots = LB_SLOTS - KeySlot;
+  localparam int unsigned TreeKeys = 8 << (Levels - 3);  // blocks of eight under levels 3 to 6
+
+  hbv_routine_e                   shadow_routine_q[MAX_CONTEXTS];
+  logic         [PAIR_SLOT_W-1:0] shadow_pair_q   [MAX_CONTEXTS];
+  logic         [   3*Levels-1:0] level_used_q    [MAX_CONTEXTS];
+  logic         [   3*Levels-1:0] level_hit;
+  logic         [   3*Levels-1:0] level_clean;
+  logic         [PAIR_SLOT_W-1:0] store_slot;
+
+  assign store_slot = hbv_pair_slot(mop_o.ctx, shadow_pair_q[mop_o.ctx], page_map_i);
+  always_comb begin
+    for (int unsigned l = 0; l < Levels; l++) begin
+      level_hit[3*l]     = mop_o.mop.dst == level_x(l);
+      level_hit[3*l+1]   = mop_o.mop.dst == level_y(l);
+      level_hit[3*l+2]   = mop_o.mop.dst == level_z(l);
+      level_clean[3*l]   = mop_o.mop.op == MOP_MOV && mop_o.mop.src_a == K_ZERO;
+      level_clean[3*l+1] = mop_o.mop.op == MOP_MOV && mop_o.mop.src_a == K_ONE;
+      level_clean[3*l+2] = mop_o.mop.op == MOP_MOV && mop_o.mop.src_a == K_ZERO;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < MAX_CONTEXTS; c++) begin
+        shadow_routine_q[c] <= RT_G1_SCREEN;
+        shadow_pair_q[c] <= '0;
+        level_used_q[c] <= '0;
+      end
+    end else begin
+      if (start_valid_i && start_ready_o) begin
+        shadow_routine_q[start_i.ctx] <= start_i.routine;
+        shadow_pair_q[start_i.ctx] <= start_i.pair;
+      end
+      if (mop_valid_o) begin
+        level_used_q[mop_o.ctx] <= (level_used_q[mop_o.ctx] & ~level_hit) |
+            (level_hit & ~level_clean);
+      end
+    end
+  end
+
   a_routine :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       start_valid_i |-> start_i.routine inside {RT_G1_SCREEN, RT_G1_DECOMP, RT_G1_SUBGROUP,
                                                 RT_G1_AGGREGATE, RT_G1_AFFINE, RT_G1_PAIR_KEY});
+  a_key_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_valid_i && start_i.routine inside {RT_G1_SCREEN, RT_G1_AGGREGATE} |->
+      start_i.count != '0);
+  a_tree_keys :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_valid_i && start_i.routine == RT_G1_AGGREGATE |-> 32'(start_i.count) <= TreeKeys);
+  a_pair_number :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_valid_i && start_i.routine inside {RT_G1_AFFINE, RT_G1_PAIR_KEY} |->
+      32'(start_i.pair) < Cfg.num_pairs);
+
+  // key slots
+  a_key_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mop_valid_o && mop_o.mop.src_a.space == SPACE_LB |->
+      32'(mop_o.mop.src_a.index) >= KeySlot && 32'(mop_o.mop.src_a.index) < KeySlot + KeySlots);
+  a_key_slot_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mop_valid_o |-> mop_o.mop.src_b.space != SPACE_LB && mop_o.mop.dst.space != SPACE_LB);
+
+  // Every level is back at (0 : 1 : 0) when an aggregation completes.
+  a_levels_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mop_valid_o && mop_o.mop.op == MOP_DONE && shadow_routine_q[mop_o.ctx] == RT_G1_AGGREGATE |->
+      level_used_q[mop_o.ctx] == '0);
+
+  // Only the routines that store P write the pair store, and only into the pair of their start.
+  a_pair_store_routine :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mop_valid_o && mop_o.mop.dst.space == SPACE_PAIR |->
+      shadow_routine_q[mop_o.ctx] inside {RT_G1_AFFINE, RT_G1_PAIR_KEY});
+  a_pair_store_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mop_valid_o && mop_o.mop.dst.space == SPACE_PAIR |->
+      mop_o.mop.dst.index[OPND_INDEX_W-1:4] == store_slot);
 `endif
 
 endmodule
