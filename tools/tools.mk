@@ -52,4 +52,6 @@ synth:
 	  status=$$?; cat $(BUILD)/syn/top/hbv_top.rpt; exit $$status
 
 .PHONY: synth
+-include tools/layout.mk
+-include tools/gl.mk
 -include tools/sva.mk
