@@ -54,3 +54,4 @@ synth:
 .PHONY: synth
 -include tools/layout.mk
 -include tools/gl.mk
+-include tools/sva.mk
