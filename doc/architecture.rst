@@ -46,7 +46,9 @@ Multiply lane
    consecutive slots (a0b0, a1b1, (a0+a1)(b0+b1)) whose unreduced products are
    combined before the reduction, and writes two results. An Fp2 square takes
    two slots, (a0+a1)(a0−a1) and 2a0a1. A product can set the zero, parity and
-   above-half flags of its result.
+   above-half flags of its result. The Karatsuba leaf operands are formed per
+   17-bit piece with no carry between pieces, so no sum in that stage is wider
+   than 20 bits and the leaf products grow to at most 20 × 20 bits.
 Linear lane
    Add, subtract, negate, scale by 2, 3, 4 or 8, select on a flag, move, LOAD
    from the load buffer or pair store, STORE to the pair store or the result
@@ -255,6 +257,14 @@ context advances at most every third cycle. A dual instruction is emitted twice,
 the second time 24 registers and 4 flags further on, which is how the two SWU
 maps run in lockstep in 48 registers. Exponent digit ROMs are generated
 constant tables, committed with their generator.
+
+Each unit's microcode is written as a listing (a function from address to
+instruction) and turned into a table of 1,024 words when the design is
+elaborated. The sequencer reads that table by the program counter, so no decode
+logic or arithmetic on the counter sits in front of it, and the pairing listing
+lives in a package of its own. The return stack has the depth of the unit's
+deepest call path: none for hbv_map, 2 for hbv_pair, 4 for hbv_g2 and 8 for
+hbv_g1, and an assertion checks that a call never finds it full.
 
 Routines pass points in fixed registers. The map leaves Q0 + Q1 in homogeneous
 coordinates (X : Y : Z) in register pairs 48, 50 and 52, and the G2 cofactor
