@@ -553,10 +553,22 @@ module hbv_jobs
     end
   end
 
+  // Contexts past the build's count are never admitted. Their fields are held at zero, so that a
+  // build with fewer contexts has no register that is read but never written.
   always_ff @(posedge clk_i) begin
     for (int unsigned c = 0; c < MAX_CONTEXTS; c++) begin
       if (end_now[c]) status_q[c] <= end_status[c];
-      if (admit && admit_ctx == CTX_W'(c)) begin
+      if (c >= NumCtx) begin
+        status_q[c] <= ST_OK;
+        job_q[c] <= hbv_job_e'('0);
+        affine_q[c] <= 1'b0;
+        count_q[c] <= '0;
+        tag_q[c] <= '0;
+        ring_index_q[c] <= '0;
+        msg_len_q[c] <= '0;
+        record_addr_q[c] <= '0;
+        dst_slot_q[c] <= '0;
+      end else if (admit && admit_ctx == CTX_W'(c)) begin
         job_q[c] <= stage_q.job;
         affine_q[c] <= stage_q.kfmt_affine;
         count_q[c] <= stage_q.count[COUNT_W-1:0];
