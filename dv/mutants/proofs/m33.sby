@@ -13,7 +13,7 @@ cover: depth 16
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -G Cfg=hbv_pkg::HBV_CFG_NO_G1 --top hbv_jobs hbv_pkg.sv hbv_fifo.sv hbv_ram_1r1w.sv hbv_jobs_pkg.sv hbv_jobs_arbiter.sv hbv_jobs_order.sv hbv_jobs.sv hbv_jobs_m33_props.sv
+read_slang -D SYNTHESIS -G Cfg=hbv_pkg::HBV_CFG_NO_G1 --top hbv_jobs hbv_pkg.sv hbv_fifo.sv hbv_ram_1r1w.sv hbv_jobs_pkg.sv hbv_jobs_arbiter.sv hbv_jobs_order.sv hbv_jobs_admit.sv hbv_jobs_events.sv hbv_jobs_output.sv hbv_jobs.sv hbv_jobs_m33_props.sv
 prep -top hbv_jobs
 flatten
 async2sync
@@ -26,5 +26,8 @@ dffunmap
 ../../../rtl/jobs/hbv_jobs_pkg.sv
 ../../../rtl/jobs/hbv_jobs_arbiter.sv
 ../../../rtl/jobs/hbv_jobs_order.sv
+../../../rtl/jobs/hbv_jobs_admit.sv
+../../../rtl/jobs/hbv_jobs_events.sv
+../../../rtl/jobs/hbv_jobs_output.sv
 ../../../rtl/jobs/hbv_jobs.sv
 hbv_jobs_m33_props.sv
