@@ -600,11 +600,16 @@ module tb_hbv_dma;
     u_mem.store.windows.push_back('{lo: 64'h9_0100, hi: 64'h9_0110, resp: AXI_RESP_SLVERR});
     u_mem.store.windows.push_back('{lo: 64'h9_1200, hi: 64'h9_1210, resp: AXI_RESP_DECERR});
     u_mem.store.windows.push_back('{lo: 64'h9_5000, hi: 64'h9_5010, resp: AXI_RESP_DECERR});
+    u_mem.store.windows.push_back('{lo: 64'h9_6030, hi: 64'h9_6040, resp: AXI_RESP_DECERR});
+    u_mem.store.windows.push_back('{lo: 64'h9_6070, hi: 64'h9_6080, resp: AXI_RESP_DECERR});
+    u_mem.store.windows.push_back('{lo: 64'h9_70f0, hi: 64'h9_7100, resp: AXI_RESP_SLVERR});
     read(CLIENT_PARSE, 4'd1, 4'd5, 64'h9_0003, 600);  // error at beat 16
     read(CLIENT_XMD, 4'd2, 4'd6, 64'h9_1100, 512);  // error in the second burst
     read(CLIENT_PARSE, 4'd3, 4'd7, 64'h9_2000, 256);  // clean
     read(CLIENT_RING, 4'd4, 4'd8, 64'h9_00c0, 64);  // ring: error beats, no charge
     read(CLIENT_RING, 4'd4, 4'd8, 64'h9_0100, 64);
+    read(CLIENT_PARSE, 4'd8, 4'd12, 64'h9_6000, 128);  // one burst, errors on beats 3 and 7
+    read(CLIENT_XMD, 4'd10, 4'd13, 64'h9_7080, 128);  // one burst, error on its last beat
     write(CLIENT_PARSE, 4'd5, 4'd9, 64'h9_4ff8, 40);
     write(CLIENT_RING, 4'd6, 4'd10, 64'h9_0100, 16);
     write(CLIENT_PARSE, 4'd7, 4'd11, 64'h9_3000, 64);
@@ -612,7 +617,9 @@ module tb_hbv_dma;
     if (fail_count(4'd1, 4'd5, ST_BUS_ERROR) != 1) error("read SLVERR not charged once");
     if (fail_count(4'd2, 4'd6, ST_BUS_ERROR) != 1) error("read DECERR not charged once");
     if (fail_count(4'd5, 4'd9, ST_BUS_ERROR) != 1) error("write DECERR not charged once");
-    if (fails.size() != 3) error($sformatf("%0d failures, expected 3", fails.size()));
+    if (fail_count(4'd8, 4'd12, ST_BUS_ERROR) != 1) error("read DECERR in mid-burst not charged once");
+    if (fail_count(4'd10, 4'd13, ST_BUS_ERROR) != 1) error("read SLVERR on a last beat not charged once");
+    if (fails.size() != 5) error($sformatf("%0d failures, expected 5", fails.size()));
     u_mem.store.windows.delete();
     report("error charging", e);
   endtask
