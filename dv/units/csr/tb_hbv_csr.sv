@@ -612,7 +612,9 @@ module tb_hbv_csr;
     expect_log(LOG_CONST_WRITE_REFUSED[6:0], 24'd12, "fixed entry refused");
     clear_events();
 
+    expect_reg(CONST_CTRL, 32'h0, "CONST_CTRL after reset");
     reg_write(CONST_CTRL, 32'h1);
+    expect_reg(CONST_CTRL, 32'h1, "CONST_CTRL locked");
     expect_reg(STATUS, 32'h19, "locked");
     if (!const_locked) error("lock not exported");
     reg_write(CONST_INDEX, 32'd80);
@@ -633,6 +635,7 @@ module tb_hbv_csr;
     jobs_busy = 1'b0;
     reg_write(CONST_CTRL, 32'h0);
     if (const_locked) error("unlock refused while idle");
+    expect_reg(CONST_CTRL, 32'h0, "CONST_CTRL unlocked");
     clear_events();
     report("constant table lock and refusals", e);
   endtask
@@ -692,7 +695,9 @@ module tb_hbv_csr;
     post(40);
     run_jobs(40);
     expect_reg(SQ_HEAD, 32'(sq_tail), "SQ_HEAD");
+    expect_reg(SQ_TAIL, 32'(sq_tail), "SQ_TAIL");
     expect_reg(CQ_TAIL, 32'(cq_head), "CQ_TAIL");
+    expect_reg(CQ_HEAD, 32'(cq_head), "CQ_HEAD");
     expect_reg(PERF_COMPLETIONS, 32'd40, "PERF_COMPLETIONS");
     expect_reg(PERF_COMPLETIONS + 12'h4, 32'd0, "PERF_COMPLETIONS high");
     if (!exactly_once(first, 40)) error("completion count");

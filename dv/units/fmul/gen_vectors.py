@@ -315,7 +315,10 @@ def is_residue(value):
 
 
 def legendre_values(rng, count):
-    values = [0, 1, P - 1, R_MOD_P, 4, 2, HALF_P, (R * R) % P]
+    # The last pair is a value behind four times itself. Issued back to back, the two runs end in
+    # the same cycle, so one engine waits for the response port.
+    quarter = ((R * R) % P) >> 2
+    values = [0, 1, P - 1, R_MOD_P, 4, 2, HALF_P, (R * R) % P, 4 * quarter, quarter]
     while len(values) < count:
         x = rng.randrange(1, P)
         values.append(rng.choice([x, (x * x) % P, P - (x * x) % P]))

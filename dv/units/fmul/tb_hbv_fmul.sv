@@ -10,10 +10,12 @@ module tb_hbv_fmul;
   localparam int FlushCtx = 3;
   localparam int KeepCtx = 5;
   localparam int FlushRequests = 8;
-  localparam int FlushFirst = 8;  // symbols 0 to 7 are short directed values
+  localparam int FlushFirst = 10;  // symbols 0 to 9 are directed values
   localparam int EdgeDropCtx = 9;
   localparam int EdgeKeepCtx = 10;
   localparam int EdgeSymbol = 2;  // p - 1, a non-residue
+  localparam int PairFirst = 8;  // four times the next symbol, so both runs end together
+  localparam int PairCtx = 12;
 
   // VECTOR LAYOUT
   typedef struct packed {
@@ -302,6 +304,7 @@ module tb_hbv_fmul;
     LEG_FLUSH_WAIT,
     LEG_FLUSH_DRAIN,
     LEG_EDGE,
+    LEG_PAIR,
     LEG_FINISHED
   } leg_phase_e;
 
@@ -336,6 +339,11 @@ module tb_hbv_fmul;
       LEG_EDGE: begin
         check(leg_rsp.ctx == CTX_W'(EdgeKeepCtx), "response of a dropped request");
         index = EdgeSymbol;
+        leg_kept++;
+      end
+      LEG_PAIR: begin
+        check(leg_rsp.ctx == CTX_W'(PairCtx), "response outside the pair");
+        index = PairFirst + int'(leg_rsp.gen);
         leg_kept++;
       end
       default: begin
@@ -434,6 +442,22 @@ module tb_hbv_fmul;
         end else if (leg_phase_cycle == 1500) begin
           check(leg_kept == 1, $sformatf("%0d responses after a dropped request", leg_kept));
           check(&idle, "idle after the dropped request");
+          leg_phase = LEG_PAIR;
+          leg_phase_cycle = 0;
+          leg_kept = 0;
+        end
+      end
+      // Two runs that end in the same cycle share the response port.
+      LEG_PAIR: begin
+        if (leg_phase_cycle == 1 || leg_phase_cycle == 2) begin
+          check(leg_ready, "Legendre lane ready for the pair");
+          leg_valid   = 1'b1;
+          leg_req.ctx = CTX_W'(PairCtx);
+          leg_req.gen = GEN_W'(leg_phase_cycle - 1);
+          leg_req.a   = leg_in[PairFirst+leg_phase_cycle-1][383:0];
+        end else if (leg_phase_cycle == 1500) begin
+          check(leg_kept == 2, $sformatf("%0d responses to the pair", leg_kept));
+          check(&idle, "idle after the pair");
           leg_phase = LEG_FINISHED;
         end
       end
