@@ -118,6 +118,8 @@ module tb_xmd;
   int credits;
   int max_streams;
   bit flush_busy;  // one flush per cycle
+  bit race_hold;  // load-buffer write held for a flush
+  int flush_races = 0;
   int memory_hold;
   int phase;  // 0 main run, 1 traffic before the reset, 2 after it
   int run_jobs;
@@ -249,7 +251,8 @@ module tb_xmd;
           job_requested[j] = 0;
           job_beats[j] = 0;
           job_flushed[j] = 1'b0;
-          job_flush_at[j] = (job_mode[j] == ModeFlush) ? cycle + job_param[j] : -1;
+          job_flush_at[j] = ((job_mode[j] == ModeFlush) && (job_param[j] != 0)) ?
+              cycle + job_param[j] : -1;
           start_valid <= 1'b1;
           start.ctx <= CTX_W'(c);
           start.gen <= ctx_gen[c];
@@ -262,6 +265,27 @@ module tb_xmd;
       // flushes
       flush_valid <= 1'b0;
       flush_busy = 1'b0;
+
+      // A flush job without a time is flushed while one of its load-buffer writes waits. Its
+      // writes are held off so that the write still waits when the flush arrives.
+      race_hold = 1'b0;
+      for (int c = 0; c < MAX_CONTEXTS; c++) begin
+        int j;
+        j = ctx_job[c];
+        if ((j >= 0) && (job_mode[j] == ModeFlush) && (job_param[j] == 0) && !job_flushed[j]
+            && lb_wr_valid && (int'(lb_wr.ctx) == c)) begin
+          race_hold = 1'b1;
+          if (!lb_wr_ready && !flush_busy) begin
+            flush_busy = 1'b1;
+            flush_valid <= 1'b1;
+            flush_ctx   <= CTX_W'(c);
+            job_flushed[j]   = 1'b1;
+            ctx_idle_wait[c] = 2;
+            flush_races++;
+          end
+        end
+      end
+
       for (int c = 0; c < MAX_CONTEXTS; c++) begin
         int j;
         j = ctx_job[c];
@@ -361,7 +385,7 @@ module tb_xmd;
       end
 
       // load-buffer writes
-      lb_wr_ready <= ($urandom_range(0, 3) != 0);
+      lb_wr_ready <= !race_hold && ($urandom_range(0, 3) != 0);
       if (lb_wr_valid && lb_wr_ready) begin
         int j;
         j = gen_job[lb_wr.ctx][lb_wr.gen];
@@ -411,6 +435,7 @@ module tb_xmd;
         reset_at = cycle + $urandom_range(300, 1500);
       end else if ((phase == 2) && (finished == run_jobs)) begin
         if (max_streams != 4) fail("the four streams never ran together");
+        if (flush_races == 0) fail("no flush met a waiting load-buffer write");
         $display("%0d passed, %0d failed", passed, failed);
         if (failed != 0) $fatal(1, "xmd test failed");
         $finish;

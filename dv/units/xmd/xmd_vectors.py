@@ -67,6 +67,9 @@ def main() -> None:
         jobs.append((length, rng.randrange(8), MODE_FLUSH, rng.randrange(20, 1500)))
     for _ in range(3):
         jobs.append((rng.randrange(100, 1000), rng.randrange(8), MODE_ERROR, rng.randrange(0, 5)))
+    # Flushed while a load-buffer write waits
+    for _ in range(2):
+        jobs.append((rng.randrange(64, 2000), rng.randrange(8), MODE_FLUSH, 0))
     rng.shuffle(jobs)
 
     memory = bytearray(rng.randrange(256) for _ in range(MEMORY_BYTES))
