@@ -79,6 +79,19 @@ module tb_hbv_csr;
   hbv_wr_rsp_t           dma_wr_rsp;
   logic                  rd_credit;
 
+  // SECOND WRITER
+  // A long write on the parser's port holds the write path, so that a completion write waits
+  // for its request to be taken.
+  logic                  bulk_req_valid = 1'b0;
+  hbv_wr_req_t           bulk_req = '0;
+  logic                  bulk_beat_valid = 1'b0;
+  hbv_wr_beat_t          bulk_beat = '0;
+  logic         [   7:0] bulk_data[$];
+  int unsigned           bulk_sent = 0;
+  int unsigned           bulk_responses = 0;
+  logic                  bulk_error = 1'b0;
+  int unsigned           ring_write_waits = 0;  // cycles a completion write request waited
+
   logic [AXI_ID_W-1:0] m_awid, m_bid, m_arid, m_rid;
   logic [AXI_ADDR_W-1:0] m_awaddr, m_araddr;
   logic [7:0] m_awlen, m_arlen;
@@ -157,16 +170,18 @@ module tb_hbv_csr;
     rd_req_ready                   = dma_rd_req_ready[CLIENT_RING];
     dma_rd_credit                  = '0;
     dma_rd_credit[CLIENT_RING]     = rd_credit;
-    dma_wr_req_valid               = '0;
-    dma_wr_req_valid[CLIENT_RING]  = wr_req_valid;
-    wr_req_ready                   = dma_wr_req_ready[CLIENT_RING];
-    dma_wr_beat_valid              = '0;
-    dma_wr_beat_valid[CLIENT_RING] = wr_beat_valid;
-    wr_beat_ready                  = dma_wr_beat_ready[CLIENT_RING];
+    dma_wr_req_valid                = '0;
+    dma_wr_req_valid[CLIENT_RING]   = wr_req_valid;
+    dma_wr_req_valid[CLIENT_PARSE]  = bulk_req_valid;
+    wr_req_ready                    = dma_wr_req_ready[CLIENT_RING];
+    dma_wr_beat_valid               = '0;
+    dma_wr_beat_valid[CLIENT_RING]  = wr_beat_valid;
+    dma_wr_beat_valid[CLIENT_PARSE] = bulk_beat_valid;
+    wr_beat_ready                   = dma_wr_beat_ready[CLIENT_RING];
     for (int unsigned c = 0; c < NC; c++) begin
       dma_rd_req[c]  = (c == 0) ? rd_req : '0;
-      dma_wr_req[c]  = (c == 0) ? wr_req : '0;
-      dma_wr_beat[c] = (c == 0) ? wr_beat : '0;
+      dma_wr_req[c]  = (c == 0) ? wr_req : (c == 1) ? bulk_req : '0;
+      dma_wr_beat[c] = (c == 0) ? wr_beat : (c == 1) ? bulk_beat : '0;
     end
   end
 
@@ -397,6 +412,26 @@ module tb_hbv_csr;
         aborts++;
         last_abort_tag = abort_tag;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (bulk_req_valid && dma_wr_req_ready[CLIENT_PARSE]) bulk_req_valid <= 1'b0;
+      if (bulk_beat_valid && dma_wr_beat_ready[CLIENT_PARSE]) bulk_sent = bulk_sent + 16;
+      if (!bulk_beat_valid || dma_wr_beat_ready[CLIENT_PARSE]) begin
+        bulk_beat_valid <= bulk_sent < bulk_data.size();
+        for (int unsigned b = 0; b < 16; b++) begin
+          bulk_beat.data[8*b+:8] <= (bulk_sent + b < bulk_data.size()) ?
+              bulk_data[bulk_sent+b] : 8'h00;
+        end
+        bulk_beat.last <= bulk_sent + 16 >= bulk_data.size();
+      end
+      if (dma_wr_rsp_valid[CLIENT_PARSE]) begin
+        bulk_responses++;
+        if (dma_wr_rsp.err) bulk_error = 1'b1;
+      end
+      if (wr_req_valid && !wr_req_ready) ring_write_waits++;
     end
   end
 
@@ -785,6 +820,50 @@ module tb_hbv_csr;
     report("full completion ring", e);
   endtask
 
+  task automatic test_write_contention();
+    int unsigned e = errors;
+    int unsigned first = sq_tail;
+    int unsigned n = 0;
+    logic [63:0] addr = 64'h7_0000;
+    post(6);
+    while (taken.size() < 6) @(posedge clk);
+    bulk_data.delete();
+    for (int unsigned i = 0; i < 4096; i++) bulk_data.push_back(8'($urandom));
+    bulk_sent = 0;
+    bulk_responses = 0;
+    ring_write_waits = 0;
+    @(posedge clk);
+    bulk_req.ctx    <= 4'd2;
+    bulk_req.gen    <= 4'd1;
+    bulk_req.client <= CLIENT_PARSE;
+    bulk_req.addr   <= AXI_ADDR_W'(addr);
+    bulk_req.len    <= MSG_LEN_W'(bulk_data.size());
+    bulk_req_valid  <= 1'b1;
+    cycles(4);
+    complete_taken(8'(ST_OK));
+    drain_completions(6);
+    while (bulk_responses == 0) begin
+      @(posedge clk);
+      if (++n == 20000) begin
+        error("no response to the long write");
+        break;
+      end
+    end
+    cycles(20);
+    if (bulk_responses != 1) error($sformatf("%0d responses to the long write", bulk_responses));
+    if (bulk_error) error("long write answered with an error");
+    foreach (bulk_data[i]) begin
+      if (u_mem.peek(addr + 64'(i)) != bulk_data[i]) begin
+        error($sformatf("long write byte %0d differs", i));
+        break;
+      end
+    end
+    if (ring_write_waits == 0) error("no completion write waited for the write path");
+    if (!exactly_once(first, 6)) error("completion count");
+    bulk_data.delete();
+    report("completion writes behind a long write", e);
+  endtask
+
   task automatic test_coalescing();
     int unsigned e = errors;
     int unsigned waited;
@@ -946,6 +1025,7 @@ module tb_hbv_csr;
     test_fetch_error();
     test_write_error();
     test_full_ring();
+    test_write_contention();
     test_coalescing();
     test_errlog();
     test_counters();
