@@ -864,6 +864,24 @@ module tb_hbv_csr;
     report("completion writes behind a long write", e);
   endtask
 
+  // The submission ring is filled while fetch is off, then every entry runs, so both rings wrap.
+  task automatic test_ring_wrap();
+    int unsigned e = errors;
+    int unsigned first = sq_tail;
+    for (int unsigned i = 0; i < RING_ENTRIES; i++) cpl_count[i] = 0;
+    reg_write(CTRL, 32'h0);
+    post(RING_ENTRIES - 1);
+    expect_reg(SQ_HEAD, 32'(8'(first)), "SQ_HEAD of a full ring");
+    expect_reg(SQ_TAIL, 32'(8'(first - 1)), "SQ_TAIL of a full ring");
+    reg_write(CTRL, 32'h1);
+    run_jobs(RING_ENTRIES - 1);
+    expect_reg(SQ_HEAD, 32'(sq_tail), "SQ_HEAD after the wrap");
+    expect_reg(CQ_TAIL, 32'(cq_head), "CQ_TAIL after the wrap");
+    if (!exactly_once(first, RING_ENTRIES - 1)) error("completion count");
+    for (int unsigned i = 0; i < RING_ENTRIES; i++) cpl_count[i] = 0;
+    report("full submission ring and both rings wrapping", e);
+  endtask
+
   task automatic test_coalescing();
     int unsigned e = errors;
     int unsigned waited;
@@ -1026,6 +1044,7 @@ module tb_hbv_csr;
     test_write_error();
     test_full_ring();
     test_write_contention();
+    test_ring_wrap();
     test_coalescing();
     test_errlog();
     test_counters();
