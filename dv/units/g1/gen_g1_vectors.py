@@ -269,6 +269,9 @@ def build_cases(rng):
     mixed[13] = infinity
     add("screen_20_mixed", [screen_run(mixed)])
     add("screen_infinity_last", [screen_run(mixed[14:] + [infinity])])
+    # the screen ends in every slot of its block of eight
+    for n in range(2, 9):
+        add(f"screen_{n}", [screen_run(mixed[:n])])
 
     # CHECK_G1 order: screen, decompression, subgroup check
     add("check_sign_clear", check_g1_runs(*compressed_words(low)))
@@ -296,6 +299,10 @@ def build_cases(rng):
     add("agg_c_1", aggregate_runs(comp[:1], False))
     add("agg_c_2", aggregate_runs(comp[:2], False))
     add("agg_c_9", aggregate_runs([compressed_words(subgroup_point(rng)) for _ in range(9)], False))
+    # The last key in every slot of a block. Eight keys leave the second block of level 3
+    # empty, so its first key exits.
+    for n in range(4, 9):
+        add(f"agg_c_{n}", aggregate_runs([comp[k % len(comp)] for k in range(n)], False))
     add("agg_c_cancel", aggregate_runs([comp[0], compressed_words(G1.neg(good[0]))], False))
     add("agg_c_cancel_then_key",
         aggregate_runs([comp[1], compressed_words(G1.neg(good[1])), comp[2]], False))
@@ -336,6 +343,8 @@ def build_cases(rng):
 
     # screen of affine keys, which stops at the first infinity or off-curve key
     add("screen_a_1", [screen_run(aff[:1], True)])
+    add("screen_a_2", [screen_run(aff[:2], True)])
+    add("screen_a_3", [screen_run(aff[:3], True)])
     add("screen_a_64", [screen_run(aff[:64], True)])
     add("screen_a_128", [screen_run(aff, True)])
     add("screen_a_off_curve_first", [screen_run([off] + aff[:20], True)])
