@@ -166,6 +166,6 @@ bind hbv_jobs hbv_cov_jobs cov_jobs (
     .stage_known_i (stage_q.known),
     .stage_job_i   (stage_q.job),
     .stage_abort_i (stage_abort),
-    .check_status_i(check_status),
+    .check_status_i(u_admit.check_status),
     .jobs_busy_i   (jobs_busy_o)
 );
