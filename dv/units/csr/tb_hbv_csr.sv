@@ -79,6 +79,19 @@ module tb_hbv_csr;
   hbv_wr_rsp_t           dma_wr_rsp;
   logic                  rd_credit;
 
+  // SECOND WRITER
+  // A long write on the parser's port holds the write path, so that a completion write waits
+  // for its request to be taken.
+  logic                  bulk_req_valid = 1'b0;
+  hbv_wr_req_t           bulk_req = '0;
+  logic                  bulk_beat_valid = 1'b0;
+  hbv_wr_beat_t          bulk_beat = '0;
+  logic         [   7:0] bulk_data[$];
+  int unsigned           bulk_sent = 0;
+  int unsigned           bulk_responses = 0;
+  logic                  bulk_error = 1'b0;
+  int unsigned           ring_write_waits = 0;  // cycles a completion write request waited
+
   logic [AXI_ID_W-1:0] m_awid, m_bid, m_arid, m_rid;
   logic [AXI_ADDR_W-1:0] m_awaddr, m_araddr;
   logic [7:0] m_awlen, m_arlen;
@@ -157,16 +170,18 @@ module tb_hbv_csr;
     rd_req_ready                   = dma_rd_req_ready[CLIENT_RING];
     dma_rd_credit                  = '0;
     dma_rd_credit[CLIENT_RING]     = rd_credit;
-    dma_wr_req_valid               = '0;
-    dma_wr_req_valid[CLIENT_RING]  = wr_req_valid;
-    wr_req_ready                   = dma_wr_req_ready[CLIENT_RING];
-    dma_wr_beat_valid              = '0;
-    dma_wr_beat_valid[CLIENT_RING] = wr_beat_valid;
-    wr_beat_ready                  = dma_wr_beat_ready[CLIENT_RING];
+    dma_wr_req_valid                = '0;
+    dma_wr_req_valid[CLIENT_RING]   = wr_req_valid;
+    dma_wr_req_valid[CLIENT_PARSE]  = bulk_req_valid;
+    wr_req_ready                    = dma_wr_req_ready[CLIENT_RING];
+    dma_wr_beat_valid               = '0;
+    dma_wr_beat_valid[CLIENT_RING]  = wr_beat_valid;
+    dma_wr_beat_valid[CLIENT_PARSE] = bulk_beat_valid;
+    wr_beat_ready                   = dma_wr_beat_ready[CLIENT_RING];
     for (int unsigned c = 0; c < NC; c++) begin
       dma_rd_req[c]  = (c == 0) ? rd_req : '0;
-      dma_wr_req[c]  = (c == 0) ? wr_req : '0;
-      dma_wr_beat[c] = (c == 0) ? wr_beat : '0;
+      dma_wr_req[c]  = (c == 0) ? wr_req : (c == 1) ? bulk_req : '0;
+      dma_wr_beat[c] = (c == 0) ? wr_beat : (c == 1) ? bulk_beat : '0;
     end
   end
 
@@ -400,6 +415,26 @@ module tb_hbv_csr;
     end
   end
 
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (bulk_req_valid && dma_wr_req_ready[CLIENT_PARSE]) bulk_req_valid <= 1'b0;
+      if (bulk_beat_valid && dma_wr_beat_ready[CLIENT_PARSE]) bulk_sent = bulk_sent + 16;
+      if (!bulk_beat_valid || dma_wr_beat_ready[CLIENT_PARSE]) begin
+        bulk_beat_valid <= bulk_sent < bulk_data.size();
+        for (int unsigned b = 0; b < 16; b++) begin
+          bulk_beat.data[8*b+:8] <= (bulk_sent + b < bulk_data.size()) ?
+              bulk_data[bulk_sent+b] : 8'h00;
+        end
+        bulk_beat.last <= bulk_sent + 16 >= bulk_data.size();
+      end
+      if (dma_wr_rsp_valid[CLIENT_PARSE]) begin
+        bulk_responses++;
+        if (dma_wr_rsp.err) bulk_error = 1'b1;
+      end
+      if (wr_req_valid && !wr_req_ready) ring_write_waits++;
+    end
+  end
+
   // DESCRIPTORS AND COMPLETIONS IN HOST MEMORY
   hbv_desc_t ring_desc[RING_ENTRIES];
   int unsigned cpl_count[RING_ENTRIES];
@@ -612,7 +647,9 @@ module tb_hbv_csr;
     expect_log(LOG_CONST_WRITE_REFUSED[6:0], 24'd12, "fixed entry refused");
     clear_events();
 
+    expect_reg(CONST_CTRL, 32'h0, "CONST_CTRL after reset");
     reg_write(CONST_CTRL, 32'h1);
+    expect_reg(CONST_CTRL, 32'h1, "CONST_CTRL locked");
     expect_reg(STATUS, 32'h19, "locked");
     if (!const_locked) error("lock not exported");
     reg_write(CONST_INDEX, 32'd80);
@@ -633,6 +670,7 @@ module tb_hbv_csr;
     jobs_busy = 1'b0;
     reg_write(CONST_CTRL, 32'h0);
     if (const_locked) error("unlock refused while idle");
+    expect_reg(CONST_CTRL, 32'h0, "CONST_CTRL unlocked");
     clear_events();
     report("constant table lock and refusals", e);
   endtask
@@ -692,7 +730,9 @@ module tb_hbv_csr;
     post(40);
     run_jobs(40);
     expect_reg(SQ_HEAD, 32'(sq_tail), "SQ_HEAD");
+    expect_reg(SQ_TAIL, 32'(sq_tail), "SQ_TAIL");
     expect_reg(CQ_TAIL, 32'(cq_head), "CQ_TAIL");
+    expect_reg(CQ_HEAD, 32'(cq_head), "CQ_HEAD");
     expect_reg(PERF_COMPLETIONS, 32'd40, "PERF_COMPLETIONS");
     expect_reg(PERF_COMPLETIONS + 12'h4, 32'd0, "PERF_COMPLETIONS high");
     if (!exactly_once(first, 40)) error("completion count");
@@ -778,6 +818,68 @@ module tb_hbv_csr;
     drain_completions(8);
     if (!exactly_once(first, 8)) error("completion count");
     report("full completion ring", e);
+  endtask
+
+  task automatic test_write_contention();
+    int unsigned e = errors;
+    int unsigned first = sq_tail;
+    int unsigned n = 0;
+    logic [63:0] addr = 64'h7_0000;
+    post(6);
+    while (taken.size() < 6) @(posedge clk);
+    bulk_data.delete();
+    for (int unsigned i = 0; i < 4096; i++) bulk_data.push_back(8'($urandom));
+    bulk_sent = 0;
+    bulk_responses = 0;
+    ring_write_waits = 0;
+    @(posedge clk);
+    bulk_req.ctx    <= 4'd2;
+    bulk_req.gen    <= 4'd1;
+    bulk_req.client <= CLIENT_PARSE;
+    bulk_req.addr   <= AXI_ADDR_W'(addr);
+    bulk_req.len    <= MSG_LEN_W'(bulk_data.size());
+    bulk_req_valid  <= 1'b1;
+    cycles(4);
+    complete_taken(8'(ST_OK));
+    drain_completions(6);
+    while (bulk_responses == 0) begin
+      @(posedge clk);
+      if (++n == 20000) begin
+        error("no response to the long write");
+        break;
+      end
+    end
+    cycles(20);
+    if (bulk_responses != 1) error($sformatf("%0d responses to the long write", bulk_responses));
+    if (bulk_error) error("long write answered with an error");
+    foreach (bulk_data[i]) begin
+      if (u_mem.peek(addr + 64'(i)) != bulk_data[i]) begin
+        error($sformatf("long write byte %0d differs", i));
+        break;
+      end
+    end
+    if (ring_write_waits == 0) error("no completion write waited for the write path");
+    if (!exactly_once(first, 6)) error("completion count");
+    bulk_data.delete();
+    report("completion writes behind a long write", e);
+  endtask
+
+  // The submission ring is filled while fetch is off, then every entry runs, so both rings wrap.
+  task automatic test_ring_wrap();
+    int unsigned e = errors;
+    int unsigned first = sq_tail;
+    for (int unsigned i = 0; i < RING_ENTRIES; i++) cpl_count[i] = 0;
+    reg_write(CTRL, 32'h0);
+    post(RING_ENTRIES - 1);
+    expect_reg(SQ_HEAD, 32'(8'(first)), "SQ_HEAD of a full ring");
+    expect_reg(SQ_TAIL, 32'(8'(first - 1)), "SQ_TAIL of a full ring");
+    reg_write(CTRL, 32'h1);
+    run_jobs(RING_ENTRIES - 1);
+    expect_reg(SQ_HEAD, 32'(sq_tail), "SQ_HEAD after the wrap");
+    expect_reg(CQ_TAIL, 32'(cq_head), "CQ_TAIL after the wrap");
+    if (!exactly_once(first, RING_ENTRIES - 1)) error("completion count");
+    for (int unsigned i = 0; i < RING_ENTRIES; i++) cpl_count[i] = 0;
+    report("full submission ring and both rings wrapping", e);
   endtask
 
   task automatic test_coalescing();
@@ -941,6 +1043,8 @@ module tb_hbv_csr;
     test_fetch_error();
     test_write_error();
     test_full_ring();
+    test_write_contention();
+    test_ring_wrap();
     test_coalescing();
     test_errlog();
     test_counters();
