@@ -6,20 +6,22 @@ COVERAGE ?= 1
 VERILATOR_COVERAGE ?= verilator_coverage
 COV_DIR = $(BUILD)/cov
 COV_POINT_FILES = $(addprefix dv/cov/hbv_cov_,rom.sv ring.sv pages.sv sched.sv arbiter.sv dma.sv bind.sv)
-# The build without pairing lists the pairing unit but never instantiates it, and a bind that
-# reaches into its sequencer fails there.
+# The builds without pairing and without G1 list those units but never instantiate them, and a
+# bind that reaches into their sequencers fails there.
 COV_PAIR_BIND = dv/cov/hbv_cov_bind_pair.sv
 $(TB_NO_PAIRING): COV_PAIR_BIND =
+COV_G1_BIND = dv/cov/hbv_cov_bind_g1.sv
+$(TB_NO_G1): COV_G1_BIND =
 
 ifeq ($(COVERAGE),1)
-COV_BUILD_FLAGS = --coverage-line --coverage-user dv/cov/coverage.vlt $(COV_POINT_FILES) $(COV_PAIR_BIND)
+COV_BUILD_FLAGS = --coverage-line --coverage-user dv/cov/coverage.vlt $(COV_POINT_FILES) $(COV_PAIR_BIND) $(COV_G1_BIND)
 COV_TOP_FILES = dv/cov/hbv_cov_jobs.sv
 COV_RUN_ARGS = +verilator+coverage+file+$$(mkdir -p $(COV_DIR)/runs/$@ && \
 	echo $(COV_DIR)/runs/$@/$$(date +%s%N).dat)
 endif
 
 # Simulator builds follow the cover points. The g1, map, pair and seq tests build in their recipes.
-COV_DEPS = dv/cov/coverage.vlt $(COV_POINT_FILES) dv/cov/hbv_cov_bind_pair.sv $(COV_TOP_FILES)
+COV_DEPS = dv/cov/coverage.vlt $(COV_POINT_FILES) dv/cov/hbv_cov_bind_pair.sv dv/cov/hbv_cov_bind_g1.sv $(COV_TOP_FILES)
 ifeq ($(COVERAGE),1)
 $(CSR_SIM) $(CSR_SIM_MACROS) $(DMA_SIM) $(FMUL_SIM) $(BUILD)/jobs/obj/tb_hbv_jobs $(PARSE_SIM) \
 	$(XMD_SIM) $(BUILD)/seq/obj/Vtb_seq $(BUILD)/map/obj/Vtb_map \

@@ -1,6 +1,6 @@
 // A bind whose target module is not in the build is ignored, so every coverage build takes this
-// file. The job table's points need its package, and the pairing ROM is absent from the build
-// without pairing, so both are bound in files of their own.
+// file. The job table's points need its package, and the pairing and G1 ROMs are absent from the
+// builds without pairing and without G1, so these are bound in files of their own.
 
 // MICROCODE WORDS
 // The word count of each ROM is taken from the unit's own labels.
@@ -20,17 +20,6 @@ bind hbv_g2 hbv_cov_rom #(
     .PcW  (PC_W),
     .Unit (1)
 ) cov_g2_rom (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .advance_i(u_core.advance),
-    .pc_i     (u_core.pc)
-);
-
-bind hbv_g1 hbv_cov_rom #(
-    .Words(L_END),
-    .PcW  (PC_W),
-    .Unit (2)
-) cov_g1_rom (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
     .advance_i(u_core.advance),
