@@ -39,6 +39,8 @@ COV_RUNS_test-csr = 2
 COV_RUNS_test-orf = $(words $(ORF_VARIANTS))
 COV_RUNS_test-pages = $(words $(foreach variant,$(PAGES_VARIANTS),$(PAGES_SEEDS)))
 COV_RUNS_test-pair = 2
+# The RAM wrapper test stops four of its six runs on an assertion, which writes no coverage file.
+COV_RUNS_test-ram-collision = 2
 
 ifeq ($(COVERAGE),1)
 $(foreach test,$(COV_TESTS),$(eval $(test): cov-clear-$(test)))
