@@ -667,7 +667,7 @@ module tb_hbv_dma;
 
   task automatic test_flush_stress();
     int unsigned e = errors;
-    for (int unsigned round = 0; round < 60; round++) begin
+    for (int unsigned round = 0; round < 150; round++) begin
       for (int unsigned i = 0; i < 16; i++) begin
         int unsigned offset;
         offset = $urandom_range(1, 15);
