@@ -35,8 +35,11 @@ run_one() {
     echo "$id wall-clock time-out: $file:$line (not a kill)"
     return 2
   fi
-  if grep -q -E '%Error: Exiting due to|%Error: Command Failed|\.(cpp|h):[0-9]+:[0-9]+: error:' \
-      "$copy/run.log"; then
+  # Simulator builds send their output to logs of their own in the copy's build folder, so those
+  # are read as well as the run's own output.
+  local build_error='%Error: Exiting due to|%Error: Command Failed|\.(cpp|h):[0-9]+:[0-9]+: error:'
+  if grep -q -E "$build_error" "$copy/run.log" ||
+      grep -r -q -s -E "$build_error" --include='*.log' "$copy/build"; then
     echo "$id build error: $file:$line (not a kill)"
     return 2
   fi
