@@ -20,10 +20,10 @@ and an AXI4 memory port.
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | RTL, one folder per unit, file lists `hbv_default.f`, `hbv_no_pairing.f`, `hbv_no_g1.f` |
-| `dv/` | unit testbenches (`dv/units/`), top-level testbench (`dv/tb/`), reference model (`dv/model/`), mutants and their proofs (`dv/mutants/`), test inputs (`dv/tests/`) |
+| `rtl/` | RTL, one folder per unit, file lists `hbv_default.f`, `hbv_no_pairing.f`, `hbv_no_g1.f` and `hbv_layout.f` (four contexts) |
+| `dv/` | unit testbenches (`dv/units/`), top-level testbench (`dv/tb/`), reference model (`dv/model/`), coverage (`dv/cov/`), formal proofs (`dv/formal/`), mutants and their proofs (`dv/mutants/`), test inputs (`dv/tests/`) |
 | `doc/` | interface specification, architecture, design review |
-| `syn/` | timing constraints |
+| `syn/` | timing constraints, layout settings (`syn/pnr/`) |
 | `sw/` | C register header |
 | `tools/` | everything specific to the team's synthesis, layout, simulation and equivalence tools (see `tools/README.rst`) |
 
@@ -32,57 +32,50 @@ and an AXI4 memory port.
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint test elab mutants
+make lint test elab coverage formal mutants
 ```
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each shipped build, waivers in `rtl/lint.vlt` and the Makefile with reasons |
-| `make test` | every unit test and top-level test on fixed seeds with assertions on; listed known failures run and are reported without failing the target |
+| `make test` | every unit test and top-level test on fixed seeds with assertions on, each run writing its own coverage file; listed known failures run and are reported without failing the target |
 | `make elab` | the synthesis tool reads every build and refuses latches, loops, undriven and multiply driven nets |
-| `make mutants` | the drawn mutants of each unit whose tests pass (deliberate test bugs, applied to copies) |
-| `make synth` | synthesis of the whole default build at the ASAP7 slow corner, 2.5 ns, with its report |
-| `make synth-<unit>` | synthesis of one unit at the same corner |
-| `make perf` | 256 HASH_G2 jobs, 16 in flight, memory ready half of the time (about 8 minutes) |
-| `make perf-robust` | the same run with a malformed job after every good one (about 16 minutes) |
+| `make coverage` | merges the coverage files of the last `make test` and reports lines, branches and cover points (no simulation of its own) |
+| `make formal` | the proofs of `dv/formal` and the same properties as concurrent SVA in simulator runs |
+| `make mutants` | the equivalence proofs of the surviving mutants, then all 30 mutant rows (deliberate test bugs, applied to copies) |
+| `make synth`, `make synth-<unit>` | synthesis of the whole default build, or of one unit, at the ASAP7 slow corner, 2.5 ns, with its report |
+| `make pnr` | synthesis and layout of hbv_fmul alone and of the four-context build around it, with the report of each |
+| `make gl-reset`, `make gl-hash` | the synthesized four-context netlists leaving reset from unknown state, and one HASH_G2 on them |
+| `make perf` | 256 HASH_G2 jobs, 16 in flight, memory ready half of the time |
+| `make perf-robust` | the 256 good jobs alone, then with a malformed job after every good one, in one run |
 | `make figure-verify-fast` | VERIFY_FAST with 64 AFFINE_TRUSTED keys on an idle engine |
-| `make test-top-verify-full`, `make test-top-mix-full` | the whole verify batch (about 17 minutes) and the whole random mix (about 25 minutes) |
-| `make test-top-verify-agg-127`, `make test-top-no-g1` | VERIFY_AGG of 127 pairs, and the build without G1 |
+| `make test-top-verify-full`, `make test-top-mix-full` | the whole verify batch and the whole random mix |
+| `make test-top-verify-agg-127`, `make test-top-verify-agg-127-invalid` | one VERIFY_AGG of 127 records, every record signed or one message changed, on an `-O2` binary |
+| `make test-top-no-g1`, `make test-top-layout-hash`, `make test-top-layout-verify-fast` | the build without G1, and HASH_G2 and VERIFY_FAST in the four-context build |
 
 Python 3.11 with the `cryptography` and `galois` packages runs the reference
 model. `.ci/run` installs what is missing (ccache among the apt packages).
-
-CI time, `.ci/run` on a clean clone with an empty HOME on this machine, with
-lint, test, elab and the 26 mutant rows of the units whose tests pass:
-
-| Run | Time | Tree |
-|---|---|---|
-| Six of the eight cores (taskset), the last tree | 1,086 s | the present tests |
-| Six of the eight cores (taskset), an earlier tree with the same tests | 957 s | the present tests |
-| Two cores (taskset), while other work ran on the remaining six | 4,263 s | an earlier tree whose `make test` still ran the whole verify batch and the whole random mix (about 17 and 25 minutes of simulation), since moved to `make test-top-verify-full` and `make test-top-mix-full` |
-
-Each six-core run overlapped the two-core run, which held the other two cores.
-All three are above the ten-minute aim. The two-core figure is an upper bound
-for the present tests and is inside the 120-minute limit.
+Every simulator build is instrumented for coverage unless `COVERAGE=0` is given.
 
 ## Features
 
 Built, and tested at unit level and at the top level in the default build:
 - HASH_G2, CHECK_G1, CHECK_G2, VERIFY_FAST (1 to 128 keys, either key format)
   and VERIFY_AGG (1 to 127 pair records), with every status of the
-  specification reached at the top level through each command (VERIFY_AGG
-  with up to 16 records completes at the top level; the 127-record run is a
-  known issue);
+  specification reached at the top level through each command that can give
+  it, but for BAD_DST of both verify commands and BAD_LENGTH of VERIFY_FAST
+  (`make coverage` lists the pairs);
 - the field unit with its multiply, linear and Legendre lanes, the operand
   store with the generated constant table, the load buffer and the pair store,
   and the scheduler with its in-flight result table and two lane arbiters;
-- the microsequencer and its four microcode units: hbv_map (hash to field, two
-  SWU maps, sqrt_ratio, isogeny, sum), hbv_g2 (cofactor clearing, affine output,
-  signature screen, decompression, subgroup check, pair-store writes), hbv_g1
-  (key screen for both formats, decompression, subgroup check by the
-  endomorphism, tree aggregation of up to 128 keys, pair-store writes) and
-  hbv_pair (Miller loop shared by up to 128 pairs with sparse line products,
-  one final exponentiation, test for one);
+- the microsequencer and its four microcode units, each program a table of
+  1,024 words filled at elaboration from its hand-written listing: hbv_map
+  (hash to field, two SWU maps, sqrt_ratio, isogeny, sum), hbv_g2 (cofactor
+  clearing, affine output, signature screen, decompression, subgroup check,
+  pair-store writes), hbv_g1 (key screen for both formats, decompression,
+  subgroup check by the endomorphism, tree aggregation of up to 128 keys,
+  pair-store writes) and hbv_pair (Miller loop shared by up to 128 pairs with
+  sparse line products, one final exponentiation, test for one);
 - the pair-pool page allocator (16 pages of 8 pair slots, all-or-nothing
   grants in request order, release at the job's end) and the ownership check of
   pool STOREs;
@@ -90,59 +83,121 @@ Built, and tested at unit level and at the top level in the default build:
   commit order, the parser with infinity rejection and the pair-record path,
   and expand_message_xmd over SHA-256;
 - the three builds: default, without pairing (HASH_G2, CHECK_G1, CHECK_G2) and
-  without G1 (HASH_G2, CHECK_G2, VERIFY_AGG with trusted keys);
-- the reference model with the derived constant table, the multi-pairing and
-  the G1 checks.
+  without G1 (HASH_G2, CHECK_G2, VERIFY_AGG with trusted keys), and the
+  four-context layout build;
+- port properties at the top (no transfer in reset, outputs held until taken,
+  the interrupt only with a pending enabled cause);
+- the reference model with the derived constant table, the multi-pairing, the
+  G1 checks and the rule for a key or signature rewritten between its readings.
 
 ## Measured results
 
-Figures are from the simulator on this machine unless marked as synthesis.
-Synthesis slack is the tool's layout estimate before placement at the ASAP7
-slow corner and 2.5 ns. Unit and whole-chip runs are built with 150 ps held
-back from the clock (`syn/hbv_margin.sdc`) and report the slack against 2.5 ns.
+Figures are from the simulator on this machine unless marked as synthesis or
+layout. The tree each figure was measured on is given where it is not the
+present one. Since the figures marked (a) were measured, the microcode became
+tables, the job table and the scheduler were split into more modules and the
+multiplier's leaf operands changed; the unit tests print the same cycle figures
+before and after, and the good-job baseline of `make perf-robust` on the
+present tree repeats the 9,382 cycles of `make perf`, but the other top-level
+figures (a) were not measured again.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| 256 HASH_G2 of 32 bytes, 16 in flight, memory ready 50% random: multiplier issue slots used | 83.7% | at least 80% | `make perf` |
-| Same run: cycles per completion | 9,382 | at most 14,000 | `make perf` |
-| Same run: linear-lane issue slots used | 41.9% | none | `make perf` |
-| VERIFY_FAST with 64 AFFINE_TRUSTED keys, idle engine, doorbell to completion write | 272,823 cycles | at most 300,000 | `make figure-verify-fast` |
-| BAD_FLAGS, X_OUT_OF_RANGE in CHECK_G1 / CHECK_G2, deciding byte to completion write, idle and behind 15 HASH_G2 | 11 to 13 cycles | 1,000 | `make test-top-check-g1`, `make test-top-check-g2` |
-| NOT_ON_CURVE in CHECK_G1, idle / behind 15 HASH_G2 | 579 / 633 cycles | 60,000 | `make test-top-check-g1` |
-| NOT_ON_CURVE in CHECK_G2, idle / behind 15 HASH_G2 | 601 / 733 cycles | 60,000 | `make test-top-check-g2` |
-| NOT_ON_CURVE in VERIFY_FAST / VERIFY_AGG: signature, idle and busy | 603 to 771 cycles | 60,000 | `make test-top-verify-rejections` |
-| NOT_ON_CURVE of the last key (128th compressed key of VERIFY_FAST, 127th of VERIFY_AGG), idle and busy | 1,999 to 2,239 cycles | 60,000 | `make test-top-verify-rejections` |
-| NOT_ON_CURVE of the last trusted affine key, idle and busy | 523 to 1,409 cycles | 60,000 | `make test-top-verify-rejections` |
-| BAD_FLAGS, X_OUT_OF_RANGE of a signature or key, BAD_LENGTH of a message or record, in both verify commands, idle | 11 to 16 cycles | 1,000 | `make test-top-verify-rejections` |
-| Good-job throughput with half the jobs malformed | 10,199 cycles per good completion against 9,382 without malformed jobs, 8.0% lower | at most 10% lower | `make perf-robust` |
-| One HASH_G2 of 32 bytes, idle, doorbell to completion | 73,394 cycles | none | `make test-top-hash` |
+| 256 HASH_G2 of 32 bytes, 16 in flight, memory ready 50% random: multiplier issue slots used (a) | 83.7% | at least 80% | `make perf` |
+| Same run: cycles per completion (a) | 9,382 | at most 14,000 | `make perf` |
+| Same run: linear-lane issue slots used (a) | 41.9% | none | `make perf` |
+| VERIFY_FAST with 64 AFFINE_TRUSTED keys, idle engine, doorbell to completion write (a) | 272,823 cycles (the same in the four-context build) | at most 300,000 | `make figure-verify-fast`, `make test-top-layout-verify-fast` |
+| BAD_FLAGS, X_OUT_OF_RANGE in CHECK_G1 / CHECK_G2, deciding byte to completion write, idle and behind 15 HASH_G2 (a) | 11 to 13 cycles | 1,000 | `make test-top-check-g1`, `make test-top-check-g2` |
+| NOT_ON_CURVE in CHECK_G1 / CHECK_G2, idle and behind 15 HASH_G2 (a) | 579 to 733 cycles | 60,000 | `make test-top-check-g1`, `make test-top-check-g2` |
+| NOT_ON_CURVE in VERIFY_FAST / VERIFY_AGG: signature, last compressed key (128th of VERIFY_FAST, 127th of VERIFY_AGG), last trusted affine key, idle and busy (a) | 523 to 2,239 cycles | 60,000 | `make test-top-verify-rejections` |
+| BAD_FLAGS, X_OUT_OF_RANGE of a signature or key, BAD_LENGTH of a message or record, in both verify commands, idle (a) | 11 to 16 cycles | 1,000 | `make test-top-verify-rejections` |
+| Good-job throughput with half the jobs malformed, both runs in one `make perf-robust` | 9,382 cycles per good completion for the 256 good jobs alone, 10,197 with a malformed job after each good one, 8.0% lower | at most 10% lower | `make perf-robust` |
+| VERIFY_AGG of 127 records plus the signature, every pool page granted | Both jobs complete with the model's status (OK, and INVALID for the one changed message), 51 ms of simulated time each (about 20.4 million cycles with bring-up), 6,040 s of CPU per run at -O2 (RTL of tree 2edd8b4, before the microcode tables, the splits and the multiplier change) | none | `make test-top-verify-agg-127`, `make test-top-verify-agg-127-invalid` |
+| One HASH_G2 of 32 bytes, idle, doorbell to completion (a) | 73,394 cycles (73,406 in the four-context build) | none | `make test-top-hash`, `make test-top-layout-hash` |
 | 2-pair Miller loop / final exponentiation, sequencer steps × 3 (one context advances every third cycle) | 33,885 / 42,345 cycles | about 35,000 / 45,000 (architecture budget) | `make test-pair` |
 | 128-pair Miller loop, sequencer steps per bit | 8,435 | none | `make test-pair` |
 | G1 routines on the ideal field engine: screen of 128 trusted keys, decompression, subgroup check, aggregate of 128 trusted keys | 9,099 / 2,459 / 13,220 / 36,458 cycles | none | `make test-g1` |
 | 128 Legendre symbols | 14,350 cycles | 30,000 | `make test-fmul` |
 | Product to dependent product | 25 cycles (Fp), 27 (Fp2 multiply) | 28 cycles | `make test-sched` |
 | Parser rejection of a bad flag, range or length byte | at most 30 cycles after the word | 1,000 cycles | `make test-parse` |
-| Whole default build, synthesis, slack at 2.5 ns with 150 ps held back | 776,455 cells, 135,541 registers, 174,461 um², 222 fakeregfile_128x64 macros, slack 268 ps | 2.5 ns | `make synth` |
-| Units alone, synthesis, slack at 2.5 ns with 150 ps held back | csr 244, dma 234, fmul 160, g1 172, g2 204, jobs 184, map 368, orf 195, pair 154, pair_pages 264, parse 152, sched 167, xmd 166 ps | at least 150 ps | `make synth-<unit>` |
+| Whole default build, synthesis, built with 150 ps held back, slack against 2.5 ns | 776,455 cells, 135,541 registers, 174,461 um², 222 fakeregfile_128x64 macros, slack 268 ps | 2.5 ns | `make synth` |
+| Units alone, synthesis, slack at 2.5 ns with 150 ps held back | csr 244, dma 234, fmul 160, g1 349, g2 244, jobs 184 (b), map 697, orf 195, pair 247, pair_pages 264, parse 152, sched 167 (b), xmd 166 ps | at least 150 ps | `make synth-<unit>` |
+| hbv_fmul laid out alone (tree 2edd8b4, before its leaf-operand change): cells, area, utilisation | 512,829 cells without fill, 69,612 um², 57.3% | none | `make pnr` |
+| Same layout: worst setup / hold slack at the slow (WC) and fast (BC) corner, router DRC, unrouted nets | WC +72 / +38 ps, BC +1,161 / +1 ps, 0 DRC, 0 unrouted | no negative slack, 0, 0 | `make pnr` |
+| Four-context netlists (tree 2edd8b4) from unknown state: control outputs known in and after reset; one HASH_G2 against the model | pass, pass (73,404 cycles) | pass | `make gl-reset`, `make gl-hash` |
+| Line / branch coverage of `rtl/` over the runs of `make test` | 99.9% (1,736 of 1,737 lines) / 100% (1,197 of 1,197 branches), from the runs of tree 474a20c read with the present exclusion file; 912 excluded lines, most of them the microcode listings, whose words the ROM cover points count | at least 90% / 90% | `make coverage` |
+| Cover points of the test plan | 1,673 hit; 32 listed: 14 status and command pairs that cannot occur, 2 G1 words reached only by a key count of 0, which admission refuses, and 16 VERIFY abort phases that no test reaches yet | every point hit or listed with its reason | `make coverage` |
+| Formal: proofs and simulator runs of the same properties | 14 proof tasks and 11 simulator runs pass; full proofs of the FIFO, the RAM wrapper and the page allocator's grant order, the rest bounded at 7 to 11 cycles (sizes and depths in the formal notes of `dv/formal`) | every proof passes | `make formal` |
+| Mutants | 30 rows, 26 killed by their tests, 4 survivors each proved equivalent (M13, M32, M33 by SymbiYosys k-induction at depth 4, M22 by eqy), none waived | every row killed, or proved equivalent, or waived (at most two) | `make mutants` |
+
+(b) measured before the job table and the scheduler were split.
 
 The G1 and pairing figures of the ideal field engine (`make test-g1`,
 `make test-pair`) count sequencer steps and a random-latency model of the
-field unit, not the real scheduler. The whole-chip run takes about two minutes
-on 6 threads.
+field unit, not the real scheduler.
+
+## Coverage, formal checks and mutants
+
+Every simulator build of `make test` is instrumented for line, branch and user
+coverage, so its runs are the coverage runs. Each run writes its own file under
+`build/cov/runs/<test>/`, and `make coverage` merges them without simulating
+again. It fails below 90% of the lines or branches of `rtl/`, when a test wrote
+fewer coverage files than it runs, on a file it cannot read, and on a cover
+point that no run hit and that is not listed. Exclusions and listed points are
+in `dv/cov/exclusions.txt`, each with its reason; one that matches nothing, or
+that a test reaches, also fails the target. The cover points are cover
+properties bound into the RTL from `dv/cov/`, and every microcode word is
+counted at its unit's program counter.
+
+`make formal` runs the SymbiYosys proofs of `dv/formal` at small sizes and the
+same properties as concurrent SVA, bound into the unit testbenches and run in
+the simulator. Its notes give each proof's size and depth.
+
+`make mutants` runs the equivalence proofs of the four surviving mutants, then
+applies each of the 30 rows of `dv/mutants/mutants.tsv` to a copy of the tree
+and runs the row's test. A survivor passes only if its row says it is proved
+equivalent (or waived, which no row is).
+
+## CI time
+
+`.ci/run` on a clean clone with an empty HOME on this machine runs the six
+targets and prints one `N passed, N failed` line.
+
+| Run | Time | Tree |
+|---|---|---|
+| Four cores (taskset, cores 2 to 5), tree 474a20c, while two 127-record runs, the robustness run and the two-core run below held the other cores | lint in 1 min, `make test` in 58 min, elab, coverage and formal 4 min more (62 min). `make coverage` then failed on the count of coverage files of the RAM wrapper test and `make formal` on the simulator run of the memory-master properties; both were fixed in later commits and checked by rerunning `make coverage` on that run's files and the memory-master runs in both simulators. The run was stopped early in `make mutants` | 474a20c |
+| Two cores (taskset, cores 6 and 7) | stopped after 56 minutes inside `make test`, with 39 of its 55 runs done and the longest top-level runs still to come; from the four-core run, a whole run takes about three hours | 0cab224 |
+| Mutants alone, four cores (taskset, cores 0, 1, 6 and 7) | still running when this was written; every row reported so far gave its expected result | 2a01584 |
+
+No full run of the present tree was measured. The eight-core figure was not
+measured, because the long runs above held cores throughout. CI misses the
+half-hour aim, and on two cores it would run past the 120-minute limit (see
+known issues).
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| Whole-chip synthesis meets 2.5 ns only when built with the margin held back | Built at the full period, the flat run missed by 43 to 206 ps in hbv_fmul's operand split and coefficient sums, which synthesis had built just fast enough by its own timing. With the split now summed per piece, the same full-period run judged the clock out of reach, aimed at a longer period and missed by 673 ps (latest path from the Fp2 product `z_o` to `both_q`). No layout was run to tell which estimate predicts the router |
+| `make pnr` is unmet for the block around hbv_fmul | The four-context hbv_top run with hbv_fmul as a macro stopped in the power grid step (PDN-0006: VDD on M6 blocked by obstructions on M7 over hbv_fmul). The hbv_fmul abstract covers M7 above its own M6 power pins, so hbv_fmul must be laid out again with its routing and grid below M7, or the top grid must reach those pins. At floorplan, before any repair, the worst ideal-clock setup path was the unbuffered hbv_fmul output `store_o[384]` (fanout 85), at −335 ps. One attempt was made |
+| The layout of hbv_fmul is of the tree before its leaf-operand change | the change was made to meet 2.5 ns in whole-chip synthesis, and there was no time to lay it out again |
+| No routed netlist is proved equal to its RTL | the equivalence check of hbv_fmul alone grew past 7.5 GB within 7 minutes without an answer and was stopped. hbv_fmul must be proved lane by lane from a synthesis that keeps the lanes apart (see `tools/README.rst`) |
+| Gate-level runs use the four-context netlists, from tree 2edd8b4 | the default build's netlist was not simulated in the time |
+| Whole-chip synthesis meets 2.5 ns only when built with the margin held back | Built at the full period, the flat run missed by 43 to 206 ps in hbv_fmul's operand split and coefficient sums, which synthesis had built just fast enough by its own timing. With the split now summed per piece, the same full-period run judged the clock out of reach, aimed at a longer period and missed by 673 ps (latest path from the Fp2 product `z_o` to `both_q`). Built with 150 ps held back, as the unit runs are, it meets 2.5 ns with 268 ps to spare. The layout of the present hbv_fmul would tell which estimate holds |
 | The whole-chip report files hbv_g1 and hbv_pair paths under `top` | they sit in generate blocks, so their instance names start with `g_g1` and `g_pair`; their slack is in the `top` row (64 ps, ideal clocks before repair) |
-| Mutants M32 and M33 (top level) survive | M32 raises the write-beat valid of the xmd client, which never requests a write, and the memory master takes beats only from the client at the head of its write queue. M33 ties the G1 start ready high in the build without G1, which never offers a G1 start. Both are equivalent by reading, not proved. Two survivors (M13, M22) are already waived, the limit, so these are not waived and the top level's share of the table is not in CI |
-| `test-top-verify-agg-127` has never finished | about 23 million cycles (roughly 70 minutes of simulation) by estimate; a run stopped at its 40-minute wall-clock limit. VERIFY_AGG with 16 pairs passes in `make test-top-verify-full`, and the 127-record job whose last key is outside the subgroup passes in `make perf-robust` |
+| No test has INVALID with a waiter for pool pages | the pool test aborts a waiter and then grants every page, but no job completes INVALID while another waits for its pages (design review R7) |
+| Cover points listed as not yet reached | an abort in eight phases of VERIFY_FAST (rows 0, 1, 3, 4, 5, 7, 8, 9) and eight of VERIFY_AGG (rows 0, 1, 3, 4, 6, 7, 9, 10), because the verify tests abort at a few fixed times only; BAD_DST of VERIFY_FAST and VERIFY_AGG and BAD_LENGTH of VERIFY_FAST, because the validation cases hold no such descriptor yet |
+| Formal depths | every proof but the FIFO, the RAM wrapper and the page allocator's grant order is bounded at 7 to 11 cycles. The memory master's 8-read and 4-write limits, the scheduler's progress bound and multiply-lane dependencies (25 cycles) lie beyond those depths and are checked only by the simulator runs. The job table's ordering and abort checks follow CHECK_G1, CHECK_G2 and HASH_G2 jobs only |
 | A verify job checks compressed keys one after another | about 38,000 cycles per compressed key and 180,000 per VERIFY_AGG pair at the top level; no target is set for it, but a 128-key VERIFY_FAST with compressed keys takes about 5.2 million cycles |
-| Rows of the design review without a test | no test aborts many pool-page holders at once (P3), no top-level test aborts a VERIFY_AGG while it waits for pages (P2), and no test rewrites a key between the two readings (P6) |
-| RAM collision assertions | the wrapper instances that rely on never reading a word in the cycle it is written assert it, but no test makes such an assertion fire; it was checked once with a throwaway testbench. The xmd, parse and job-table unit tests have no run with the arrays in macros |
-| `make perf-robust` compares against a copied figure | `PERF_BASELINE` in the top-level makefile holds the 9,382 cycles of one `make perf` run and must follow it |
-| Coverage, formal proofs, `make pnr`, gate-level runs and equivalence of netlists | not set up. Every unit now runs at the top level, so the coverage and formal targets are due |
+| The job-table unit test has no run with its arrays in macros | none of its arrays is above 4,096 bits in that test's configuration, so such a run would be the run in flops. `make test-jobs-macros` exists outside `make test` |
+| Microcode tables and the simulator's constant evaluation | Verilator 5.052 gives stale words when a helper function of a constant function assigns to its own argument, so the helpers of the sequencer package change a copy. Each unit compares its whole table with run-time calls of its listing at time zero (`a_table_word`) |
+| Top-level tests that infer what the ports cannot show | the context-reuse test infers the new job's context from the other 15 being busy; the stale-pair test relies on the message being read only in the hash phase; the pool test's two 16-page jobs end BUS_ERROR on their first message and their grants are inferred from that read; for a rewrite other than to infinity the test accepts the status of either reading, as the specification allows |
+| CI on two cores would take about three hours by estimate, past the 120-minute limit, and on four cores about an hour and a half | every simulator build is instrumented for coverage, which about doubles the CPU time of the top-level runs (the design-review tests took 89 to 106 s of CPU without it and 193 to 239 s with it), `make test` holds about 1,500 s of top-level CPU beyond the previous tree, and on two cores `make mutants` runs one row at a time, two of them building a whole top-level testbench. This machine has eight cores, on which the run fits the limit by estimate, but a two-core machine needs the top-level runs made cheaper first (fewer coverage points in the top-level builds, an optimized top-level build, or shorter top-level batches whose full forms stay as named targets) |
+
+## Release
+
+The feature set is complete and no data corruption or hang is known, but the
+block is not released as 1.0: `make pnr` is unmet for the block around
+hbv_fmul, and no routed netlist has been proved equal to its RTL.
 
 ## Conformance
 
