@@ -63,8 +63,7 @@ Built, and tested at unit level and at the top level in the default build:
 - HASH_G2, CHECK_G1, CHECK_G2, VERIFY_FAST (1 to 128 keys, either key format)
   and VERIFY_AGG (1 to 127 pair records), with every status of the
   specification reached at the top level through each command that can give
-  it, but for BAD_DST of both verify commands and BAD_LENGTH of VERIFY_FAST
-  (`make coverage` lists the pairs);
+  it (`make coverage` lists the pairs);
 - the field unit with its multiply, linear and Legendre lanes, the operand
   store with the generated constant table, the load buffer and the pair store,
   and the scheduler with its in-flight result table and two lane arbiters;
@@ -185,13 +184,13 @@ known issues).
 | Whole-chip synthesis meets 2.5 ns only when built with the margin held back | Built at the full period, the flat run missed by 43 to 206 ps in hbv_fmul's operand split and coefficient sums, which synthesis had built just fast enough by its own timing. With the split now summed per piece, the same full-period run judged the clock out of reach, aimed at a longer period and missed by 673 ps (latest path from the Fp2 product `z_o` to `both_q`). Built with 150 ps held back, as the unit runs are, it meets 2.5 ns with 268 ps to spare. The layout of the present hbv_fmul would tell which estimate holds |
 | The whole-chip report files hbv_g1 and hbv_pair paths under `top` | they sit in generate blocks, so their instance names start with `g_g1` and `g_pair`; their slack is in the `top` row (64 ps, ideal clocks before repair) |
 | No test has INVALID with a waiter for pool pages | the pool test aborts a waiter and then grants every page, but no job completes INVALID while another waits for its pages (design review R7) |
-| Cover points listed as not yet reached | an abort in eight phases of VERIFY_FAST (rows 0, 1, 3, 4, 5, 7, 8, 9) and eight of VERIFY_AGG (rows 0, 1, 3, 4, 6, 7, 9, 10), because the verify tests abort at a few fixed times only; BAD_DST of VERIFY_FAST and VERIFY_AGG and BAD_LENGTH of VERIFY_FAST, because the validation cases hold no such descriptor yet |
+| Cover points listed as not yet reached | an abort in eight phases of VERIFY_FAST (rows 0, 1, 3, 4, 5, 7, 8, 9) and eight of VERIFY_AGG (rows 0, 1, 3, 4, 6, 7, 9, 10), because the verify tests abort at a few fixed times only |
 | Formal depths | every proof but the FIFO, the RAM wrapper and the page allocator's grant order is bounded at 7 to 11 cycles. The memory master's 8-read and 4-write limits, the scheduler's progress bound and multiply-lane dependencies (25 cycles) lie beyond those depths and are checked only by the simulator runs. The job table's ordering and abort checks follow CHECK_G1, CHECK_G2 and HASH_G2 jobs only |
 | A verify job checks compressed keys one after another | about 38,000 cycles per compressed key and 180,000 per VERIFY_AGG pair at the top level; no target is set for it, but a 128-key VERIFY_FAST with compressed keys takes about 5.2 million cycles |
 | The job-table unit test has no run with its arrays in macros | none of its arrays is above 4,096 bits in that test's configuration, so such a run would be the run in flops. `make test-jobs-macros` exists outside `make test` |
 | Microcode tables and the simulator's constant evaluation | Verilator 5.052 gives stale words when a helper function of a constant function assigns to its own argument, so the helpers of the sequencer package change a copy. Each unit compares its whole table with run-time calls of its listing at time zero (`a_table_word`) |
 | Top-level tests that infer what the ports cannot show | the context-reuse test infers the new job's context from the other 15 being busy; the stale-pair test relies on the message being read only in the hash phase; the pool test's two 16-page jobs end BUS_ERROR on their first message and their grants are inferred from that read; for a rewrite other than to infinity the test accepts the status of either reading, as the specification allows |
-| CI on two cores would take about three hours by estimate, past the 120-minute limit, and on four cores about an hour and a half | every simulator build is instrumented for coverage, which about doubles the CPU time of the top-level runs (the design-review tests took 89 to 106 s of CPU without it and 193 to 239 s with it), `make test` holds about 1,500 s of top-level CPU beyond the previous tree, and on two cores `make mutants` runs one row at a time, two of them building a whole top-level testbench. This machine has eight cores, on which the run fits the limit by estimate, but a two-core machine needs the top-level runs made cheaper first (fewer coverage points in the top-level builds, an optimized top-level build, or shorter top-level batches whose full forms stay as named targets) |
+| CI on two cores would take about three hours by estimate, past the 120-minute limit, and on four cores about an hour and a half | every simulator build is instrumented for coverage, which about doubles the CPU time of the top-level runs (the design-review tests took 89 to 106 s of CPU without it and 193 to 239 s with it, both measured on a loaded machine), `make test` holds about 1,500 s of top-level CPU beyond the previous tree, and on two cores `make mutants` runs one row at a time, two of them building a whole top-level testbench. This machine has eight cores, on which the run fits the limit by estimate, but a two-core machine needs the top-level runs made cheaper first (fewer coverage points in the top-level builds, an optimized top-level build, or shorter top-level batches whose full forms stay as named targets) |
 
 ## Release
 
