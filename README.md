@@ -166,7 +166,7 @@ targets and prints one `N passed, N failed` line.
 |---|---|---|
 | Four cores (taskset, cores 2 to 5), tree 474a20c, while two 127-record runs, the robustness run and the two-core run below held the other cores | lint in 1 min, `make test` in 58 min, elab, coverage and formal 4 min more (62 min). `make coverage` then failed on the count of coverage files of the RAM wrapper test and `make formal` on the simulator run of the memory-master properties; both were fixed in later commits and checked by rerunning `make coverage` on that run's files and the memory-master runs in both simulators. The run was stopped early in `make mutants` | 474a20c |
 | Two cores (taskset, cores 6 and 7) | stopped after 56 minutes inside `make test`, with 39 of its 55 runs done and the longest top-level runs still to come; from the four-core run, a whole run takes about three hours | 0cab224 |
-| Mutants alone, four cores (taskset, cores 0, 1, 6 and 7) | still running when this was written; every row reported so far gave its expected result | 2a01584 |
+| `make mutants` alone, four cores (taskset, cores 0, 1, 6 and 7), while other runs used the rest | 1,952 s: proofs pass, 26 rows killed, M13, M22, M32 and M33 survive as their rows' proofs say, 0 failed | 2a01584 |
 
 No full run of the present tree was measured. The eight-core figure was not
 measured, because the long runs above held cores throughout. CI misses the
