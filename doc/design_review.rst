@@ -375,3 +375,151 @@ Faults that a test found after the reviews are listed in the same way.
      - ``test-top-abort-verify``. ``test-sched``: the testbench clears a
        flushed context's load-buffer slots, and one run flushes often enough
        to land between the two slots of an Fp2 load.
+
+Review of the transport registers
+---------------------------------
+
+The four-context layout failed timing on three paths that cross the
+floorplan: the pair-store write data out of hbv_fmul (``store_o``, one register
+driving 85 macro pins), the operand store's read data into the linear lane
+(``lin_req_i``) and the scheduler's issue into the register files' address
+pins. We give each such path a register stage in the RTL, placed by the group
+of macros it serves, so that no register drives more than one group.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Register
+     - Copies
+     - Cycles added
+   * - Issue to the read address of the macros
+     - read enable and address (with the Legendre operand's address)
+     - one per macro copy of each bank, and one each for the constant
+       table, the load buffer and the pair store, per lane
+     - 1 from issue to write-back, none on the turnaround
+   * - Operand mux to the lane inputs
+     - lane request with both operands (``mul_req_i``, ``lin_req_i``)
+     - one per lane
+     - 1
+   * - Lane write-back to the banks
+     - write enable, address and data after the multiply/linear select
+     - one per bank, feeding both read copies of the bank
+     - 1
+   * - Lane write-back to the scheduler
+     - valid, context, destination and flag fields
+     - one
+     - 1, in the cycle of the bank write
+   * - Store to the pair store
+     - write enable, slot, word, context, generation and one 64-bit data
+       column
+     - one per macro column (six)
+     - 1
+
+The Legendre operand already reaches its lane through a register. The copies
+of one register are equivalent, so synthesis would merge them. Each copy
+carries a keep attribute, and the netlist check of ``make elab`` counts them.
+
+Latencies
+~~~~~~~~~
+
+Every latency is derived from the constants of the package's latency section,
+and the scheduler, the unit testbenches and the proof harness take them from
+there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Value
+     - Meaning
+   * - ``XPORT_RD_ADDR``
+     - 1
+     - issue to the read address at the macros
+   * - ``XPORT_RD_DATA``
+     - 1
+     - operand mux to the lane input
+   * - ``ORF_RD_LAT``
+     - 3
+     - issue to the operands at the lane input (``XPORT_RD_ADDR`` + 1 +
+       ``XPORT_RD_DATA``)
+   * - ``XPORT_WR``
+     - 1
+     - lane output to the macro write, for write-backs and stores alike
+   * - ``MUL_WB_LAT``, ``LIN_WB_LAT``
+     - 28, 8
+     - issue to the bank write and the scheduler's write-back
+       (``ORF_RD_LAT`` + ``MUL_LAT`` or ``LIN_LAT`` + ``XPORT_WR``)
+
+Both write paths, to the banks and to the scheduler, get the same register,
+so a write-back clears its in-flight row in the cycle it reaches the bank. A
+store reaches the pair store with the same latency as a linear write-back.
+
+Scheduler bookkeeping
+~~~~~~~~~~~~~~~~~~~~~
+
+* The in-flight table inserts a slot at ``MUL_WB_LAT`` − 1 or ``LIN_WB_LAT``
+  − 1 entries ahead (one more for a split read), and its depth grows to
+  ``MUL_WB_LAT`` + 1 and ``LIN_WB_LAT`` + 1.
+* The bypass releases a source whose write-back lands by the dependent's read
+  at the macros, which is ``XPORT_RD_ADDR`` cycles after the issue, so
+  ``BypassCycles`` grows by ``XPORT_RD_ADDR``. A destination is still released
+  only by a write-back that lands by the grant.
+* The bank reservation records look ``LIN_WB_LAT`` + 1 entries ahead instead
+  of 7. Multiply and linear write-backs shift by the same cycles, so the
+  window and the age rule are unchanged.
+* A STORE stays in the table until it reaches the pair store, so a LOAD of the
+  pair store and the DONE barrier wait for it as before.
+* Flag writers count until their write-back reaches the scheduler.
+
+Pool ownership
+~~~~~~~~~~~~~~
+
+Each column copy of the store register checks the page owner and the
+context's generation in the cycle it reaches the macro, against the owner
+table of that cycle. A STORE of an aborted job that is still in the register
+is dropped there, even when its page was released and granted to another job
+meanwhile. Page release does not wait for the STORE. An assertion checks that
+no pool write reaches a macro for a page not held by the writer's context and
+generation in that cycle.
+
+Turnaround and throughput
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The read address register delays the dependent's read as much as the
+product's write, so only the operand register and the write register add to
+the turnaround. A dependent product issues 27 cycles after the product it
+depends on (29 after an Fp2 multiply), against 25 and 27 before and a limit of
+28 plus the transport registers. Each flag branch and barrier waits 3 cycles
+more. VERIFY_FAST runs in one context and is bound by this latency. If every
+product were on the dependent chain, it would grow by about 8% to about
+295,000 cycles, against the limit of 300,000. Multiply-lane use should hold,
+because 16 contexts keep more operations in flight than the lane can take.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 7 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - A job is aborted while one of its STOREs is still in a transport
+       register. Its pages are released and granted to the next job, and the
+       late STORE lands in the new holder's page.
+     - high
+     - The pair-store write checks the page owner and the generation in the
+       cycle it reaches the macro, per column copy.
+     - Assertion on every pool write at the macro. ``test-top-abort-verify``
+       and the abort of a page holder with STOREs in flight, followed by a job
+       that takes the same pages and completes with the model's status.
+   * - L2
+     - The added registers lengthen the turnaround, so fewer operations are
+       in flight per context and multiplier use could fall below 80%.
+     - medium
+     - The in-flight table, the bypass and the reservation records count the
+       added cycles from the package constants.
+     - ``make test-sched`` (turnaround), ``make perf``, ``make perf-robust``
+       and ``make figure-verify-fast``.
