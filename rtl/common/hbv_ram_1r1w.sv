@@ -127,13 +127,20 @@ module hbv_ram_1r1w #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // A user may drive the ports from registers, which hold random values until the first edge
+  // has passed, so the checks start after it.
+  logic clocked_q = 1'b0;
+
+  always_ff @(posedge clk_i) clocked_q <= 1'b1;
+
   a_waddr_range :
-  assert property (@(posedge clk_i) we_i |-> 32'(waddr_i) < Depth);
+  assert property (@(posedge clk_i) disable iff (!clocked_q) we_i |-> 32'(waddr_i) < Depth);
   a_raddr_range :
-  assert property (@(posedge clk_i) re_i |-> 32'(raddr_i) < Depth);
+  assert property (@(posedge clk_i) disable iff (!clocked_q) re_i |-> 32'(raddr_i) < Depth);
   if (NoCollision) begin : g_no_collision
     a_no_collision :
-    assert property (@(posedge clk_i) we_i && re_i |-> waddr_i != raddr_i);
+    assert property (@(posedge clk_i) disable iff (!clocked_q)
+        we_i && re_i |-> waddr_i != raddr_i);
   end
 `endif
 

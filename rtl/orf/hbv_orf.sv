@@ -88,8 +88,8 @@ module hbv_orf
   logic       [ORF_PORTS-1:0][OPND_INDEX_W-1:0] mul_port_index;
   logic       [    CTX_W-1:0]                   mul_port_ctx;
   fp_t        [ORF_PORTS-1:0]                   mul_port_rdata;
-  logic                                         mul_busy;
-  logic       [    CTX_W-1:0]                   mul_busy_ctx;
+  logic       [ MAX_CONTEXTS-1:0]                mul_busy;
+  logic                                         mul_read_valid;
   /* verilator lint_off UNUSEDSIGNAL */  // source fields end at the read
   mul_issue_t                                   mul_payload;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -101,8 +101,8 @@ module hbv_orf
   logic       [ORF_PORTS-1:0][OPND_INDEX_W-1:0] lin_port_index;
   logic       [    CTX_W-1:0]                   lin_port_ctx;
   fp_t        [ORF_PORTS-1:0]                   lin_port_rdata;
-  logic                                         lin_busy;
-  logic       [    CTX_W-1:0]                   lin_busy_ctx;
+  logic       [ MAX_CONTEXTS-1:0]                lin_busy;
+  logic                                         lin_read_valid;
   /* verilator lint_off UNUSEDSIGNAL */  // source b ends at the read
   lin_issue_t                                   lin_payload;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -127,12 +127,11 @@ module hbv_orf
       .port_index_o   (mul_port_index),
       .port_ctx_o     (mul_port_ctx),
       .port_rdata_i   (mul_port_rdata),
-      .req_valid_o    (mul_valid_o),
+      .req_valid_o    (mul_read_valid),
       .req_payload_o  (mul_payload),
       .req_a_o        (mul_a),
       .req_b_o        (mul_b),
-      .busy_o         (mul_busy),
-      .busy_ctx_o     (mul_busy_ctx)
+      .busy_o         (mul_busy)
   );
 
   hbv_orf_read #(
@@ -151,35 +150,47 @@ module hbv_orf
       .port_index_o   (lin_port_index),
       .port_ctx_o     (lin_port_ctx),
       .port_rdata_i   (lin_port_rdata),
-      .req_valid_o    (lin_valid_o),
+      .req_valid_o    (lin_read_valid),
       .req_payload_o  (lin_payload),
       .req_a_o        (lin_a),
       .req_b_o        (lin_b),
-      .busy_o         (lin_busy),
-      .busy_ctx_o     (lin_busy_ctx)
+      .busy_o         (lin_busy)
   );
 
   // LEGENDRE OPERAND
-  // The Legendre lane has no read port of its own. Its operand is read through the
-  // linear copy of the bank, or the multiply copy, in the first cycle that leaves one free.
-  // The context must not write the operand until leg_ready_o rises again, which the
-  // scheduler meets by retiring the LEGENDRE from its queue only then.
-  logic                    leg_wait_q;  // issued, operand not read yet
-  logic                    leg_fetch_q;  // operand arrives in this cycle
-  logic                    leg_fetch_mul_q;
-  logic       [BANK_W-1:0] leg_fetch_bank_q;
-  logic                    leg_out_valid_q;
-  leg_issue_t              leg_issue_q;
-  leg_req_t                leg_out_q;
-  logic                    leg_take;
-  logic                    leg_pending;
-  logic       [ CTX_W-1:0] leg_ctx;
-  logic       [ REG_W-1:0] leg_register;
-  logic       [BANK_W-1:0] leg_bank;
-  logic                    leg_read_lin;
-  logic                    leg_read_mul;
+  // The Legendre lane has no read port of its own. Its operand is read through the linear copy
+  // of the bank, or the multiply copy, in the first cycle that leaves one free, and arrives
+  // XPORT_RD_ADDR + 1 cycles later. The context must not write the operand until leg_ready_o
+  // rises again, which the scheduler meets by retiring the LEGENDRE from its queue only then.
+  typedef struct packed {
+    logic              valid;
+    logic              mul;  // read through the multiply copy
+    logic [BANK_W-1:0] bank;
+  } leg_fetch_t;
 
-  assign leg_ready_o = running_q && !leg_wait_q && !leg_fetch_q && !leg_out_valid_q;
+  localparam int unsigned LegFetchSteps = XPORT_RD_ADDR + 1;
+
+  logic                                   leg_wait_q;  // issued, operand not read yet
+  leg_fetch_t [LegFetchSteps-1:0]         leg_fetch_q;  // read on its way, words arrive at the last
+  logic                                   leg_fetching;
+  logic                                   leg_out_valid_q;
+  leg_issue_t                             leg_issue_q;
+  leg_req_t                               leg_out_q;
+  logic                                   leg_take;
+  logic                                   leg_pending;
+  logic       [              CTX_W-1:0]   leg_ctx;
+  logic       [              REG_W-1:0]   leg_register;
+  logic       [             BANK_W-1:0]   leg_bank;
+  logic                                   leg_read_lin;
+  logic                                   leg_read_mul;
+  leg_fetch_t                             leg_arrive;
+
+  always_comb begin
+    leg_fetching = 1'b0;
+    for (int unsigned k = 0; k < LegFetchSteps; k++) leg_fetching |= leg_fetch_q[k].valid;
+  end
+
+  assign leg_ready_o = running_q && !leg_wait_q && !leg_fetching && !leg_out_valid_q;
   assign leg_take = leg_issue_valid_i && leg_ready_o;
   assign leg_pending = leg_take || leg_wait_q;
   assign leg_ctx = leg_wait_q ? leg_issue_q.ctx : leg_issue_i.ctx;
@@ -189,31 +200,29 @@ module hbv_orf
   assign leg_read_lin = leg_pending && !lin_port_re[ORF_PORT_W'(leg_bank)];
   assign leg_read_mul = leg_pending && lin_port_re[ORF_PORT_W'(leg_bank)]
       && !mul_port_re[ORF_PORT_W'(leg_bank)];
+  assign leg_arrive = leg_fetch_q[LegFetchSteps-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       leg_wait_q      <= 1'b0;
-      leg_fetch_q     <= 1'b0;
+      leg_fetch_q     <= '0;
       leg_out_valid_q <= 1'b0;
     end else begin
-      leg_wait_q  <= leg_pending && !leg_read_lin && !leg_read_mul;
-      leg_fetch_q <= leg_read_lin || leg_read_mul;
-      if (leg_fetch_q) leg_out_valid_q <= 1'b1;
+      leg_wait_q <= leg_pending && !leg_read_lin && !leg_read_mul;
+      leg_fetch_q[0] <= '{valid: leg_read_lin || leg_read_mul, mul: leg_read_mul, bank: leg_bank};
+      for (int unsigned k = 1; k < LegFetchSteps; k++) leg_fetch_q[k] <= leg_fetch_q[k-1];
+      if (leg_arrive.valid) leg_out_valid_q <= 1'b1;
       else if (leg_ready_i) leg_out_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (leg_take) leg_issue_q <= leg_issue_i;
-    if (leg_read_lin || leg_read_mul) begin
-      leg_fetch_mul_q  <= leg_read_mul;
-      leg_fetch_bank_q <= leg_bank;
-    end
-    if (leg_fetch_q) begin
+    if (leg_arrive.valid) begin
       leg_out_q.ctx <= leg_issue_q.ctx;
       leg_out_q.gen <= leg_issue_q.gen;
-      leg_out_q.a   <= leg_fetch_mul_q ? mul_port_rdata[leg_fetch_bank_q]
-          : lin_port_rdata[leg_fetch_bank_q];
+      leg_out_q.a   <= leg_arrive.mul ? mul_port_rdata[leg_arrive.bank]
+          : lin_port_rdata[leg_arrive.bank];
     end
   end
 
@@ -221,29 +230,34 @@ module hbv_orf
   assign leg_req_o   = leg_out_q;
 
   // REGISTER BANKS
+  // Write data and addresses reach each bank through a register of its own, and read addresses
+  // through one register per macro copy, so that no register drives the macros of two banks.
+  // These copies are equivalent registers, and keep stops synthesis from merging them.
+  if (XPORT_WR != 1 || XPORT_RD_ADDR != 1) begin : g_xport_check
+    $error("the operand store's transport is one register on each path");
+  end
+
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     localparam logic [BANK_W-1:0] BankIndex = BANK_W'(bank);
 
     logic                 mul_write;
     logic                 lin_write;
-    logic                 we;
-    logic [BankAddrW-1:0] waddr;
-    fp_t                  wdata;
     logic                 leg_lin;
     logic                 leg_mul;
     logic [BankAddrW-1:0] leg_address;
     logic [BankAddrW-1:0] mul_raddr;
     logic [BankAddrW-1:0] lin_raddr;
 
+    (* keep *) logic                 we_q;
+    (* keep *) logic [BankAddrW-1:0] waddr_q;
+    (* keep *) fp_t                  wdata_q;
+    (* keep *) logic                 mul_re_q;
+    (* keep *) logic [BankAddrW-1:0] mul_raddr_q;
+    (* keep *) logic                 lin_re_q;
+    (* keep *) logic [BankAddrW-1:0] lin_raddr_q;
+
     assign mul_write = mul_wb_valid_i && mul_wb_i.wr && (mul_wb_i.dst[BANK_W-1:0] == BankIndex);
     assign lin_write = lin_wb_valid_i && lin_wb_i.wr && (lin_wb_i.dst[BANK_W-1:0] == BankIndex);
-    assign we = mul_write || lin_write;
-    assign waddr = mul_write ? bank_address(
-        mul_wb_i.ctx, mul_wb_i.dst[REG_W-1:BANK_W]
-    ) : bank_address(
-        lin_wb_i.ctx, lin_wb_i.dst[REG_W-1:BANK_W]
-    );
-    assign wdata = mul_write ? mul_wb_i.data : lin_wb_i.data;
 
     assign leg_lin = leg_read_lin && (leg_bank == BankIndex);
     assign leg_mul = leg_read_mul && (leg_bank == BankIndex);
@@ -255,6 +269,27 @@ module hbv_orf
         lin_port_ctx, lin_port_index[bank][REG_W-1:BANK_W]
     );
 
+    // TRANSPORT
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        we_q     <= 1'b0;
+        mul_re_q <= 1'b0;
+        lin_re_q <= 1'b0;
+      end else begin
+        we_q     <= mul_write || lin_write;
+        mul_re_q <= mul_port_re[bank] || leg_mul;
+        lin_re_q <= lin_port_re[bank] || leg_lin;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      waddr_q <= mul_write ? bank_address(mul_wb_i.ctx, mul_wb_i.dst[REG_W-1:BANK_W])
+          : bank_address(lin_wb_i.ctx, lin_wb_i.dst[REG_W-1:BANK_W]);
+      wdata_q <= mul_write ? mul_wb_i.data : lin_wb_i.data;
+      mul_raddr_q <= mul_raddr;
+      lin_raddr_q <= lin_raddr;
+    end
+
     // Both copies hold the same words. A read in the cycle of a write returns the new word.
     hbv_ram_1r1w #(
         .Width       (FP_W),
@@ -262,11 +297,11 @@ module hbv_orf
         .WriteThrough(1'b1)
     ) u_mul_copy (
         .clk_i  (clk_i),
-        .we_i   (we),
-        .waddr_i(waddr),
-        .wdata_i(wdata),
-        .re_i   (mul_port_re[bank] || leg_mul),
-        .raddr_i(mul_raddr),
+        .we_i   (we_q),
+        .waddr_i(waddr_q),
+        .wdata_i(wdata_q),
+        .re_i   (mul_re_q),
+        .raddr_i(mul_raddr_q),
         .rdata_o(mul_port_rdata[bank])
     );
 
@@ -276,11 +311,11 @@ module hbv_orf
         .WriteThrough(1'b1)
     ) u_lin_copy (
         .clk_i  (clk_i),
-        .we_i   (we),
-        .waddr_i(waddr),
-        .wdata_i(wdata),
-        .re_i   (lin_port_re[bank] || leg_lin),
-        .raddr_i(lin_raddr),
+        .we_i   (we_q),
+        .waddr_i(waddr_q),
+        .wdata_i(wdata_q),
+        .re_i   (lin_re_q),
+        .raddr_i(lin_raddr_q),
         .rdata_o(lin_port_rdata[bank])
     );
 
@@ -292,6 +327,19 @@ module hbv_orf
 
   // CONSTANT TABLE
   fp_t [1:0] const_rdata;
+  (* keep *) logic [1:0] const_re_q;  // one copy per read port
+  (* keep *) logic [1:0][CONST_W-1:0] const_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) const_re_q <= '0;
+    else const_re_q <= {lin_port_re[ORF_PORT_CONST], mul_port_re[ORF_PORT_CONST]};
+  end
+
+  always_ff @(posedge clk_i) begin
+    const_index_q <= {
+      lin_port_index[ORF_PORT_CONST][CONST_W-1:0], mul_port_index[ORF_PORT_CONST][CONST_W-1:0]
+    };
+  end
 
   hbv_orf_const #(
       .const_wr_t(const_wr_t),
@@ -301,10 +349,8 @@ module hbv_orf
       .rst_ni(rst_ni),
       .wr_valid_i(const_wr_valid_i),
       .wr_i(const_wr_i),
-      .re_i({lin_port_re[ORF_PORT_CONST], mul_port_re[ORF_PORT_CONST]}),
-      .index_i({
-        lin_port_index[ORF_PORT_CONST][CONST_W-1:0], mul_port_index[ORF_PORT_CONST][CONST_W-1:0]
-      }),
+      .re_i(const_re_q),
+      .index_i(const_index_q),
       .rdata_o(const_rdata)
   );
 
@@ -312,12 +358,43 @@ module hbv_orf
   assign lin_port_rdata[ORF_PORT_CONST] = const_rdata[1];
 
   // LOAD BUFFER
-  logic lb_take;
-  logic lb_side_sign;
-  logic lb_side_inf;
+  // A flush in the cycle of the issue clears the slot before the read reaches the load buffer,
+  // so the read is dropped in the transport register and the lane gets zero. The word would go
+  // only to the flushed context, but the load buffer's macro may be writing that slot again.
+  logic                 lb_take;
+  logic                 lb_side_sign;
+  logic                 lb_side_inf;
+  logic                 lb_flushed;
+  fp_t                  lb_rdata;
+  logic                 lb_re_q;
+  logic                 lb_take_q;
+  logic                 lb_dropped_q;
+  logic                 lb_zero_q;
+  logic [    CTX_W-1:0] lb_ctx_q;
+  logic [LB_SLOT_W-1:0] lb_slot_q;
 
   assign lb_take = lin_issue_valid_i && (lin_issue_i.op == LIN_LOAD)
       && (lin_issue_i.src_a.space == SPACE_LB);
+  assign lb_flushed = flush_valid_i && (flush_ctx_i == lin_port_ctx);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lb_re_q      <= 1'b0;
+      lb_take_q    <= 1'b0;
+      lb_dropped_q <= 1'b0;
+      lb_zero_q    <= 1'b0;
+    end else begin
+      lb_re_q      <= lin_port_re[ORF_PORT_LB] && !lb_flushed;
+      lb_take_q    <= lb_take && !lb_flushed;
+      lb_dropped_q <= lin_port_re[ORF_PORT_LB] && lb_flushed;
+      lb_zero_q    <= lb_dropped_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    lb_ctx_q  <= lin_port_ctx;
+    lb_slot_q <= lin_port_index[ORF_PORT_LB][LB_SLOT_W-1:0];
+  end
 
   hbv_orf_lb #(
       .Cfg    (Cfg),
@@ -331,16 +408,17 @@ module hbv_orf
       .ctx_gen_i     (ctx_gen_i),
       .flush_valid_i (flush_valid_i),
       .flush_ctx_i   (flush_ctx_i),
-      .re_i          (lin_port_re[ORF_PORT_LB]),
-      .take_i        (lb_take),
-      .rd_ctx_i      (lin_port_ctx),
-      .rd_slot_i     (lin_port_index[ORF_PORT_LB][LB_SLOT_W-1:0]),
-      .rdata_o       (lin_port_rdata[ORF_PORT_LB]),
+      .re_i          (lb_re_q),
+      .take_i        (lb_take_q),
+      .rd_ctx_i      (lb_ctx_q),
+      .rd_slot_i     (lb_slot_q),
+      .rdata_o       (lb_rdata),
       .rd_side_sign_o(lb_side_sign),
       .rd_side_inf_o (lb_side_inf),
       .valid_o       (lb_valid_o)
   );
 
+  assign lin_port_rdata[ORF_PORT_LB] = lb_zero_q ? '0 : lb_rdata;
   assign mul_port_rdata[ORF_PORT_LB] = '0;
 
   // PAIR STORE
@@ -372,49 +450,81 @@ module hbv_orf
   assign mul_port_rdata[ORF_PORT_PAIR] = '0;
 
   // LANE REQUESTS
-  logic lin_load_lb;
+  // The operand register between the read mux and the lanes is the transport of the read data.
+  if (XPORT_RD_DATA != 1) begin : g_xport_rd_data_check
+    $error("the read data transport is one register");
+  end
+
+  logic     lin_load_lb;
+  mul_req_t mul_req;
+  lin_req_t lin_req;
+  logic     mul_valid_q;
+  mul_req_t mul_req_q;
+  logic     lin_valid_q;
+  lin_req_t lin_req_q;
 
   assign lin_load_lb = (lin_payload.op == LIN_LOAD) && (lin_payload.src_a.space == SPACE_LB);
 
   always_comb begin
-    mul_req_o          = '0;
-    mul_req_o.ctx      = mul_payload.ctx;
-    mul_req_o.op       = mul_payload.op;
-    mul_req_o.wr       = mul_payload.wr;
-    mul_req_o.dst      = mul_payload.dst;
-    mul_req_o.cond     = mul_payload.cond;
-    mul_req_o.flag_dst = mul_payload.flag_dst;
-    mul_req_o.a        = mul_a;
-    mul_req_o.b        = mul_b;
+    mul_req          = '0;
+    mul_req.ctx      = mul_payload.ctx;
+    mul_req.op       = mul_payload.op;
+    mul_req.wr       = mul_payload.wr;
+    mul_req.dst      = mul_payload.dst;
+    mul_req.cond     = mul_payload.cond;
+    mul_req.flag_dst = mul_payload.flag_dst;
+    mul_req.a        = mul_a;
+    mul_req.b        = mul_b;
   end
 
   always_comb begin
-    lin_req_o           = '0;
-    lin_req_o.ctx       = lin_payload.ctx;
-    lin_req_o.gen       = lin_payload.gen;
-    lin_req_o.op        = lin_payload.op;
-    lin_req_o.dst       = lin_payload.dst;
-    lin_req_o.cond      = lin_payload.cond;
-    lin_req_o.flag_dst  = lin_payload.flag_dst;
-    lin_req_o.flag_and  = lin_payload.flag_and;
-    lin_req_o.sel       = lin_payload.sel;
-    lin_req_o.sel_b     = lin_payload.sel_b;
-    lin_req_o.truth     = lin_payload.truth;
-    lin_req_o.side_sign = lin_load_lb && lb_side_sign;
-    lin_req_o.side_inf  = lin_load_lb && lb_side_inf;
-    lin_req_o.a         = lin_a;
-    lin_req_o.b         = lin_b;
+    lin_req           = '0;
+    lin_req.ctx       = lin_payload.ctx;
+    lin_req.gen       = lin_payload.gen;
+    lin_req.op        = lin_payload.op;
+    lin_req.dst       = lin_payload.dst;
+    lin_req.cond      = lin_payload.cond;
+    lin_req.flag_dst  = lin_payload.flag_dst;
+    lin_req.flag_and  = lin_payload.flag_and;
+    lin_req.sel       = lin_payload.sel;
+    lin_req.sel_b     = lin_payload.sel_b;
+    lin_req.truth     = lin_payload.truth;
+    lin_req.side_sign = lin_load_lb && !lb_zero_q && lb_side_sign;
+    lin_req.side_inf  = lin_load_lb && !lb_zero_q && lb_side_inf;
+    lin_req.a         = lin_a;
+    lin_req.b         = lin_b;
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mul_valid_q <= 1'b0;
+      lin_valid_q <= 1'b0;
+    end else begin
+      mul_valid_q <= mul_read_valid;
+      lin_valid_q <= lin_read_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    mul_req_q <= mul_req;
+    lin_req_q <= lin_req;
+  end
+
+  assign mul_valid_o = mul_valid_q;
+  assign mul_req_o   = mul_req_q;
+  assign lin_valid_o = lin_valid_q;
+  assign lin_req_o   = lin_req_q;
 
   // IDLE CONTEXTS
   logic leg_active;
 
-  assign leg_active = leg_wait_q || leg_fetch_q || leg_out_valid_q;
+  assign leg_active = leg_wait_q || leg_fetching || leg_out_valid_q;
 
   always_comb begin
     for (int unsigned ctx = 0; ctx < MAX_CONTEXTS; ctx++) begin
-      idle_o[ctx] = !(mul_busy && (mul_busy_ctx == CTX_W'(ctx)))
-          && !(lin_busy && (lin_busy_ctx == CTX_W'(ctx)))
+      idle_o[ctx] = !mul_busy[ctx] && !lin_busy[ctx]
+          && !(mul_valid_q && (mul_req_q.ctx == CTX_W'(ctx)))
+          && !(lin_valid_q && (lin_req_q.ctx == CTX_W'(ctx)))
           && !(leg_active && (leg_issue_q.ctx == CTX_W'(ctx)));
     end
   end

@@ -49,45 +49,120 @@ module hbv_orf_pair
     $error("pair store depth needs a wider address");
   end
 
-  logic                              store_pair;
-  logic                              store_current;
-  logic            [PAIR_SLOT_W-1:0] store_slot;
-  logic            [     PAGE_W-1:0] store_page;
-  logic                              store_pool;
-  hbv_page_owner_t                   store_owner;
-  logic                              store_owned;
-  logic                              we;
+  // COLUMNS
+  // The store and the read address reach each column of macros through a register of its own,
+  // because one register for all of them would drive every macro of the store. The copies are
+  // equivalent registers, and keep stops synthesis from merging them. Each copy checks the
+  // page owner and the generation in the cycle it reaches its macros, against the tables of
+  // that cycle, so that a STORE of an ended job still in the register never lands in a page
+  // granted since.
+  localparam int unsigned ColumnW = 64;  // one register-file macro wide
+  localparam int unsigned Columns = FP_W / ColumnW;
+
+  typedef struct packed {
+    logic [CTX_W-1:0]        ctx;
+    logic [GEN_W-1:0]        gen;
+    logic [PAIR_SLOT_W-1:0]  slot;
+    logic [OPND_INDEX_W-1:0] index;
+  } column_store_t;
+
+  if (FP_W % ColumnW != 0) begin : g_column_check
+    $error("pair store columns must divide the word");
+  end
+  if (XPORT_WR != 1 || XPORT_RD_ADDR != 1) begin : g_xport_check
+    $error("the pair store's transport is one register on each path");
+  end
+
+  logic store_pair;
 
   assign store_pair = store_valid_i && (store_i.dst.space == SPACE_PAIR);
-  assign store_current = store_i.gen == ctx_gen_i[store_i.ctx*GEN_W+:GEN_W];
 
-  // POOL PAGE OWNERSHIP
-  // A pool STORE lands only in a page held by its own job. This catches a STORE still in
-  // flight after its job ended and the page went to another job.
-  assign store_slot = store_i.dst.index[PAIR_WORD_W+:PAIR_SLOT_W];
-  assign store_pool = 32'(store_slot) >= POOL_BASE;
-  assign store_page =
-      PAGE_W'(store_slot[PAIR_SLOT_W-1:3] - (PAIR_SLOT_W - 3)'(POOL_BASE / PAGE_PAIRS));
-  assign store_owner = page_owner_i[store_page];
-  assign store_owned = !store_pool || (store_owner.valid && store_owner.ctx == store_i.ctx
-      && store_owner.gen == store_i.gen);
+  for (genvar column = 0; column < Columns; column++) begin : g_column
+    (* keep *) logic                    store_q;
+    (* keep *) column_store_t           store_info_q;
+    (* keep *) logic [ColumnW-1:0]      store_data_q;
+    (* keep *) logic                    re_q;
+    (* keep *) logic [OPND_INDEX_W-1:0] rd_index_q;
 
-  assign we = store_pair && store_current && store_owned;
+    logic                  store_current;
+    logic                  store_pool;
+    logic [    PAGE_W-1:0] store_page;
+    hbv_page_owner_t       store_owner;
+    logic                  store_owned;
+    logic                  we;
 
-  // A LOAD in the cycle of a STORE to the same word returns the stored data.
-  hbv_ram_1r1w #(
-      .Width       (FP_W),
-      .Depth       (Depth),
-      .WriteThrough(1'b1)
-  ) u_data (
-      .clk_i  (clk_i),
-      .we_i   (we),
-      .waddr_i(address_of(store_i.dst.index)),
-      .wdata_i(store_i.data),
-      .re_i   (re_i),
-      .raddr_i(address_of(rd_index_i)),
-      .rdata_o(rdata_o)
-  );
+    // TRANSPORT
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        store_q <= 1'b0;
+        re_q    <= 1'b0;
+      end else begin
+        store_q <= store_pair;
+        re_q    <= re_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      store_info_q <= '{
+          ctx: store_i.ctx,
+          gen: store_i.gen,
+          slot: store_i.dst.index[PAIR_WORD_W+:PAIR_SLOT_W],
+          index: store_i.dst.index
+      };
+      store_data_q <= store_i.data[column*ColumnW+:ColumnW];
+      rd_index_q   <= rd_index_i;
+    end
+
+    // POOL PAGE OWNERSHIP
+    assign store_current = store_info_q.gen == ctx_gen_i[store_info_q.ctx*GEN_W+:GEN_W];
+    assign store_pool = 32'(store_info_q.slot) >= POOL_BASE;
+    assign store_page = PAGE_W'(store_info_q.slot[PAIR_SLOT_W-1:3]
+        - (PAIR_SLOT_W - 3)'(POOL_BASE / PAGE_PAIRS));
+    assign store_owner = page_owner_i[store_page];
+    assign store_owned = !store_pool || (store_owner.valid && store_owner.ctx == store_info_q.ctx
+        && store_owner.gen == store_info_q.gen);
+
+    assign we = store_q && store_current && store_owned;
+
+    // A LOAD in the cycle of a STORE to the same word returns the stored data.
+    hbv_ram_1r1w #(
+        .Width       (ColumnW),
+        .Depth       (Depth),
+        .WriteThrough(1'b1)
+    ) u_data (
+        .clk_i  (clk_i),
+        .we_i   (we),
+        .waddr_i(address_of(store_info_q.index)),
+        .wdata_i(store_data_q),
+        .re_i   (re_q),
+        .raddr_i(address_of(rd_index_q)),
+        .rdata_o(rdata_o[column*ColumnW+:ColumnW])
+    );
+
+    // ASSERTIONS
+`ifndef SYNTHESIS
+    logic store_held;
+
+    assign store_held = held_by(page_owner_i, store_info_q.slot, store_info_q.ctx, store_info_q.gen);
+
+    a_store_in_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        we |-> index_in_range(store_info_q.index));
+    a_store_own_private :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        we && (32'(store_info_q.slot) < PrivateSlots)
+        |-> store_info_q.slot[PAIR_SLOT_W-1:1] == (PAIR_SLOT_W - 1)'(store_info_q.ctx));
+    // No pool write reaches a macro for a page that its context and generation do not hold.
+    a_pool_write_owned :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        we && store_pool |-> store_held && store_current);
+    a_pool_owned_lands :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        store_q && store_pool && store_current && store_held |-> we);
+    a_read_in_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) re_q |-> index_in_range(rd_index_q));
+`endif
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -103,24 +178,6 @@ module hbv_orf_pair
     end
     return 1'b0;
   endfunction
-
-  logic store_held;
-
-  assign store_held = held_by(page_owner_i, store_slot, store_i.ctx, store_i.gen);
-
-  a_store_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) we |-> index_in_range(store_i.dst.index));
-  a_store_own_private :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      we && (32'(store_slot) < PrivateSlots) |-> store_slot[PAIR_SLOT_W-1:1] == (PAIR_SLOT_W - 1)'(store_i.ctx));
-  a_pool_drop_reason :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      store_pair && store_pool && !we |-> !store_current || !store_held);
-  a_pool_owned_lands :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      store_pair && store_pool && store_current && store_held |-> we);
-  a_read_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) re_i |-> index_in_range(rd_index_i));
 `endif
 
 endmodule

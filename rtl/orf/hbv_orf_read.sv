@@ -16,7 +16,7 @@ module hbv_orf_read
     input logic                  issue_use_a_i,
     input logic                  issue_use_b_i,
 
-    // read ports, address in this cycle and data in the next
+    // read ports, address in this cycle and data XPORT_RD_ADDR + 1 cycles later
     output logic [ORF_PORTS-1:0]                   port_re_o,
     output logic [ORF_PORTS-1:0][OPND_INDEX_W-1:0] port_index_o,
     output logic [    CTX_W-1:0]                   port_ctx_o,
@@ -28,9 +28,8 @@ module hbv_orf_read
     output fp_t      req_a_o,
     output fp_t      req_b_o,
 
-    // an operation between issue and lane
-    output logic             busy_o,
-    output logic [CTX_W-1:0] busy_ctx_o
+    // contexts with an operation between issue and lane request
+    output logic [MAX_CONTEXTS-1:0] busy_o
 );
 
   function automatic logic [ORF_PORT_W-1:0] port_of(hbv_opnd_t opnd);
@@ -112,15 +111,82 @@ module hbv_orf_read
       port_a_q  <= port_a;
     end
     if (slot_b_valid) port_b_q <= port_b;
-    if (second_read) hold_a_q <= rdata[port_a_q];
   end
 
-  assign req_valid_o   = (first_q && !conflict_q) || second_q;
-  assign req_payload_o = payload_q;
-  assign req_a_o       = second_q ? hold_a_q : rdata[port_a_q];
-  assign req_b_o       = rdata[port_b_q];
-  assign busy_o        = first_q || second_q;
-  assign busy_ctx_o    = ctx_q;
+  // READ DATA TIMING
+  // The read addresses pass the transport registers of the operand store, so what the data
+  // side needs is carried XPORT_RD_ADDR cycles further before the words arrive.
+  typedef struct packed {
+    logic                  single;  // one-cycle read, words arrive
+    logic                  hold;  // first read of a conflicting operation, source a arrives
+    logic                  second;  // second read, source b arrives
+    logic [CTX_W-1:0]      ctx;
+    logic [ORF_PORT_W-1:0] port_a;
+    logic [ORF_PORT_W-1:0] port_b;
+  } read_step_t;
+
+  read_step_t read_now;
+  read_step_t read_data;
+  payload_t   payload_data;
+
+  assign read_now = '{
+          single: first_q && !conflict_q,
+          hold: second_read,
+          second: second_q,
+          ctx: ctx_q,
+          port_a: port_a_q,
+          port_b: port_b_q
+      };
+
+  if (XPORT_RD_ADDR == 0) begin : g_no_transport
+    assign read_data    = read_now;
+    assign payload_data = payload_q;
+  end else begin : g_transport
+    read_step_t [XPORT_RD_ADDR-1:0] read_step_q;
+    payload_t   [XPORT_RD_ADDR-1:0] payload_step_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_step_q <= '0;
+      end else begin
+        read_step_q[0] <= read_now;
+        for (int unsigned k = 1; k < XPORT_RD_ADDR; k++) read_step_q[k] <= read_step_q[k-1];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      payload_step_q[0] <= payload_q;
+      for (int unsigned k = 1; k < XPORT_RD_ADDR; k++) payload_step_q[k] <= payload_step_q[k-1];
+    end
+
+    assign read_data    = read_step_q[XPORT_RD_ADDR-1];
+    assign payload_data = payload_step_q[XPORT_RD_ADDR-1];
+
+    always_comb begin
+      busy_o = '0;
+      for (int unsigned k = 0; k < XPORT_RD_ADDR; k++) begin
+        if (read_step_q[k].single || read_step_q[k].hold || read_step_q[k].second)
+          busy_o[read_step_q[k].ctx] = 1'b1;
+      end
+      if (first_q || second_q) busy_o[ctx_q] = 1'b1;
+    end
+  end
+
+  if (XPORT_RD_ADDR == 0) begin : g_busy_now
+    always_comb begin
+      busy_o = '0;
+      if (first_q || second_q) busy_o[ctx_q] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_data.hold) hold_a_q <= rdata[read_data.port_a];
+  end
+
+  assign req_valid_o   = read_data.single || read_data.second;
+  assign req_payload_o = payload_data;
+  assign req_a_o       = read_data.second ? hold_a_q : rdata[read_data.port_a];
+  assign req_b_o       = rdata[read_data.port_b];
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -105,9 +105,14 @@ package hbv_pkg;
   localparam fp_t HALF_P = 384'h0d0088f51cbff34d258dd3db21a5d66bb23ba5c279c2895fb39869507b587b120f55ffff58a9ffffdcff7fffffffd555;
 
   // LATENCIES
-  localparam int unsigned ORF_RD_LAT = 1;  // issue to operands at the lane input
+  localparam int unsigned XPORT_RD_ADDR = 1;  // issue to the read address at the macros
+  localparam int unsigned XPORT_RD_DATA = 1;  // operand mux to the lane input
+  localparam int unsigned ORF_RD_LAT = XPORT_RD_ADDR + 1 + XPORT_RD_DATA;  // issue to operands at the lane input
   localparam int unsigned MUL_LAT = 24;  // multiply lane input to write-back
   localparam int unsigned LIN_LAT = 4;  // linear lane input to write-back
+  localparam int unsigned XPORT_WR = 1;  // lane output to the macro write and the scheduler
+  localparam int unsigned MUL_WB_LAT = ORF_RD_LAT + MUL_LAT + XPORT_WR;  // issue to bank write
+  localparam int unsigned LIN_WB_LAT = ORF_RD_LAT + LIN_LAT + XPORT_WR;  // issue to bank or pair-store write
 
   // OPERAND STORE READ PORTS OF ONE LANE
   localparam int unsigned ORF_PORT_CONST = NUM_BANKS;  // banks take ports 0..NUM_BANKS-1

@@ -69,13 +69,14 @@ module hbv_sched
   localparam int unsigned CountW = $clog2(MOP_QUEUE_DEPTH + 1);
   localparam int unsigned AgeLimit = 8;
   localparam int unsigned HoldLimit = 16;  // linear head waits before it claims its banks
-  localparam int unsigned MulPendDepth = MUL_LAT + 2;
-  localparam int unsigned LinPendDepth = LIN_LAT + 2;
-  localparam int unsigned ResvBase = ORF_RD_LAT + LIN_LAT + 2;  // first linear write, from now
+  localparam int unsigned MulPendDepth = MUL_WB_LAT + 1;
+  localparam int unsigned LinPendDepth = LIN_WB_LAT + 1;
+  localparam int unsigned ResvBase = LIN_WB_LAT + 2;  // first linear write, from now
   localparam int unsigned ResvWindow = 4;
   localparam int unsigned LegCountW = 8;
-  // Write-backs this many cycles ahead count as landed for an operation granted next cycle.
-  localparam int unsigned BypassCycles = WriteThrough ? 3 : 2;
+  // Write-backs this many cycles ahead count as landed for an operation granted next cycle,
+  // whose read reaches the macros XPORT_RD_ADDR cycles after its issue.
+  localparam int unsigned BypassCycles = (WriteThrough ? 3 : 2) + XPORT_RD_ADDR;
   localparam int unsigned InflightW = 2;
 
   // Longest lane occupancy of one macro-operation (Fp2 multiply with two read conflicts).
@@ -403,7 +404,7 @@ module hbv_sched
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .insert_i      (mul_emit && (mul_issue_slot.wr || mul_issue_slot.flag_wr)),
-      .insert_index_i($clog2(MulPendDepth)'(MUL_LAT + 32'(mul_issue_slot.conflict))),
+      .insert_index_i($clog2(MulPendDepth)'(MUL_WB_LAT - 1 + 32'(mul_issue_slot.conflict))),
       .insert_entry_i(mul_pend_entry),
       .entries_o     (mul_pend)
   );
@@ -415,7 +416,7 @@ module hbv_sched
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .insert_i      (lin_emit && (lin_issue_slot.wr || lin_issue_slot.flag_wr || lin_issue_slot.op == 4'(LIN_STORE))),
-      .insert_index_i($clog2(LinPendDepth)'(LIN_LAT + 32'(lin_issue_slot.conflict))),
+      .insert_index_i($clog2(LinPendDepth)'(LIN_WB_LAT - 1 + 32'(lin_issue_slot.conflict))),
       .insert_entry_i(lin_pend_entry),
       .entries_o(lin_pend)
   );
@@ -588,6 +589,7 @@ module hbv_sched
     logic [3:0] hits;
     logic [NUM_REGS-1:0] landing;  // written back before the next read
     logic [NUM_REGS-1:0] landing_now;
+    logic [NUM_REGS-1:0] landing_leg;  // written back by the Legendre operand's read
 
     assign hits = {
       pair_mop_valid_i && pair_mop_i.ctx == CTX_W'(unsigned'(c)),
@@ -627,19 +629,30 @@ module hbv_sched
       end
     end
 
-    // A source may still be busy at the grant only if its write-back lands before the first
-    // read in the next cycle, and a destination only if its write-back lands in this cycle.
+    always_comb begin
+      landing_leg = '0;
+      for (int unsigned k = 0; k < XPORT_RD_ADDR + 32'(WriteThrough); k++) begin
+        if (mul_pend[k].wr && mul_pend[k].ctx == CTX_W'(unsigned'(c)))
+          landing_leg |= reg_onehot(mul_pend[k].dst);
+        if (lin_pend[k].wr && lin_pend[k].ctx == CTX_W'(unsigned'(c)))
+          landing_leg |= reg_onehot(lin_pend[k].dst);
+      end
+    end
+
+    // A source may still be busy at the grant only if its write-back lands by the first read
+    // at the macros, and a destination only if its write-back lands in this cycle.
     a_operands_free :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         grant_mul[c] || grant_lin[c] |->
             ((mop_src_mask(
         head[c]
     ) & busy_q[c] & ~landing) | (head_dst_mask[c] & busy_q[c] & ~landing_now)) == '0);
-    // The operand store reads a Legendre operand in the cycle it takes the issue or later.
+    // A Legendre operand's read reaches the macros XPORT_RD_ADDR cycles after the operand
+    // store takes the issue, or later.
     a_leg_source_free :
     assert property (@(posedge clk_i) disable iff (!rst_ni) leg_sent[c] |-> (reg_mask(
         head[c].src_a, 1'b1, 1'b0
-    ) & busy_q[c] & ~(WriteThrough ? landing_now : '0)) == '0);
+    ) & busy_q[c] & ~landing_leg) == '0);
     a_mul_wb_busy :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         mul_wb_valid_i && mul_wb_i.wr && mul_wb_i.ctx == CTX_W'(unsigned'(c)) |->

@@ -211,6 +211,10 @@ module hbv_top
   hbv_wb_t                             lin_wb;
   logic                                store_valid;
   hbv_store_t                          store;
+  logic                                sched_mul_wb_valid_q;
+  hbv_wb_t                             sched_mul_wb_q;
+  logic                                sched_lin_wb_valid_q;
+  hbv_wb_t                             sched_lin_wb_q;
   logic                                leg_rsp_valid;
   hbv_leg_rsp_t                        leg_rsp;
   logic          [    LB_PRODUCERS-1:0] lb_wr_valid;
@@ -630,6 +634,30 @@ module hbv_top
     assign page_owner       = '0;
   end
 
+  // WRITE-BACK TRANSPORT TO THE SCHEDULER
+  // The scheduler sees a write-back in the cycle it reaches the banks, through the same number
+  // of registers as the banks' write copies in the operand store.
+  if (XPORT_WR != 1) begin : g_xport_wr_check
+    $error("the write-back transport to the scheduler is one register");
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_mul_wb_valid_q <= 1'b0;
+      sched_lin_wb_valid_q <= 1'b0;
+    end else begin
+      sched_mul_wb_valid_q <= mul_wb_valid;
+      sched_lin_wb_valid_q <= lin_wb_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sched_mul_wb_q      <= mul_wb;
+    sched_mul_wb_q.data <= '0;
+    sched_lin_wb_q      <= lin_wb;
+    sched_lin_wb_q.data <= '0;
+  end
+
   // SCHEDULER
   hbv_sched #(
       .Cfg(Cfg)
@@ -652,10 +680,10 @@ module hbv_top
       .leg_issue_valid_o(leg_issue_valid),
       .leg_ready_i      (leg_issue_ready),
       .leg_issue_o      (leg_issue),
-      .mul_wb_valid_i   (mul_wb_valid),
-      .mul_wb_i         (mul_wb),
-      .lin_wb_valid_i   (lin_wb_valid),
-      .lin_wb_i         (lin_wb),
+      .mul_wb_valid_i   (sched_mul_wb_valid_q),
+      .mul_wb_i         (sched_mul_wb_q),
+      .lin_wb_valid_i   (sched_lin_wb_valid_q),
+      .lin_wb_i         (sched_lin_wb_q),
       .leg_rsp_valid_i  (leg_rsp_valid),
       .leg_rsp_i        (leg_rsp),
       .lb_valid_i       (lb_valid),

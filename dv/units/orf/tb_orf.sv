@@ -141,6 +141,7 @@ module tb_orf;
   hbv_leg_issue_t leg_offer;
   hbv_leg_req_t leg_expect;
   logic [REG_W-1:0] leg_register;
+  longint unsigned leg_read_cycle;  // the operand's read reaches the banks from this cycle on
   int unsigned leg_count;
 
   // Contexts with an operation between issue and lane, per cycle, for the idle check.
@@ -224,7 +225,8 @@ module tb_orf;
   // A live load-buffer slot of the context, or -1.
   function automatic int live_slot(int ctx);
     int choices[$];
-    for (int slot = 0; slot < LB_SLOTS; slot++) if (lb_live(ctx, slot)) choices.push_back(slot);
+    for (int slot = 0; slot < LB_SLOTS; slot++)
+      if (lb_live(ctx, slot) && !lb_taking(ctx, slot)) choices.push_back(slot);
     if (choices.size() == 0) return -1;
     return choices[$urandom_range(0, choices.size()-1)];
   endfunction
@@ -294,17 +296,77 @@ module tb_orf;
     return issue;
   endfunction
 
+  // TRANSPORT
+  // Reads reach the arrays XPORT_RD_ADDR cycles after the issue, and writes XPORT_WR cycles
+  // after the lane's output, so the model takes those inputs from that many cycles ago. A
+  // load-buffer read whose context is flushed in the cycle of the issue is dropped on the way.
+  typedef struct {
+    logic           mul_valid;
+    hbv_mul_issue_t mul;
+    logic           lin_valid;
+    hbv_lin_issue_t lin;
+    logic           lin_flushed;
+  } read_rec_t;
+
+  typedef struct {
+    logic       mul_valid;
+    hbv_wb_t    mul;
+    logic       lin_valid;
+    hbv_wb_t    lin;
+    logic       store_valid;
+    hbv_store_t store;
+  } write_rec_t;
+
+  read_rec_t  read_line [$];
+  write_rec_t write_line[$];
+  read_rec_t  rd;
+  write_rec_t wr;
+
+  task automatic advance_lines();
+    read_line.push_back('{
+        mul_issue_valid,
+        mul_issue,
+        lin_issue_valid,
+        lin_issue,
+        flush_valid && flush_ctx == lin_issue.ctx
+    });
+    write_line.push_back('{mul_wb_valid, mul_wb, lin_wb_valid, lin_wb, store_valid, store});
+    rd = '{default: '0};
+    wr = '{default: '0};
+    if (read_line.size() > XPORT_RD_ADDR) rd = read_line.pop_front();
+    if (write_line.size() > XPORT_WR) wr = write_line.pop_front();
+  endtask
+
+  // A LOAD whose read is still on its way has taken its slot.
+  function automatic bit lb_taking(int ctx, int slot);
+    foreach (read_line[k]) begin
+      if (read_line[k].lin_valid && read_line[k].lin.op == LIN_LOAD
+          && read_line[k].lin.src_a.space == SPACE_LB && int'(read_line[k].lin.ctx) == ctx
+          && int'(read_line[k].lin.src_a.index[LB_SLOT_W-1:0]) == slot)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit lines_busy();
+    foreach (read_line[k]) if (read_line[k].mul_valid || read_line[k].lin_valid) return 1'b1;
+    foreach (write_line[k])
+      if (write_line[k].mul_valid || write_line[k].lin_valid || write_line[k].store_valid)
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
   // RESULTS OF ONE CYCLE
   // Register and pair writes of a cycle are applied before its reads, because a read
   // returns the word written in the same cycle.
   task automatic apply_writes();
-    if (mul_wb_valid && mul_wb.wr) reg_model[mul_wb.ctx][mul_wb.dst] = mul_wb.data;
-    if (lin_wb_valid && lin_wb.wr) reg_model[lin_wb.ctx][lin_wb.dst] = lin_wb.data;
-    if (store_valid && store.dst.space == SPACE_PAIR && store.gen == gen_model[store.ctx]) begin
-      if (store_owned(store)) begin
-        pair_model[store.dst.index[PAIR_WORD_W+:PAIR_SLOT_W]][store.dst.index[PAIR_WORD_W-1:0]]
-            = store.data;
-        if (int'(store.dst.index[PAIR_WORD_W+:PAIR_SLOT_W]) >= PrivateSlots) pool_stores++;
+    if (wr.mul_valid && wr.mul.wr) reg_model[wr.mul.ctx][wr.mul.dst] = wr.mul.data;
+    if (wr.lin_valid && wr.lin.wr) reg_model[wr.lin.ctx][wr.lin.dst] = wr.lin.data;
+    if (wr.store_valid && wr.store.dst.space == SPACE_PAIR && wr.store.gen == gen_model[wr.store.ctx]) begin
+      if (store_owned(wr.store)) begin
+        pair_model[wr.store.dst.index[PAIR_WORD_W+:PAIR_SLOT_W]][wr.store.dst.index[PAIR_WORD_W-1:0]]
+            = wr.store.data;
+        if (int'(wr.store.dst.index[PAIR_WORD_W+:PAIR_SLOT_W]) >= PrivateSlots) pool_stores++;
       end else owner_drops++;
     end
   endtask
@@ -324,29 +386,29 @@ module tb_orf;
       mul_expect.push_back(mul_pending);
       mul_second = 1'b0;
     end
-    if (mul_issue_valid) begin
+    if (rd.mul_valid) begin
       mul_expect_t entry;
-      use_a              = hbv_mul_uses_ab(mul_issue.op);
+      use_a              = hbv_mul_uses_ab(rd.mul.op);
       use_b              = use_a;
-      conflict           = use_a && hbv_src_conflict(mul_issue.src_a, mul_issue.src_b);
+      conflict           = use_a && hbv_src_conflict(rd.mul.src_a, rd.mul.src_b);
       entry.req          = '0;
-      entry.req.ctx      = mul_issue.ctx;
-      entry.req.op       = mul_issue.op;
-      entry.req.wr       = mul_issue.wr;
-      entry.req.dst      = mul_issue.dst;
-      entry.req.cond     = mul_issue.cond;
-      entry.req.flag_dst = mul_issue.flag_dst;
+      entry.req.ctx      = rd.mul.ctx;
+      entry.req.op       = rd.mul.op;
+      entry.req.wr       = rd.mul.wr;
+      entry.req.dst      = rd.mul.dst;
+      entry.req.cond     = rd.mul.cond;
+      entry.req.flag_dst = rd.mul.flag_dst;
       entry.use_a        = use_a;
       entry.use_b        = use_b;
-      if (use_a) entry.req.a = read_value(mul_issue.ctx, mul_issue.src_a);
-      if (use_b && !conflict) entry.req.b = read_value(mul_issue.ctx, mul_issue.src_b);
-      entry.cycle = cycle + (conflict ? 2 : 1);
-      mark_busy(mul_issue.ctx, cycle + 1, entry.cycle);
+      if (use_a) entry.req.a = read_value(rd.mul.ctx, rd.mul.src_a);
+      if (use_b && !conflict) entry.req.b = read_value(rd.mul.ctx, rd.mul.src_b);
+      entry.cycle = cycle + 1 + XPORT_RD_DATA + longint'(conflict);
+      mark_busy(rd.mul.ctx, cycle - XPORT_RD_ADDR + 1, entry.cycle);
       if (conflict) begin
         mul_conflicts++;
         mul_second    = 1'b1;
         mul_pending   = entry;
-        mul_pending_b = mul_issue.src_b;
+        mul_pending_b = rd.mul.src_b;
       end else mul_expect.push_back(entry);
     end
 
@@ -356,43 +418,51 @@ module tb_orf;
       lin_expect.push_back(lin_pending);
       lin_second = 1'b0;
     end
-    if (lin_issue_valid) begin
+    if (rd.lin_valid) begin
       lin_expect_t entry;
       bit load_lb;
-      use_a              = lin_issue.op != LIN_FLAG;
-      use_b              = hbv_lin_uses_b(lin_issue.op);
-      conflict           = use_a && use_b && hbv_src_conflict(lin_issue.src_a, lin_issue.src_b);
-      load_lb            = lin_issue.op == LIN_LOAD && lin_issue.src_a.space == SPACE_LB;
+      use_a              = rd.lin.op != LIN_FLAG;
+      use_b              = hbv_lin_uses_b(rd.lin.op);
+      conflict           = use_a && use_b && hbv_src_conflict(rd.lin.src_a, rd.lin.src_b);
+      load_lb            = rd.lin.op == LIN_LOAD && rd.lin.src_a.space == SPACE_LB;
       entry.req          = '0;
-      entry.req.ctx      = lin_issue.ctx;
-      entry.req.gen      = lin_issue.gen;
-      entry.req.op       = lin_issue.op;
-      entry.req.dst      = lin_issue.dst;
-      entry.req.cond     = lin_issue.cond;
-      entry.req.flag_dst = lin_issue.flag_dst;
-      entry.req.flag_and = lin_issue.flag_and;
-      entry.req.sel      = lin_issue.sel;
-      entry.req.sel_b    = lin_issue.sel_b;
-      entry.req.truth    = lin_issue.truth;
+      entry.req.ctx      = rd.lin.ctx;
+      entry.req.gen      = rd.lin.gen;
+      entry.req.op       = rd.lin.op;
+      entry.req.dst      = rd.lin.dst;
+      entry.req.cond     = rd.lin.cond;
+      entry.req.flag_dst = rd.lin.flag_dst;
+      entry.req.flag_and = rd.lin.flag_and;
+      entry.req.sel      = rd.lin.sel;
+      entry.req.sel_b    = rd.lin.sel_b;
+      entry.req.truth    = rd.lin.truth;
       if (load_lb) begin
-        entry.req.side_sign = lb_side[lin_issue.ctx][lin_issue.src_a.index[LB_SLOT_W-1:0]][1];
-        entry.req.side_inf  = lb_side[lin_issue.ctx][lin_issue.src_a.index[LB_SLOT_W-1:0]][0];
+        entry.req.side_sign = lb_side[rd.lin.ctx][rd.lin.src_a.index[LB_SLOT_W-1:0]][1];
+        entry.req.side_inf  = lb_side[rd.lin.ctx][rd.lin.src_a.index[LB_SLOT_W-1:0]][0];
       end
       entry.use_a = use_a;
       entry.use_b = use_b;
-      if (use_a) entry.req.a = read_value(lin_issue.ctx, lin_issue.src_a);
-      if (use_b && !conflict) entry.req.b = read_value(lin_issue.ctx, lin_issue.src_b);
-      entry.cycle = cycle + (conflict ? 2 : 1);
-      mark_busy(lin_issue.ctx, cycle + 1, entry.cycle);
+      if (use_a) entry.req.a = read_value(rd.lin.ctx, rd.lin.src_a);
+      if (load_lb && rd.lin_flushed) begin
+        entry.req.a = '0;
+        entry.req.side_sign = 1'b0;
+        entry.req.side_inf = 1'b0;
+      end
+      if (use_b && !conflict) entry.req.b = read_value(rd.lin.ctx, rd.lin.src_b);
+      entry.cycle = cycle + 1 + XPORT_RD_DATA + longint'(conflict);
+      mark_busy(rd.lin.ctx, cycle - XPORT_RD_ADDR + 1, entry.cycle);
       if (conflict) begin
         lin_conflicts++;
         lin_second    = 1'b1;
         lin_pending   = entry;
-        lin_pending_b = lin_issue.src_b;
+        lin_pending_b = rd.lin.src_b;
       end else lin_expect.push_back(entry);
     end
 
-    // Legendre lane: the operand stays unwritten until the request is seen
+    // Legendre lane: the operand stays unwritten until the request is seen, but a write-back
+    // driven in the cycle of the issue still lands before the read reaches the banks.
+    if (leg_in_flight && cycle == leg_read_cycle)
+      leg_expect.a = reg_model[leg_expect.ctx][leg_register];
     if (leg_issue_valid && leg_ready) begin
       leg_presenting = 1'b0;
       leg_in_flight = 1'b1;
@@ -400,6 +470,7 @@ module tb_orf;
       leg_expect.gen = leg_issue.gen;
       leg_expect.a = reg_model[leg_issue.ctx][leg_issue.src_a.index[REG_W-1:0]];
       leg_register = leg_issue.src_a.index[REG_W-1:0];
+      leg_read_cycle = cycle + XPORT_RD_ADDR;
       reg_locked[leg_issue.ctx][leg_register] = 1'b1;
     end
   endtask
@@ -529,9 +600,8 @@ module tb_orf;
 
   // END OF CYCLE
   task automatic update_after_cycle();
-    if (lin_issue_valid && lin_issue.op == LIN_LOAD && lin_issue.src_a.space == SPACE_LB) begin
-      lb_set[lin_issue.ctx][lin_issue.src_a.index[LB_SLOT_W-1:0]] = 1'b0;
-    end
+    if (rd.lin_valid && rd.lin.op == LIN_LOAD && rd.lin.src_a.space == SPACE_LB && !rd.lin_flushed)
+      lb_set[rd.lin.ctx][rd.lin.src_a.index[LB_SLOT_W-1:0]] = 1'b0;
     if (flush_valid) begin
       for (int slot = 0; slot < LB_SLOTS; slot++) lb_set[flush_ctx][slot] = 1'b0;
     end
@@ -544,6 +614,7 @@ module tb_orf;
 
   always @(negedge clk) begin
     if (engine_on) begin
+      advance_lines();
       apply_writes();
       model_reads();
       check_outputs();
@@ -808,15 +879,28 @@ module tb_orf;
     step();
     load_pair_word(other, index);
     `TB_CHECK(pair_model[slot][PW_QX] == value, "pool STORE of the new owner lands")
+
+    // The page changes hands while a STORE of its holder is in the transport register.
+    kept = value;
+    store_word(other, index, random_fp(), 1'b0);
+    step();
+    set_owner(page, 1'b1, ctx, gen_model[ctx]);
+    step();
+    load_pair_word(ctx, index);
+    `TB_CHECK(pair_model[slot][PW_QX] == kept, "pool STORE on its way to a page granted since is dropped")
   endtask
 
   // Fill, LOAD, flush, new generation and stale writes of the load buffer.
   task automatic load_buffer_cases();
+    int loaded_ctx;  // context of a LOAD whose read is on its way
+    loaded_ctx = -1;
     producers[LB_PRODUCER_PARSE].stale_percent = 20;
     producers[LB_PRODUCER_XMD].stale_percent   = 20;
     for (int round = 0; round < 400; round++) begin
       int ctx;
       int slot;
+      int loaded;
+      loaded = -1;
       for (int producer = 0; producer < LB_PRODUCERS; producer++) begin
         if (!producers[producer].active)
           start_producer(producer, $urandom_range(0, NumContexts - 1));
@@ -826,12 +910,20 @@ module tb_orf;
       if (slot >= 0 && $urandom_range(0, 1) == 0) begin
         lin_issue_valid = 1'b1;
         lin_issue = lin_slot(ctx, LIN_LOAD, make_opnd(SPACE_LB, slot), make_opnd(SPACE_REG, 0));
+        loaded = ctx;
+        // A flush in the cycle of the LOAD drops its read on the way, and the lane gets zero.
+        if (round % 11 == 0) begin
+          flush_valid = 1'b1;
+          flush_ctx   = CTX_W'(ctx);
+        end
       end else if (round % 37 == 0) begin
         flush_valid = 1'b1;
         flush_ctx   = CTX_W'(ctx);
-      end else if (round % 53 == 0) begin
+      end else if (round % 53 == 0 && ctx != loaded_ctx) begin
+        // A context gets a new generation only once its reads have ended.
         set_gen(ctx, gen_model[ctx] + 1'b1);
       end
+      loaded_ctx = loaded;
       step();
     end
     producers[LB_PRODUCER_PARSE].stale_percent = 5;
@@ -890,6 +982,8 @@ module tb_orf;
     mul_expect.delete();
     lin_expect.delete();
     busy_at.delete();
+    read_line.delete();
+    write_line.delete();
     mul_second = 1'b0;
     lin_second = 1'b0;
     if (leg_presenting || leg_in_flight)
@@ -915,14 +1009,18 @@ module tb_orf;
     bit mul_blocked;
     bit lin_blocked;
     bit lb_read_next;
-    mul_blocked  = 1'b0;
-    lin_blocked  = 1'b0;
-    lb_read_next = 1'b0;
+    bit lb_read_now_q;  // read of the previous cycle, on its way to the load buffer
+    bit lb_read_prev;
+    mul_blocked   = 1'b0;
+    lin_blocked   = 1'b0;
+    lb_read_next  = 1'b0;
+    lb_read_now_q = 1'b0;
     for (int n = 0; n < cycles; n++) begin
       bit banks_written[NUM_BANKS];
       int ctx;
       bit lb_read_now;
 
+      lb_read_prev = lb_read_now_q;
       lb_read_now  = lb_read_next;
       lb_read_next = 1'b0;
       for (int producer = 0; producer < LB_PRODUCERS; producer++) begin
@@ -1012,7 +1110,7 @@ module tb_orf;
       end
 
       // Flushes and new generations stay clear of a load-buffer read in flight.
-      if (!lb_read_now && !lb_read_next && $urandom_range(0, 99) == 0) begin
+      if (!lb_read_prev && !lb_read_now && !lb_read_next && $urandom_range(0, 99) == 0) begin
         ctx = $urandom_range(0, NumContexts - 1);
         if ($urandom_range(0, 1) == 0) begin
           flush_valid = 1'b1;
@@ -1021,6 +1119,7 @@ module tb_orf;
       end
 
       leg_lane_ready = $urandom_range(0, 2) != 0;
+      lb_read_now_q = lb_read_now;
       step();
       if (n == reset_at) begin
         reset_mid_traffic();
@@ -1030,7 +1129,8 @@ module tb_orf;
       end
     end
     leg_lane_ready = 1'b1;
-    while (leg_presenting || leg_in_flight || mul_expect.size() != 0 || lin_expect.size() != 0) begin
+    while (leg_presenting || leg_in_flight || mul_expect.size() != 0 || lin_expect.size() != 0
+        || lines_busy()) begin
       if (leg_presenting) begin
         leg_issue_valid = 1'b1;
         leg_issue = leg_offer;

@@ -10,6 +10,9 @@ module tb_sched;
   localparam bit WriteThrough = 1'b1;
 `endif
   localparam int unsigned MaxErrors = 20;
+  localparam int unsigned ReadToLane = 1 + XPORT_RD_DATA;  // macro read to lane input
+  // Product-to-dependent limit, raised by the transport registers on that path.
+  localparam int unsigned TurnLimit = 28 + XPORT_RD_DATA + XPORT_WR;
   localparam int unsigned PairIndexSpace = 4096;
 
   // CLOCK AND RESET
@@ -610,6 +613,8 @@ module tb_sched;
       SPACE_PAIR: return pair_mem[c][o.index];
       SPACE_LB: begin
         s = o.index[3:0];
+        // A flush in the cycle of the issue drops the read on its way, and the lane gets zero.
+        if (draining[c] && flush_cycle[c] >= cycle - XPORT_RD_ADDR) return '0;
         check(lb_full[c][s], $sformatf("LOAD of empty load-buffer slot %0d ctx %0d", s, c));
         sign = lb_sign(c, s, lb_loads[c][s]);
         infinity = lb_inf(c, s, lb_loads[c][s]);
@@ -660,7 +665,7 @@ module tb_sched;
       ev.wb.data = FP_W'(r);
       ev.wb.flag_wr = (s.cond != COND_NONE);
       ev.wb.flag_value = f_cond(hbv_cond_e'(s.cond), r, s.a, s.b, 0, 0);
-      schedule(0, input_cycle + MUL_LAT, ev);
+      schedule(0, input_cycle + MUL_LAT + XPORT_WR, ev);
     end else begin
       r = f_lin(hbv_lin_op_e'(s.op), s.a, s.b, s.sel);
       f = f_cond(hbv_cond_e'(s.cond), r, s.a, s.b, s.sign, s.infinity);
@@ -683,7 +688,7 @@ module tb_sched;
         ev.wb.wr = (hbv_lin_op_e'(s.op) != LIN_FLAG);
       end
       ev.valid = ev.wb.wr || ev.wb.flag_wr;
-      if (ev.valid || ev.store) schedule(1, input_cycle + LIN_LAT, ev);
+      if (ev.valid || ev.store) schedule(1, input_cycle + LIN_LAT + XPORT_WR, ev);
     end
   endtask
 
@@ -697,88 +702,113 @@ module tb_sched;
   longint push_cycle_add = -1;
   longint issue_cycle_add = -1;
 
+  // The operand store reads XPORT_RD_ADDR cycles after the issue, so the model reads the issues
+  // of that many cycles ago.
+  typedef struct {
+    logic           mul_valid;
+    hbv_mul_issue_t mul;
+    logic           lin_valid;
+    hbv_lin_issue_t lin;
+  } issue_rec_t;
+  issue_rec_t issue_line[$];
+
   task automatic read_issues();
+    issue_rec_t     seen;
+    logic           mul_read_valid;
+    hbv_mul_issue_t mul_read;
+    logic           lin_read_valid;
+    hbv_lin_issue_t lin_read;
+    longint         issued;
     slot_rec_t s;
     logic      sign;
     logic      infinity;
     logic      conflict;
     int        c;
 
+    issue_line.push_back('{mul_issue_valid, mul_issue, lin_issue_valid, lin_issue});
+    seen = '{default: '0};
+    if (issue_line.size() > XPORT_RD_ADDR) seen = issue_line.pop_front();
+    mul_read_valid = seen.mul_valid;
+    mul_read = seen.mul;
+    lin_read_valid = seen.lin_valid;
+    lin_read = seen.lin;
+    issued = cycle - XPORT_RD_ADDR;
+
     if (mul_late_valid) begin
       mul_late.b = model_read(mul_late.ctx, mul_late.src_b, sign, infinity);
-      lane_compute(mul_late, cycle + 1);
+      lane_compute(mul_late, cycle + ReadToLane);
       mul_late_valid = 0;
     end
     if (lin_late_valid) begin
       lin_late.b = model_read(lin_late.ctx, lin_late.src_b, sign, infinity);
-      lane_compute(lin_late, cycle + 1);
+      lane_compute(lin_late, cycle + ReadToLane);
       lin_late_valid = 0;
     end
 
-    if (mul_issue_valid) begin
-      c = mul_issue.ctx;
+    if (mul_read_valid) begin
+      c = mul_read.ctx;
       mul_issues++;
       if (first_done < 0) window_issues++;
       check(last_conflict_mul != cycle - 1, "multiply slot issued in the cycle after a conflict");
-      check(!draining[c] || cycle <= flush_cycle[c] + 6, "multiply issue long after a flush");
-      if (mul_issue.op inside {MUL_AB, MUL_SD, MUL_DBL, MUL_FP2_LO})
-        first_issue[c].push_back(cycle);
+      check(!draining[c] || issued <= flush_cycle[c] + 6, "multiply issue long after a flush");
+      if (mul_read.op inside {MUL_AB, MUL_SD, MUL_DBL, MUL_FP2_LO})
+        first_issue[c].push_back(issued);
       s = '{default: '0};
       s.ctx = c;
-      s.op = 4'(mul_issue.op);
-      s.wr = mul_issue.wr;
-      s.dst = mul_issue.dst;
-      s.cond = mul_issue.cond;
-      s.flag_dst = mul_issue.flag_dst;
-      conflict = (mul_issue.op != MUL_FP2_CROSS) &&
-          issue_conflict(mul_issue.src_a, mul_issue.src_b, 1, 1);
-      if (mul_issue.op != MUL_FP2_CROSS) s.a = model_read(c, mul_issue.src_a, sign, infinity);
+      s.op = 4'(mul_read.op);
+      s.wr = mul_read.wr;
+      s.dst = mul_read.dst;
+      s.cond = mul_read.cond;
+      s.flag_dst = mul_read.flag_dst;
+      conflict = (mul_read.op != MUL_FP2_CROSS) &&
+          issue_conflict(mul_read.src_a, mul_read.src_b, 1, 1);
+      if (mul_read.op != MUL_FP2_CROSS) s.a = model_read(c, mul_read.src_a, sign, infinity);
       if (conflict) begin
         last_conflict_mul = cycle;
-        s.src_b = mul_issue.src_b;
+        s.src_b = mul_read.src_b;
         mul_late = s;
         mul_late_valid = 1;
       end else begin
-        if (mul_issue.op != MUL_FP2_CROSS) s.b = model_read(c, mul_issue.src_b, sign, infinity);
-        lane_compute(s, cycle + 1);
+        if (mul_read.op != MUL_FP2_CROSS) s.b = model_read(c, mul_read.src_b, sign, infinity);
+        lane_compute(s, cycle + ReadToLane);
       end
     end
 
-    if (lin_issue_valid) begin
+    if (lin_read_valid) begin
       logic use_b;
       hbv_lin_op_e op;
-      c  = lin_issue.ctx;
-      op = lin_issue.op;
+      c  = lin_read.ctx;
+      op = lin_read.op;
       check(last_conflict_lin != cycle - 1, "linear slot issued in the cycle after a conflict");
-      check(!draining[c] || cycle <= flush_cycle[c] + 6, "linear issue long after a flush");
-      if (mode == "hold" && c == 0 && issue_cycle_add < 0) issue_cycle_add = cycle;
+      check(!draining[c] || issued <= flush_cycle[c] + 6, "linear issue long after a flush");
+      if (mode == "hold" && c == 0 && issue_cycle_add < 0) issue_cycle_add = issued;
       s = '{default: '0};
       s.lin = 1;
       s.ctx = c;
       s.op = 4'(op);
-      s.dst = lin_issue.dst.index[5:0];
-      s.dst_opnd = lin_issue.dst;
-      s.cond = lin_issue.cond;
-      s.flag_dst = lin_issue.flag_dst;
-      s.flag_and = lin_issue.flag_and;
-      s.sel = lin_issue.sel;
-      s.sel_b = lin_issue.sel_b;
-      s.truth = lin_issue.truth;
+      s.dst = lin_read.dst.index[5:0];
+      s.dst_opnd = lin_read.dst;
+      s.cond = lin_read.cond;
+      s.flag_dst = lin_read.flag_dst;
+      s.flag_and = lin_read.flag_and;
+      s.sel = lin_read.sel;
+      s.sel_b = lin_read.sel_b;
+      s.truth = lin_read.truth;
       use_b = op inside {LIN_ADD, LIN_SUB, LIN_SEL};
-      conflict = op != LIN_FLAG && issue_conflict(lin_issue.src_a, lin_issue.src_b, 1, use_b);
+      conflict = op != LIN_FLAG && issue_conflict(lin_read.src_a, lin_read.src_b, 1, use_b);
       sign = 0;
       infinity = 0;
-      if (op != LIN_FLAG) s.a = model_read(c, lin_issue.src_a, sign, infinity);
+      if (op != LIN_FLAG) s.a = model_read(c, lin_read.src_a, sign, infinity);
       s.sign = sign;
       s.infinity = infinity;
       if (conflict) begin
         last_conflict_lin = cycle;
-        s.src_b = lin_issue.src_b;
+        s.src_b = lin_read.src_b;
         lin_late = s;
         lin_late_valid = 1;
       end else begin
-        if (use_b) s.b = model_read(c, lin_issue.src_b, sign, infinity);
-        lane_compute(s, cycle + 1);
+        if (use_b) s.b = model_read(c, lin_read.src_b, sign, infinity);
+        lane_compute(s, cycle + ReadToLane);
       end
     end
   endtask
@@ -890,7 +920,7 @@ module tb_sched;
         check(!draining[c] || cycle <= flush_cycle[c], "Legendre issue after a flush");
         leg_fetch_ctx = c;
         leg_fetch_src = leg_issue.src_a;
-        leg_fetch_due = cycle + $urandom_range(0, 4);
+        leg_fetch_due = cycle + XPORT_RD_ADDR + $urandom_range(0, 4);
         if (leg_fetch_due == cycle) leg_fetch(c, leg_issue.src_a);
         else leg_fetch_busy = 1;
       end
@@ -1229,7 +1259,7 @@ module tb_sched;
         d = first_issue[0][i] - first_issue[0][i-1];
         if (i == ops_target / 2) begin
           $display("Fp product turnaround: %0d to %0d cycles", turn_min, turn_max);
-          check(turn_max <= 28, "Fp product turnaround above 28 cycles");
+          check(turn_max <= TurnLimit, $sformatf("Fp product turnaround above %0d cycles", TurnLimit));
           turn_min = 1000;
           turn_max = 0;
           continue;
@@ -1238,7 +1268,7 @@ module tb_sched;
         if (d > turn_max) turn_max = d;
       end
       $display("Fp2 product turnaround: %0d to %0d cycles", turn_min, turn_max);
-      check(turn_max <= 28, "Fp2 product turnaround above 28 cycles");
+      check(turn_max <= TurnLimit, $sformatf("Fp2 product turnaround above %0d cycles", TurnLimit));
     end
     if (mode == "hold") begin
       $display("held addition: pushed in cycle %0d, issued in cycle %0d, wait %0d cycles",
