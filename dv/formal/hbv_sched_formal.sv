@@ -20,8 +20,8 @@ module hbv_sched_formal
       has_g1: 1'b1
   };
   localparam int unsigned NumRegs = 8;
-  localparam int unsigned MulDepth = ORF_RD_LAT + 1 + MUL_LAT;
-  localparam int unsigned LinDepth = ORF_RD_LAT + 1 + LIN_LAT;
+  localparam int unsigned MulDepth = MUL_WB_LAT + 1;
+  localparam int unsigned LinDepth = LIN_WB_LAT + 1;
 
   hbv_mop_push_t                        map_push;
   hbv_mop_push_t                        g2_push;
@@ -44,7 +44,7 @@ module hbv_sched_formal
   always @(posedge clk_i) started_q <= 1'b1;
 
   // LANES
-  // A slot writes back MUL_LAT or LIN_LAT cycles after its operands are read, and a slot whose
+  // A slot writes back MUL_WB_LAT or LIN_WB_LAT cycles after its issue, and a slot whose
   // sources share a read port is read one cycle later.
   hbv_wb_t [MulDepth-1:0] mul_pipe_q;
   logic    [MulDepth-1:0] mul_pipe_valid_q;

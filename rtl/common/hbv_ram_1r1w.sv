@@ -129,7 +129,9 @@ module hbv_ram_1r1w #(
 `ifndef SYNTHESIS
   // A user may drive the ports from registers, which hold random values until the first edge
   // has passed, so the checks start after it.
+  /* verilator lint_off PROCASSINIT */  // a simulation flag that starts low
   logic clocked_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
 
   always_ff @(posedge clk_i) clocked_q <= 1'b1;
 

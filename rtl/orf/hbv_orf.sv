@@ -111,11 +111,63 @@ module hbv_orf
 
   assign mul_uses = hbv_mul_uses_ab(mul_issue_i.op);
 
+  // LANE FORWARD
+  // The lane requests take register writes of the ORF_FWD cycles after their read from the lane
+  // outputs and from a copy of the last ones kept beside the lanes, so that a dependent
+  // operation does not wait for the write transport and the read data register.
+  if (ORF_FWD != 2) begin : g_fwd_check
+    $error("the lane forward covers the lane outputs and one cycle behind them");
+  end
+
+  localparam int unsigned FwdSources = 4;
+
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic [REG_W-1:0] dst;
+    fp_t              data;
+  } fwd_t;
+
+  logic                                   mul_fwd_valid_q;
+  fwd_t                                   mul_fwd_q;
+  logic                                   lin_fwd_valid_q;
+  fwd_t                                   lin_fwd_q;
+  logic [FwdSources-1:0]                  fwd_valid;
+  logic [FwdSources-1:0][      CTX_W-1:0] fwd_ctx;
+  logic [FwdSources-1:0][      REG_W-1:0] fwd_reg;
+  fp_t  [FwdSources-1:0]                  fwd_data;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mul_fwd_valid_q <= 1'b0;
+      lin_fwd_valid_q <= 1'b0;
+    end else begin
+      mul_fwd_valid_q <= mul_wb_valid_i && mul_wb_i.wr;
+      lin_fwd_valid_q <= lin_wb_valid_i && lin_wb_i.wr;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    mul_fwd_q <= '{ctx: mul_wb_i.ctx, dst: mul_wb_i.dst, data: mul_wb_i.data};
+    lin_fwd_q <= '{ctx: lin_wb_i.ctx, dst: lin_wb_i.dst, data: lin_wb_i.data};
+  end
+
+  assign fwd_valid = {
+    lin_fwd_valid_q, mul_fwd_valid_q, lin_wb_valid_i && lin_wb_i.wr, mul_wb_valid_i && mul_wb_i.wr
+  };
+  assign fwd_ctx = {lin_fwd_q.ctx, mul_fwd_q.ctx, lin_wb_i.ctx, mul_wb_i.ctx};
+  assign fwd_reg = {lin_fwd_q.dst, mul_fwd_q.dst, lin_wb_i.dst, mul_wb_i.dst};
+  assign fwd_data = {lin_fwd_q.data, mul_fwd_q.data, lin_wb_i.data, mul_wb_i.data};
+
   hbv_orf_read #(
-      .payload_t(mul_issue_t)
+      .payload_t (mul_issue_t),
+      .FwdSources(FwdSources)
   ) u_mul_read (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .fwd_valid_i    (fwd_valid),
+      .fwd_ctx_i      (fwd_ctx),
+      .fwd_reg_i      (fwd_reg),
+      .fwd_data_i     (fwd_data),
       .issue_valid_i  (mul_issue_valid_i),
       .issue_payload_i(mul_issue_i),
       .issue_ctx_i    (mul_issue_i.ctx),
@@ -135,10 +187,15 @@ module hbv_orf
   );
 
   hbv_orf_read #(
-      .payload_t(lin_issue_t)
+      .payload_t (lin_issue_t),
+      .FwdSources(FwdSources)
   ) u_lin_read (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .fwd_valid_i    (fwd_valid),
+      .fwd_ctx_i      (fwd_ctx),
+      .fwd_reg_i      (fwd_reg),
+      .fwd_data_i     (fwd_data),
       .issue_valid_i  (lin_issue_valid_i),
       .issue_payload_i(lin_issue_i),
       .issue_ctx_i    (lin_issue_i.ctx),

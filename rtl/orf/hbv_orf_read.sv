@@ -2,7 +2,8 @@
 module hbv_orf_read
   import hbv_pkg::*;
 #(
-    parameter type payload_t = logic
+    parameter type         payload_t   = logic,
+    parameter int unsigned FwdSources  = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -21,6 +22,12 @@ module hbv_orf_read
     output logic [ORF_PORTS-1:0][OPND_INDEX_W-1:0] port_index_o,
     output logic [    CTX_W-1:0]                   port_ctx_o,
     input  fp_t  [ORF_PORTS-1:0]                   port_rdata_i,
+
+    // register writes not yet in the words read, newest first
+    input logic [FwdSources-1:0]            fwd_valid_i,
+    input logic [FwdSources-1:0][CTX_W-1:0] fwd_ctx_i,
+    input logic [FwdSources-1:0][REG_W-1:0] fwd_reg_i,
+    input fp_t  [FwdSources-1:0]            fwd_data_i,
 
     // lane request
     output logic     req_valid_o,
@@ -48,6 +55,7 @@ module hbv_orf_read
   logic second_q;  // conflicting operation, source b read in the previous cycle
   payload_t payload_q;
   logic [CTX_W-1:0] ctx_q;
+  hbv_opnd_t src_a_q;
   hbv_opnd_t src_b_q;
 
   logic slot_a_valid;
@@ -107,6 +115,7 @@ module hbv_orf_read
     if (issue_valid_i) begin
       payload_q <= issue_payload_i;
       ctx_q     <= issue_ctx_i;
+      src_a_q   <= issue_src_a_i;
       src_b_q   <= issue_src_b_i;
       port_a_q  <= port_a;
     end
@@ -123,70 +132,76 @@ module hbv_orf_read
     logic [CTX_W-1:0]      ctx;
     logic [ORF_PORT_W-1:0] port_a;
     logic [ORF_PORT_W-1:0] port_b;
+    logic                  a_reg;  // source a is a register
+    logic [REG_W-1:0]      a_index;
+    logic                  b_reg;
+    logic [REG_W-1:0]      b_index;
   } read_step_t;
 
-  read_step_t read_now;
-  read_step_t read_data;
-  payload_t   payload_data;
+  read_step_t [XPORT_RD_ADDR:0] read_step;  // entry k holds the reads of k cycles ago
+  payload_t   [XPORT_RD_ADDR:0] payload_step;
+  read_step_t                   read_data;
+  payload_t                     payload_data;
 
-  assign read_now = '{
+  assign read_step[0] = '{
           single: first_q && !conflict_q,
           hold: second_read,
           second: second_q,
           ctx: ctx_q,
           port_a: port_a_q,
-          port_b: port_b_q
+          port_b: port_b_q,
+          a_reg: src_a_q.space == SPACE_REG,
+          a_index: src_a_q.index[REG_W-1:0],
+          b_reg: src_b_q.space == SPACE_REG,
+          b_index: src_b_q.index[REG_W-1:0]
       };
+  assign payload_step[0] = payload_q;
 
-  if (XPORT_RD_ADDR == 0) begin : g_no_transport
-    assign read_data    = read_now;
-    assign payload_data = payload_q;
-  end else begin : g_transport
-    read_step_t [XPORT_RD_ADDR-1:0] read_step_q;
-    payload_t   [XPORT_RD_ADDR-1:0] payload_step_q;
-
+  for (genvar k = 1; k <= XPORT_RD_ADDR; k++) begin : g_step
     always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        read_step_q <= '0;
-      end else begin
-        read_step_q[0] <= read_now;
-        for (int unsigned k = 1; k < XPORT_RD_ADDR; k++) read_step_q[k] <= read_step_q[k-1];
-      end
+      if (!rst_ni) read_step[k] <= '0;
+      else read_step[k] <= read_step[k-1];
     end
 
-    always_ff @(posedge clk_i) begin
-      payload_step_q[0] <= payload_q;
-      for (int unsigned k = 1; k < XPORT_RD_ADDR; k++) payload_step_q[k] <= payload_step_q[k-1];
-    end
+    always_ff @(posedge clk_i) payload_step[k] <= payload_step[k-1];
+  end
 
-    assign read_data    = read_step_q[XPORT_RD_ADDR-1];
-    assign payload_data = payload_step_q[XPORT_RD_ADDR-1];
+  assign read_data    = read_step[XPORT_RD_ADDR];
+  assign payload_data = payload_step[XPORT_RD_ADDR];
 
-    always_comb begin
-      busy_o = '0;
-      for (int unsigned k = 0; k < XPORT_RD_ADDR; k++) begin
-        if (read_step_q[k].single || read_step_q[k].hold || read_step_q[k].second)
-          busy_o[read_step_q[k].ctx] = 1'b1;
-      end
-      if (first_q || second_q) busy_o[ctx_q] = 1'b1;
+  always_comb begin
+    busy_o = '0;
+    for (int unsigned k = 0; k <= XPORT_RD_ADDR; k++) begin
+      if (read_step[k].single || read_step[k].hold || read_step[k].second)
+        busy_o[read_step[k].ctx] = 1'b1;
     end
   end
 
-  if (XPORT_RD_ADDR == 0) begin : g_busy_now
-    always_comb begin
-      busy_o = '0;
-      if (first_q || second_q) busy_o[ctx_q] = 1'b1;
+  // FORWARD
+  // A register written back after its read at the macros, but before the words reach the lane
+  // request, is taken from the write-back instead. The newest write of the register wins.
+  fp_t word_a;
+  fp_t word_b;
+
+  always_comb begin
+    word_a = rdata[read_data.port_a];
+    word_b = rdata[read_data.port_b];
+    for (int k = FwdSources - 1; k >= 0; k--) begin
+      if (fwd_valid_i[k] && fwd_ctx_i[k] == read_data.ctx) begin
+        if (read_data.a_reg && fwd_reg_i[k] == read_data.a_index) word_a = fwd_data_i[k];
+        if (read_data.b_reg && fwd_reg_i[k] == read_data.b_index) word_b = fwd_data_i[k];
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (read_data.hold) hold_a_q <= rdata[read_data.port_a];
+    if (read_data.hold) hold_a_q <= word_a;
   end
 
   assign req_valid_o   = read_data.single || read_data.second;
   assign req_payload_o = payload_data;
-  assign req_a_o       = read_data.second ? hold_a_q : rdata[read_data.port_a];
-  assign req_b_o       = rdata[read_data.port_b];
+  assign req_a_o       = read_data.second ? hold_a_q : word_a;
+  assign req_b_o       = word_b;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -111,6 +111,7 @@ package hbv_pkg;
   localparam int unsigned MUL_LAT = 24;  // multiply lane input to write-back
   localparam int unsigned LIN_LAT = 4;  // linear lane input to write-back
   localparam int unsigned XPORT_WR = 1;  // lane output to the macro write and the scheduler
+  localparam int unsigned ORF_FWD = 1 + XPORT_WR;  // bank writes after a read that its lane request still takes
   localparam int unsigned MUL_WB_LAT = ORF_RD_LAT + MUL_LAT + XPORT_WR;  // issue to bank write
   localparam int unsigned LIN_WB_LAT = ORF_RD_LAT + LIN_LAT + XPORT_WR;  // issue to bank or pair-store write
 

@@ -75,8 +75,12 @@ module hbv_sched
   localparam int unsigned ResvWindow = 4;
   localparam int unsigned LegCountW = 8;
   // Write-backs this many cycles ahead count as landed for an operation granted next cycle,
-  // whose read reaches the macros XPORT_RD_ADDR cycles after its issue.
-  localparam int unsigned BypassCycles = (WriteThrough ? 3 : 2) + XPORT_RD_ADDR;
+  // whose read reaches the macros XPORT_RD_ADDR cycles after its issue. The lane requests also
+  // take the write-backs of the ORF_FWD cycles after that read from the lane outputs, which the
+  // Legendre operand and the pair store do not. Without write-through there is no forward,
+  // because the write-back of the read's own cycle would be missed.
+  localparam int unsigned MacroBypassCycles = (WriteThrough ? 3 : 2) + XPORT_RD_ADDR;
+  localparam int unsigned BypassCycles = MacroBypassCycles + (WriteThrough ? ORF_FWD : 0);
   localparam int unsigned InflightW = 2;
 
   // Longest lane occupancy of one macro-operation (Fp2 multiply with two read conflicts).
@@ -113,6 +117,7 @@ module hbv_sched
   logic [MAX_CONTEXTS-1:0][NUM_REGS-1:0] busy_q;
   logic [MAX_CONTEXTS-1:0][NUM_REGS-1:0] busy_d;
   logic [MAX_CONTEXTS-1:0][NUM_REGS-1:0] src_release;
+  logic [MAX_CONTEXTS-1:0][NUM_REGS-1:0] leg_release;
   logic [MAX_CONTEXTS-1:0][NUM_REGS-1:0] dst_release;
   logic [MAX_CONTEXTS-1:0][NUM_REGS-1:0] head_dst_mask;
   logic [MAX_CONTEXTS-1:0][NUM_BANKS-1:0] head_banks;
@@ -224,22 +229,27 @@ module hbv_sched
   // the busy bit that the new operation sets.
   for (genvar c = 0; c < MAX_CONTEXTS; c++) begin : g_written
     logic [NUM_REGS-1:0] src_mask;
+    logic [NUM_REGS-1:0] leg_mask;
     logic [NUM_REGS-1:0] dst_mask;
     always_comb begin
       src_mask = '0;
+      leg_mask = '0;
       dst_mask = '0;
       for (int unsigned k = 0; k < BypassCycles; k++) begin
         if (mul_pend[k].wr && mul_pend[k].ctx == CTX_W'(unsigned'(c))) begin
           src_mask |= reg_onehot(mul_pend[k].dst);
+          if (k < MacroBypassCycles) leg_mask |= reg_onehot(mul_pend[k].dst);
           if (k < 2) dst_mask |= reg_onehot(mul_pend[k].dst);
         end
         if (lin_pend[k].wr && lin_pend[k].ctx == CTX_W'(unsigned'(c))) begin
           src_mask |= reg_onehot(lin_pend[k].dst);
+          if (k < MacroBypassCycles) leg_mask |= reg_onehot(lin_pend[k].dst);
           if (k < 2) dst_mask |= reg_onehot(lin_pend[k].dst);
         end
       end
     end
     assign src_release[c] = src_mask;
+    assign leg_release[c] = leg_mask;
     assign dst_release[c] = dst_mask;
   end
 
@@ -262,7 +272,7 @@ module hbv_sched
       for (int unsigned k = 0; k < LinPendDepth; k++) begin
         if (lin_pend[k].store && lin_pend[k].ctx == CTX_W'(unsigned'(c))) begin
           early = 1'b1;
-          if (k >= BypassCycles) late = 1'b1;
+          if (k >= MacroBypassCycles) late = 1'b1;
         end
       end
     end
@@ -293,6 +303,7 @@ module hbv_sched
         .flush_i           (flush_hot[c]),
         .busy_i            (busy_q[c]),
         .src_release_i     (src_release[c]),
+        .leg_release_i     (leg_release[c]),
         .dst_release_i     (dst_release[c]),
         .flag_pending_i    (flag_pending[c]),
         .lb_ok_i           (lb_valid_i[c*LB_SLOTS+:LB_SLOTS] & ~consumed_q[c]),

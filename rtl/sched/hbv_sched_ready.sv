@@ -12,7 +12,8 @@ module hbv_sched_ready
     input logic pop_i,
     input logic flush_i,
     input logic [NUM_REGS-1:0] busy_i,
-    input logic [NUM_REGS-1:0] src_release_i,  // write-back lands before the first read
+    input logic [NUM_REGS-1:0] src_release_i,  // write-back reaches the lane request
+    input logic [NUM_REGS-1:0] leg_release_i,  // write-back lands by the read at the macros
     input logic [NUM_REGS-1:0] dst_release_i,  // write-back lands by the grant
     input logic [NUM_FLAGS-1:0] flag_pending_i,
     input logic [LB_SLOTS-1:0] lb_ok_i,
@@ -56,7 +57,8 @@ module hbv_sched_ready
   endfunction
 
   function automatic ready_t evaluate(
-      hbv_mop_t mop, logic valid, logic [NUM_REGS-1:0] src_row, logic [NUM_REGS-1:0] dst_row,
+      hbv_mop_t mop, logic valid, logic [NUM_REGS-1:0] src_row, logic [NUM_REGS-1:0] leg_row,
+      logic [NUM_REGS-1:0] dst_row,
       logic [NUM_FLAGS-1:0] flag_pending, logic [LB_SLOTS-1:0] lb_ok, logic store_pending,
       logic quiet, logic [NUM_BANKS-1:0] claim, logic [NUM_BANKS-1:0][ResvWindow-1:0] resv);
     hbv_mop_info_t                      info;
@@ -64,6 +66,7 @@ module hbv_sched_ready
     hbv_sched_slot_t                    low;
     hbv_sched_slot_t                    high;
     logic                               regs_ok;
+    logic                               leg_regs_ok;
     logic                               flags_ok;
     logic                               load_ok;
     logic                               bank_ok;
@@ -81,6 +84,7 @@ module hbv_sched_ready
 
     // registers
     regs_ok = ((mop_src_mask(mop) & src_row) | (mop_dst_mask(mop) & dst_row)) == '0;
+    leg_regs_ok = ((mop_src_mask(mop) & leg_row) | (mop_dst_mask(mop) & dst_row)) == '0;
 
     // flags
     flags_ok = !(info.reads_flag_a && flag_pending[mop.flag_a]) &&
@@ -107,7 +111,7 @@ module hbv_sched_ready
         (dst_banks(mop) & claim) == '0;
     result.depend_lin = valid && info.lane == LANE_LIN && regs_ok && flags_ok && load_ok;
     result.lin = result.depend_lin && bank_ok;
-    result.leg = valid && info.lane == LANE_LEG && regs_ok;
+    result.leg = valid && info.lane == LANE_LEG && leg_regs_ok;
     result.barrier = valid && info.barrier && quiet;
     return result;
   endfunction
@@ -118,6 +122,7 @@ module hbv_sched_ready
   ready_t                 next_ready;
   ready_t                 ready;
   logic   [ NUM_REGS-1:0] src_busy;
+  logic   [ NUM_REGS-1:0] leg_busy;
   logic   [ NUM_REGS-1:0] dst_busy;
   logic   [ NUM_REGS-1:0] head_dst_mask;
   logic   [NUM_FLAGS-1:0] head_flag_hot;
@@ -125,6 +130,7 @@ module hbv_sched_ready
   logic                   head_store;
 
   assign src_busy = busy_i & ~src_release_i;
+  assign leg_busy = busy_i & ~leg_release_i;
   assign dst_busy = busy_i & ~dst_release_i;
   assign head_dst_mask = mop_dst_mask(head_i);
   assign head_load_lb = head_i.op inside {MOP_LOAD, MOP_FP2_LOAD} && head_i.src_a.space == SPACE_LB;
@@ -141,6 +147,7 @@ module hbv_sched_ready
       head_i,
       head_valid_i,
       src_busy,
+      leg_busy,
       dst_busy,
       flag_pending_i,
       lb_ok_i,
@@ -153,6 +160,7 @@ module hbv_sched_ready
       next_i,
       next_valid_i,
       src_busy | head_dst_mask,
+      leg_busy | head_dst_mask,
       dst_busy | head_dst_mask,
       flag_pending_i | head_flag_hot,
       head_load_lb ? '0 : lb_ok_i,

@@ -113,11 +113,17 @@ module tb_orf;
   fp_t             pair_model [  PAIR_SLOTS] [PAIR_WORDS];
   bit  [GEN_W-1:0] gen_model  [MAX_CONTEXTS];
 
+  // A register source takes the writes of ORF_FWD cycles after its read from the lane outputs,
+  // so its word is settled at the cycle given here.
   typedef struct {
     longint unsigned cycle;
     hbv_mul_req_t    req;
     bit              use_a;
     bit              use_b;
+    hbv_opnd_t       src_a;
+    hbv_opnd_t       src_b;
+    longint unsigned a_due;
+    longint unsigned b_due;
   } mul_expect_t;
 
   typedef struct {
@@ -125,6 +131,10 @@ module tb_orf;
     hbv_lin_req_t    req;
     bit              use_a;
     bit              use_b;
+    hbv_opnd_t       src_a;
+    hbv_opnd_t       src_b;
+    longint unsigned a_due;
+    longint unsigned b_due;
   } lin_expect_t;
 
   mul_expect_t mul_expect[$];
@@ -371,6 +381,21 @@ module tb_orf;
     end
   endtask
 
+  task automatic settle_forwards();
+    foreach (mul_expect[k]) begin
+      if (mul_expect[k].use_a && mul_expect[k].src_a.space == SPACE_REG && mul_expect[k].a_due == cycle)
+        mul_expect[k].req.a = reg_model[mul_expect[k].req.ctx][mul_expect[k].src_a.index[REG_W-1:0]];
+      if (mul_expect[k].use_b && mul_expect[k].src_b.space == SPACE_REG && mul_expect[k].b_due == cycle)
+        mul_expect[k].req.b = reg_model[mul_expect[k].req.ctx][mul_expect[k].src_b.index[REG_W-1:0]];
+    end
+    foreach (lin_expect[k]) begin
+      if (lin_expect[k].use_a && lin_expect[k].src_a.space == SPACE_REG && lin_expect[k].a_due == cycle)
+        lin_expect[k].req.a = reg_model[lin_expect[k].req.ctx][lin_expect[k].src_a.index[REG_W-1:0]];
+      if (lin_expect[k].use_b && lin_expect[k].src_b.space == SPACE_REG && lin_expect[k].b_due == cycle)
+        lin_expect[k].req.b = reg_model[lin_expect[k].req.ctx][lin_expect[k].src_b.index[REG_W-1:0]];
+    end
+  endtask
+
   task automatic mark_busy(int ctx, longint unsigned first, longint unsigned last);
     for (longint unsigned c = first; c <= last; c++) busy_at[c][ctx] = 1'b1;
   endtask
@@ -402,6 +427,10 @@ module tb_orf;
       entry.use_b        = use_b;
       if (use_a) entry.req.a = read_value(rd.mul.ctx, rd.mul.src_a);
       if (use_b && !conflict) entry.req.b = read_value(rd.mul.ctx, rd.mul.src_b);
+      entry.src_a = rd.mul.src_a;
+      entry.src_b = rd.mul.src_b;
+      entry.a_due = cycle + ORF_FWD;
+      entry.b_due = cycle + ORF_FWD + longint'(conflict);
       entry.cycle = cycle + 1 + XPORT_RD_DATA + longint'(conflict);
       mark_busy(rd.mul.ctx, cycle - XPORT_RD_ADDR + 1, entry.cycle);
       if (conflict) begin
@@ -443,6 +472,10 @@ module tb_orf;
       entry.use_a = use_a;
       entry.use_b = use_b;
       if (use_a) entry.req.a = read_value(rd.lin.ctx, rd.lin.src_a);
+      entry.src_a = rd.lin.src_a;
+      entry.src_b = rd.lin.src_b;
+      entry.a_due = cycle + ORF_FWD;
+      entry.b_due = cycle + ORF_FWD + longint'(conflict);
       if (load_lb && rd.lin_flushed) begin
         entry.req.a = '0;
         entry.req.side_sign = 1'b0;
@@ -617,6 +650,7 @@ module tb_orf;
       advance_lines();
       apply_writes();
       model_reads();
+      settle_forwards();
       check_outputs();
       accept_producers();
       update_after_cycle();

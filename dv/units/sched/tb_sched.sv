@@ -13,6 +13,10 @@ module tb_sched;
   localparam int unsigned ReadToLane = 1 + XPORT_RD_DATA;  // macro read to lane input
   // Product-to-dependent limit, raised by the transport registers on that path.
   localparam int unsigned TurnLimit = 28 + XPORT_RD_DATA + XPORT_WR;
+  // A dependent read meets the product's bank write at the macros, or one cycle after it.
+  localparam int unsigned Forward = WriteThrough ? ORF_FWD : 0;  // write-backs after the read
+  localparam int unsigned TurnFp = MUL_WB_LAT - XPORT_RD_ADDR - Forward + (WriteThrough ? 0 : 1);
+  localparam int unsigned TurnFp2 = TurnFp + 2;  // the last of three slots writes
   localparam int unsigned PairIndexSpace = 4096;
 
   // CLOCK AND RESET
@@ -589,6 +593,8 @@ module tb_sched;
   slot_rec_t lin_late;
   logic      mul_late_valid = 0;
   logic      lin_late_valid = 0;
+  hbv_opnd_t mul_late_src_a;
+  hbv_opnd_t lin_late_src_a;
   val_t fp2_a0, fp2_b0, fp2_a1, fp2_b1;
   logic lin_prev_cond;
 
@@ -712,6 +718,39 @@ module tb_sched;
   } issue_rec_t;
   issue_rec_t issue_line[$];
 
+  // A register source takes the write-backs of Forward cycles after its read, so the model
+  // settles its word then and only then computes the slot.
+  typedef struct {
+    slot_rec_t s;
+    hbv_opnd_t src_a;
+    hbv_opnd_t src_b;
+    logic      use_a;
+    logic      use_b;
+    longint    a_due;
+    longint    b_due;
+    longint    input_cycle;
+  } settle_rec_t;
+  settle_rec_t settling[$];
+
+  task automatic settle(slot_rec_t s, hbv_opnd_t src_a, hbv_opnd_t src_b, logic use_a,
+                        logic use_b, longint a_due, longint b_due, longint input_cycle);
+    settling.push_back('{s, src_a, src_b, use_a, use_b, a_due, b_due, input_cycle});
+  endtask
+
+  task automatic settle_reads();
+    foreach (settling[k]) begin
+      if (settling[k].use_a && settling[k].src_a.space == SPACE_REG && settling[k].a_due == cycle)
+        settling[k].s.a = regs[settling[k].s.ctx][settling[k].src_a.index[REG_W-1:0]];
+      if (settling[k].use_b && settling[k].src_b.space == SPACE_REG && settling[k].b_due == cycle)
+        settling[k].s.b = regs[settling[k].s.ctx][settling[k].src_b.index[REG_W-1:0]];
+    end
+    while (settling.size() != 0 && settling[0].a_due <= cycle && settling[0].b_due <= cycle) begin
+      settle_rec_t r;
+      r = settling.pop_front();
+      lane_compute(r.s, r.input_cycle);
+    end
+  endtask
+
   task automatic read_issues();
     issue_rec_t     seen;
     logic           mul_read_valid;
@@ -736,12 +775,14 @@ module tb_sched;
 
     if (mul_late_valid) begin
       mul_late.b = model_read(mul_late.ctx, mul_late.src_b, sign, infinity);
-      lane_compute(mul_late, cycle + ReadToLane);
+      settle(mul_late, mul_late_src_a, mul_late.src_b, 1, 1, cycle - 1 + Forward, cycle + Forward,
+             cycle + ReadToLane);
       mul_late_valid = 0;
     end
     if (lin_late_valid) begin
       lin_late.b = model_read(lin_late.ctx, lin_late.src_b, sign, infinity);
-      lane_compute(lin_late, cycle + ReadToLane);
+      settle(lin_late, lin_late_src_a, lin_late.src_b, 1, 1, cycle - 1 + Forward, cycle + Forward,
+             cycle + ReadToLane);
       lin_late_valid = 0;
     end
 
@@ -767,10 +808,12 @@ module tb_sched;
         last_conflict_mul = cycle;
         s.src_b = mul_read.src_b;
         mul_late = s;
+        mul_late_src_a = mul_read.src_a;
         mul_late_valid = 1;
       end else begin
         if (mul_read.op != MUL_FP2_CROSS) s.b = model_read(c, mul_read.src_b, sign, infinity);
-        lane_compute(s, cycle + ReadToLane);
+        settle(s, mul_read.src_a, mul_read.src_b, mul_read.op != MUL_FP2_CROSS,
+               mul_read.op != MUL_FP2_CROSS, cycle + Forward, cycle + Forward, cycle + ReadToLane);
       end
     end
 
@@ -805,12 +848,16 @@ module tb_sched;
         last_conflict_lin = cycle;
         s.src_b = lin_read.src_b;
         lin_late = s;
+        lin_late_src_a = lin_read.src_a;
         lin_late_valid = 1;
       end else begin
         if (use_b) s.b = model_read(c, lin_read.src_b, sign, infinity);
-        lane_compute(s, cycle + ReadToLane);
+        settle(s, lin_read.src_a, lin_read.src_b, op != LIN_FLAG, use_b, cycle + Forward,
+               cycle + Forward, cycle + ReadToLane);
       end
     end
+
+    settle_reads();
   endtask
 
   // WRITE-BACKS OF THIS CYCLE
@@ -1260,6 +1307,8 @@ module tb_sched;
         if (i == ops_target / 2) begin
           $display("Fp product turnaround: %0d to %0d cycles", turn_min, turn_max);
           check(turn_max <= TurnLimit, $sformatf("Fp product turnaround above %0d cycles", TurnLimit));
+          check(turn_min == TurnFp && turn_max == TurnFp,
+                $sformatf("Fp product turnaround other than %0d cycles", TurnFp));
           turn_min = 1000;
           turn_max = 0;
           continue;
@@ -1269,6 +1318,8 @@ module tb_sched;
       end
       $display("Fp2 product turnaround: %0d to %0d cycles", turn_min, turn_max);
       check(turn_max <= TurnLimit, $sformatf("Fp2 product turnaround above %0d cycles", TurnLimit));
+      check(turn_min == TurnFp2 && turn_max == TurnFp2,
+            $sformatf("Fp2 product turnaround other than %0d cycles", TurnFp2));
     end
     if (mode == "hold") begin
       $display("held addition: pushed in cycle %0d, issued in cycle %0d, wait %0d cycles",
