@@ -81,6 +81,10 @@ module hbv_sched
   // because the write-back of the read's own cycle would be missed.
   localparam int unsigned MacroBypassCycles = (WriteThrough ? 3 : 2) + XPORT_RD_ADDR;
   localparam int unsigned BypassCycles = MacroBypassCycles + (WriteThrough ? ORF_FWD : 0);
+  // A busy bit clears this many cycles before its write-back lands, which is as early as the
+  // first read that could still miss it. A new writer of the register may then be granted as
+  // soon as before the transport registers, and its own write lands long after the old one.
+  localparam int unsigned ClearAhead = XPORT_RD_ADDR + (WriteThrough ? ORF_FWD : 0);
   localparam int unsigned InflightW = 2;
 
   // Longest lane occupancy of one macro-operation (Fp2 multiply with two read conflicts).
@@ -132,6 +136,7 @@ module hbv_sched
   logic [MAX_CONTEXTS-1:0][LegCountW-1:0] leg_count_q;
   logic [MAX_CONTEXTS-1:0][LegCountW-1:0] leg_count_d;
   logic [MAX_CONTEXTS-1:0] store_pending;
+  logic [MAX_CONTEXTS-1:0] landing_soon;
   logic [MAX_CONTEXTS-1:0] store_any;
   logic [MAX_CONTEXTS-1:0] quiet;
   logic [MAX_CONTEXTS-1:0] ready_mul_d;
@@ -177,11 +182,13 @@ module hbv_sched
   logic [NUM_BANKS-1:0][ResvWindow-1:0] resv;
   logic lin_seq_store;
 
-  function automatic logic [NUM_REGS-1:0] wb_mask(logic valid, logic write,
-                                                  logic [CTX_W-1:0] source, logic [REG_W-1:0] index,
-                                                  logic [CTX_W-1:0] owner);
-    return (valid && write && source == owner) ? reg_onehot(index) : '0;
-  endfunction
+  logic [MAX_CONTEXTS-1:0][NUM_REGS-1:0] clearing;  // busy bits that clear in this cycle
+
+  always_comb begin
+    clearing = '0;
+    if (mul_pend[ClearAhead].wr) clearing[mul_pend[ClearAhead].ctx][mul_pend[ClearAhead].dst] = 1'b1;
+    if (lin_pend[ClearAhead].wr) clearing[lin_pend[ClearAhead].ctx][lin_pend[ClearAhead].dst] = 1'b1;
+  end
 
   // PUSH PORTS
   assign flush_hot = ctx_decode(flush_ctx_i, flush_valid_i);
@@ -225,8 +232,10 @@ module hbv_sched
   // WRITE-BACK PREDICTION
   // Write-backs due within BypassCycles release their registers as sources early, because an
   // operation granted in the next cycle reads its operands a cycle after that. A destination
-  // is released only by a write-back that lands by the grant, because a later one would clear
-  // the busy bit that the new operation sets.
+  // is released only by a write-back whose busy bit clears by the grant, because a later clear
+  // would hit the busy bit that the new operation sets. Entries below ClearAhead have cleared
+  // their busy bit already, so a busy bit set beside one belongs to a later writer and must
+  // not be released by it.
   for (genvar c = 0; c < MAX_CONTEXTS; c++) begin : g_written
     logic [NUM_REGS-1:0] src_mask;
     logic [NUM_REGS-1:0] leg_mask;
@@ -235,16 +244,16 @@ module hbv_sched
       src_mask = '0;
       leg_mask = '0;
       dst_mask = '0;
-      for (int unsigned k = 0; k < BypassCycles; k++) begin
+      for (int unsigned k = ClearAhead; k < BypassCycles; k++) begin
         if (mul_pend[k].wr && mul_pend[k].ctx == CTX_W'(unsigned'(c))) begin
           src_mask |= reg_onehot(mul_pend[k].dst);
           if (k < MacroBypassCycles) leg_mask |= reg_onehot(mul_pend[k].dst);
-          if (k < 2) dst_mask |= reg_onehot(mul_pend[k].dst);
+          if (k < 2 + ClearAhead) dst_mask |= reg_onehot(mul_pend[k].dst);
         end
         if (lin_pend[k].wr && lin_pend[k].ctx == CTX_W'(unsigned'(c))) begin
           src_mask |= reg_onehot(lin_pend[k].dst);
           if (k < MacroBypassCycles) leg_mask |= reg_onehot(lin_pend[k].dst);
-          if (k < 2) dst_mask |= reg_onehot(lin_pend[k].dst);
+          if (k < 2 + ClearAhead) dst_mask |= reg_onehot(lin_pend[k].dst);
         end
       end
     end
@@ -258,6 +267,18 @@ module hbv_sched
     for (genvar j = 0; j < ResvWindow; j++) begin : g_slot
       assign resv[b][j] = mul_pend[ResvBase+j].wr &&
           mul_pend[ResvBase+j].dst[BANK_W-1:0] == BANK_W'(unsigned'(b));
+    end
+  end
+
+  // WRITES PAST THEIR BUSY BIT
+  // Includes the entry that clears its busy bit in this cycle, because idle_d looks at busy_d.
+  for (genvar c = 0; c < MAX_CONTEXTS; c++) begin : g_landing
+    always_comb begin
+      landing_soon[c] = 1'b0;
+      for (int unsigned k = 0; k <= ClearAhead; k++) begin
+        if (mul_pend[k].wr && mul_pend[k].ctx == CTX_W'(unsigned'(c))) landing_soon[c] = 1'b1;
+        if (lin_pend[k].wr && lin_pend[k].ctx == CTX_W'(unsigned'(c))) landing_soon[c] = 1'b1;
+      end
     end
   end
 
@@ -289,8 +310,8 @@ module hbv_sched
       for (int unsigned f = 0; f < NUM_FLAGS; f++) flag_pending[c][f] = (inflight_q[c][f] != '0);
     end
 
-    assign quiet[c] = (busy_q[c] == '0) && (flag_pending[c] == '0) && (leg_count_q[c] == '0) &&
-        !store_any[c] && !mul_seq_hot[c] && !lin_seq_hot[c] && !leg_held[c] && !barrier_held[c];
+    assign quiet[c] = (busy_q[c] == '0) && !landing_soon[c] && (flag_pending[c] == '0) &&
+        (leg_count_q[c] == '0) && !store_any[c] && !mul_seq_hot[c] && !lin_seq_hot[c] && !leg_held[c] && !barrier_held[c];
 
     hbv_sched_ready #(
         .ResvWindow(ResvWindow)
@@ -438,11 +459,7 @@ module hbv_sched
     logic [NUM_REGS-1:0] set;
     logic [NUM_REGS-1:0] clear;
     assign set = (grant_mul[c] || grant_lin[c]) ? head_dst_mask[c] : '0;
-    assign clear = wb_mask(
-        mul_wb_valid_i, mul_wb_i.wr, mul_wb_i.ctx, mul_wb_i.dst, CTX_W'(unsigned'(c))
-    ) | wb_mask(
-        lin_wb_valid_i, lin_wb_i.wr, lin_wb_i.ctx, lin_wb_i.dst, CTX_W'(unsigned'(c))
-    );
+    assign clear = clearing[c];
     assign busy_d[c] = (busy_q[c] & ~clear) | set;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -545,7 +562,7 @@ module hbv_sched
   // SPACE AND IDLE
   for (genvar c = 0; c < MAX_CONTEXTS; c++) begin : g_status
     logic idle_d;
-    assign idle_d = (count_next[c] == '0) && !pop[c] && (busy_d[c] == '0) &&
+    assign idle_d = (count_next[c] == '0) && !pop[c] && (busy_d[c] == '0) && !landing_soon[c] &&
         (inflight_d[c] == '0) && (leg_count_d[c] == '0) && !store_any[c] && !mul_seq_hot[c] &&
         !lin_seq_hot[c] && !leg_held[c] && !barrier_held[c];
 
@@ -599,7 +616,7 @@ module hbv_sched
     logic [7:0] hold_wait_q;
     logic [3:0] hits;
     logic [NUM_REGS-1:0] landing;  // written back before the next read
-    logic [NUM_REGS-1:0] landing_now;
+    logic [NUM_REGS-1:0] clearing_now;
     logic [NUM_REGS-1:0] landing_leg;  // written back by the Legendre operand's read
 
     assign hits = {
@@ -622,17 +639,10 @@ module hbv_sched
       end
     end
 
-    always_comb begin
-      landing_now = '0;
-      if (mul_pend[0].wr && mul_pend[0].ctx == CTX_W'(unsigned'(c)))
-        landing_now |= reg_onehot(mul_pend[0].dst);
-      if (lin_pend[0].wr && lin_pend[0].ctx == CTX_W'(unsigned'(c)))
-        landing_now |= reg_onehot(lin_pend[0].dst);
-    end
-
+    assign clearing_now = clearing[c];
     always_comb begin
       landing = '0;
-      for (int unsigned k = 0; k + 1 < BypassCycles; k++) begin
+      for (int unsigned k = ClearAhead; k + 1 < BypassCycles; k++) begin
         if (mul_pend[k].wr && mul_pend[k].ctx == CTX_W'(unsigned'(c)))
           landing |= reg_onehot(mul_pend[k].dst);
         if (lin_pend[k].wr && lin_pend[k].ctx == CTX_W'(unsigned'(c)))
@@ -642,7 +652,7 @@ module hbv_sched
 
     always_comb begin
       landing_leg = '0;
-      for (int unsigned k = 0; k < XPORT_RD_ADDR + 32'(WriteThrough); k++) begin
+      for (int unsigned k = ClearAhead; k < XPORT_RD_ADDR + 32'(WriteThrough); k++) begin
         if (mul_pend[k].wr && mul_pend[k].ctx == CTX_W'(unsigned'(c)))
           landing_leg |= reg_onehot(mul_pend[k].dst);
         if (lin_pend[k].wr && lin_pend[k].ctx == CTX_W'(unsigned'(c)))
@@ -650,28 +660,30 @@ module hbv_sched
       end
     end
 
-    // A source may still be busy at the grant only if its write-back lands by the first read
-    // at the macros, and a destination only if its write-back lands in this cycle.
+    // A source may still be busy at the grant only if its write-back reaches the lane request,
+    // and a destination only if its busy bit clears in this cycle.
     a_operands_free :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         grant_mul[c] || grant_lin[c] |->
             ((mop_src_mask(
         head[c]
-    ) & busy_q[c] & ~landing) | (head_dst_mask[c] & busy_q[c] & ~landing_now)) == '0);
+    ) & busy_q[c] & ~landing) | (head_dst_mask[c] & busy_q[c] & ~clearing_now)) == '0);
     // A Legendre operand's read reaches the macros XPORT_RD_ADDR cycles after the operand
     // store takes the issue, or later.
     a_leg_source_free :
     assert property (@(posedge clk_i) disable iff (!rst_ni) leg_sent[c] |-> (reg_mask(
         head[c].src_a, 1'b1, 1'b0
     ) & busy_q[c] & ~landing_leg) == '0);
+    // Every write of the context clears a busy bit that is still set, ClearAhead cycles before
+    // it lands, so no busy bit of a later writer of the register is cleared.
     a_mul_wb_busy :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        mul_wb_valid_i && mul_wb_i.wr && mul_wb_i.ctx == CTX_W'(unsigned'(c)) |->
-            busy_q[c][mul_wb_i.dst]);
+        mul_pend[ClearAhead].wr && mul_pend[ClearAhead].ctx == CTX_W'(unsigned'(c)) |->
+            busy_q[c][mul_pend[ClearAhead].dst]);
     a_lin_wb_busy :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        lin_wb_valid_i && lin_wb_i.wr && lin_wb_i.ctx == CTX_W'(unsigned'(c)) |->
-            busy_q[c][lin_wb_i.dst]);
+        lin_pend[ClearAhead].wr && lin_pend[ClearAhead].ctx == CTX_W'(unsigned'(c)) |->
+            busy_q[c][lin_pend[ClearAhead].dst]);
     a_one_writer :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(hits));
     a_mul_wait_bound :
