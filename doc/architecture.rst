@@ -204,7 +204,8 @@ so its flag reflects the second half. A linear Fp2 operation carries the
 condition on both slots and ANDs the second with the first.
 
 The operand store returns the new word when a register is read in the cycle it
-is written. The scheduler times its bypass for that, so a dependent product
+is written. The scheduler times its bypass for that and for the transport
+registers and the forward of the Floorplan section, so a dependent product
 issues 25 cycles after the product it depends on (27 for an Fp2 multiply). A
 destination is released only by a write-back that lands before the new grant,
 because an earlier release would let the old write-back clear the new busy bit.
@@ -371,6 +372,71 @@ Flow control and ordering
 * A full or stopped completion ring holds finished jobs in their contexts.
 * The result write of a HASH_G2 starts only after its field work, and from that
   point an abort has no effect.
+
+Floorplan
+---------
+
+In the layout, ``hbv_fmul`` is a hard macro in one corner of the core, and the
+register-file macros of the operand store are placed around it by groups: the
+two copies of each bank, the constant table, the load buffer and each column of
+the pair store. Every path between ``hbv_fmul``, the scheduler and a group of
+macros starts and ends at a register, and a path that would cross more than one
+group passes a transport register placed by the group it serves. No register
+drives the macros of two groups.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Transport register
+     - Copies
+   * - Scheduler issue to the read enables and addresses
+     - read address
+     - one per bank copy, one per read port of the constant table, one for the
+       load buffer, one per pair-store column
+   * - Read mux to the lane inputs
+     - lane request (``mul_req_i``, ``lin_req_i``)
+     - one per lane
+   * - Lane write-back to the banks
+     - write enable, address and data
+     - one per bank
+   * - Lane write-back to the scheduler
+     - context, destination and flag fields
+     - one
+   * - Store to the pair store
+     - enable, slot, word, context, generation, 64 data bits
+     - one per pair-store column
+
+Each transport stage is one cycle, given by the constants ``XPORT_RD_ADDR``,
+``XPORT_RD_DATA`` and ``XPORT_WR`` in ``hbv_pkg``. The operands reach a lane
+``ORF_RD_LAT`` = 3 cycles after the issue, and a result reaches the banks and
+the scheduler in the same cycle, ``MUL_WB_LAT`` = 28 or ``LIN_WB_LAT`` = 8
+cycles after the issue. The scheduler's in-flight table, bypass and bank
+reservation records are derived from these constants. The copies of one
+transport register are equivalent, and a keep attribute stops synthesis from
+merging them.
+
+The transport registers would add two cycles to every dependent operation. The
+read mux of each lane therefore takes a register source from the write-backs
+that leave the lanes in that cycle, or from a copy of those of the previous
+cycle kept beside the lanes, when they write it. These are the writes that
+land in the bank in the ``ORF_FWD`` = 2 cycles after the read. The scheduler
+releases a source for a lane up to that many cycles later than for the
+Legendre operand and the pair store, which take no forward. A busy bit clears
+3 cycles before its write lands, so a new writer of a register is granted as
+early as before, and the old write lands long before the new one.
+
+Two cases need care.
+
+* A STORE of an ended job may still be in its transport register when its pages
+  are released and granted to another job. Each pair-store column therefore
+  checks the page owner and the generation in the cycle the write reaches its
+  macros. The owner table of ``hbv_pair_pages`` and the generations of the job
+  table reach the six column copies without a register, so these paths are
+  timed as they stand.
+* A flush in the cycle of a LOAD's issue clears the load-buffer slot before the
+  read reaches it. The read is dropped in the transport register and the lane
+  gets zero for the flushed context.
 
 Source files
 ------------

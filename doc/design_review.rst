@@ -395,8 +395,9 @@ of macros it serves, so that no register drives more than one group.
      - Cycles added
    * - Issue to the read address of the macros
      - read enable and address (with the Legendre operand's address)
-     - one per macro copy of each bank, and one each for the constant
-       table, the load buffer and the pair store, per lane
+     - one per macro copy of each bank, one per read port of the constant
+       table, one for the load buffer and one per macro column of the pair
+       store
      - 1 from issue to write-back, none on the turnaround
    * - Operand mux to the lane inputs
      - lane request with both operands (``mul_req_i``, ``lin_req_i``)
@@ -416,9 +417,10 @@ of macros it serves, so that no register drives more than one group.
      - one per macro column (six)
      - 1
 
-The Legendre operand already reaches its lane through a register. The copies
-of one register are equivalent, so synthesis would merge them. Each copy
-carries a keep attribute, and the netlist check of ``make elab`` counts them.
+The Legendre operand already reaches its lane through a register, which now
+takes its word one cycle later. The copies of one register are equivalent, so
+synthesis would merge them. Each copy carries a keep attribute, which the
+synthesis tool documents as keeping a register apart from an equal one.
 
 Latencies
 ~~~~~~~~~
@@ -450,27 +452,58 @@ there.
      - 28, 8
      - issue to the bank write and the scheduler's write-back
        (``ORF_RD_LAT`` + ``MUL_LAT`` or ``LIN_LAT`` + ``XPORT_WR``)
+   * - ``ORF_FWD``
+     - 2
+     - bank writes after a read that its lane request still takes from the
+       lane outputs (1 + ``XPORT_WR``)
 
 Both write paths, to the banks and to the scheduler, get the same register,
-so a write-back clears its in-flight row in the cycle it reaches the bank. A
-store reaches the pair store with the same latency as a linear write-back.
+so a write-back reaches its bank and the scheduler in the same cycle. A store
+reaches the pair store with the same latency as a linear write-back.
+
+Forward from the lane outputs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the registers alone, a dependent product issued 27 cycles after the
+product it depends on (29 after an Fp2 multiply), and ``make
+figure-verify-fast`` measured 316,514 cycles against the limit of 300,000. We
+therefore hide the two added cycles on the dependent path.
+
+* The read mux of each lane compares a register source with the write-backs
+  leaving the two lanes in that cycle and with a copy of those of the previous
+  cycle, which is kept beside the lanes. A match replaces the word from the
+  macros, the newest write first. These are the writes that land in the bank
+  in the two cycles after the read.
+* The Legendre operand and the pair store take no forward.
 
 Scheduler bookkeeping
 ~~~~~~~~~~~~~~~~~~~~~
 
 * The in-flight table inserts a slot at ``MUL_WB_LAT`` − 1 or ``LIN_WB_LAT``
   − 1 entries ahead (one more for a split read), and its depth grows to
-  ``MUL_WB_LAT`` + 1 and ``LIN_WB_LAT`` + 1.
-* The bypass releases a source whose write-back lands by the dependent's read
-  at the macros, which is ``XPORT_RD_ADDR`` cycles after the issue, so
-  ``BypassCycles`` grows by ``XPORT_RD_ADDR``. A destination is still released
-  only by a write-back that lands by the grant.
-* The bank reservation records look ``LIN_WB_LAT`` + 1 entries ahead instead
-  of 7. Multiply and linear write-backs shift by the same cycles, so the
-  window and the age rule are unchanged.
+  ``MUL_WB_LAT`` + 1 and ``LIN_WB_LAT`` + 1. Entry 0 lands in the bank in
+  the cycle the scheduler sees its write-back.
+* A source is released by a write-back due within ``BypassCycles`` = 3 +
+  ``XPORT_RD_ADDR`` + ``ORF_FWD`` = 6 entries. The Legendre operand and a pair
+  LOAD after a STORE use the window without the forward, 3 +
+  ``XPORT_RD_ADDR`` = 4.
+* A busy bit clears ``ClearAhead`` = ``XPORT_RD_ADDR`` + ``ORF_FWD`` = 3
+  cycles before its write lands, which is as early as the first read that
+  could still miss it. A destination is released only by a write whose busy
+  bit clears by the grant, so a new writer of a register waits no longer than
+  before the transport registers, and its own write lands long after the old
+  one. The entries below ``ClearAhead`` no longer release anything, because a
+  busy bit beside them belongs to a later writer. They keep the context from
+  being quiet or idle until they land.
+* The bank reservation records start ``LIN_WB_LAT`` + 2 entries ahead of the
+  cycle in which readiness is computed (10 instead of 7), one cycle for the
+  grant and one for the issue. Multiply and linear write-backs shift by the
+  same cycles, so the window and the age rule are unchanged.
 * A STORE stays in the table until it reaches the pair store, so a LOAD of the
   pair store and the DONE barrier wait for it as before.
-* Flag writers count until their write-back reaches the scheduler.
+* Flag writers count until their write-back reaches the scheduler, which is 3
+  cycles later than before. A flag reader and a second writer of a flag wait
+  that much longer.
 
 Pool ownership
 ~~~~~~~~~~~~~~
@@ -479,22 +512,24 @@ Each column copy of the store register checks the page owner and the
 context's generation in the cycle it reaches the macro, against the owner
 table of that cycle. A STORE of an aborted job that is still in the register
 is dropped there, even when its page was released and granted to another job
-meanwhile. Page release does not wait for the STORE. An assertion checks that
-no pool write reaches a macro for a page not held by the writer's context and
-generation in that cycle.
+meanwhile. Page release does not wait for the STORE. An assertion on each
+column checks that no pool write reaches a macro for a page not held by the
+writer's context and generation in that cycle.
+
+A flush in the cycle of a LOAD's issue clears its load-buffer slot before the
+read reaches the load buffer. The read and its take are dropped in the
+transport register, and the lane gets zero for the flushed context.
 
 Turnaround and throughput
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The read address register delays the dependent's read as much as the
-product's write, so only the operand register and the write register add to
-the turnaround. A dependent product issues 27 cycles after the product it
-depends on (29 after an Fp2 multiply), against 25 and 27 before and a limit of
-28 plus the transport registers. Each flag branch and barrier waits 3 cycles
-more. VERIFY_FAST runs in one context and is bound by this latency. If every
-product were on the dependent chain, it would grow by about 8% to about
-295,000 cycles, against the limit of 300,000. Multiply-lane use should hold,
-because 16 contexts keep more operations in flight than the lane can take.
+The read address register delays a dependent's read as much as the product's
+write, and the forward hides the other two registers, so a dependent product
+issues 25 cycles after the product it depends on (27 after an Fp2 multiply),
+as before and within the limit of 28 plus the transport registers (``make
+test-sched``). What remains slower is a flag branch or barrier (3 cycles), a
+LOAD of the pair store after a STORE (2 cycles) and the Legendre operand
+(1 cycle). The measured figures are in the README.
 
 .. list-table::
    :header-rows: 1
@@ -512,14 +547,71 @@ because 16 contexts keep more operations in flight than the lane can take.
      - high
      - The pair-store write checks the page owner and the generation in the
        cycle it reaches the macro, per column copy.
-     - Assertion on every pool write at the macro. ``test-top-abort-verify``
-       and the abort of a page holder with STOREs in flight, followed by a job
-       that takes the same pages and completes with the model's status.
+     - Assertion on every pool write at each column. ``test-orf``: a STORE
+       whose page is granted to another context while the STORE is in its
+       transport register is dropped, and random traffic changes owners with
+       STOREs in flight. The top-level case of the race is not written.
    * - L2
      - The added registers lengthen the turnaround, so fewer operations are
        in flight per context and multiplier use could fall below 80%.
      - medium
-     - The in-flight table, the bypass and the reservation records count the
-       added cycles from the package constants.
-     - ``make test-sched`` (turnaround), ``make perf``, ``make perf-robust``
-       and ``make figure-verify-fast``.
+     - The lane requests forward the write-backs still in transport, and the
+       scheduler's tables count the added cycles from the package constants.
+     - ``make test-sched`` (turnaround exactly 25 and 27), ``make perf``,
+       ``make perf-robust`` and ``make figure-verify-fast``.
+   * - L3
+     - With the read address in a register, a LOAD issued in the cycle of its
+       context's flush reaches the load buffer after the flush has cleared the
+       slot.
+     - medium
+     - The read is dropped in the transport register and the lane gets zero.
+     - ``test-orf`` (a flush in the cycle of a LOAD) and ``test-sched``.
+   * - L4
+     - The in-flight table's insert index, depths, bypass window and
+       reservation base held the old latencies implicitly, so a change of one
+       latency would let a dependent read a stale word.
+     - high
+     - All of them derive from the package constants, and the reservation base
+       is ``LIN_WB_LAT`` + 2.
+     - ``test-sched`` checks the turnaround equals the derived figure, with and
+       without write-through (``test-sched-old-read``, 28 and 30).
+   * - L5
+     - The scheduler cleared a busy bit at the lane output while the bank was
+       written a cycle later, or a new writer's busy bit was cleared by the old
+       write still in transport.
+     - high
+     - The scheduler sees each write-back in the cycle of the bank write, busy
+       bits clear ``ClearAhead`` cycles before it, entries past their busy bit
+       release nothing and keep the context from being quiet or idle until
+       they land.
+     - ``a_mul_wb_busy``, ``a_lin_wb_busy``, ``a_operands_free`` and the
+       random and flush runs of ``test-sched``.
+   * - L6
+     - A Legendre read or a pair LOAD treated as if it took the forward would
+       read a word before its write lands.
+     - medium
+     - Both use the window without the forward, and the Legendre pipeline,
+       ``leg_ready_o`` and idle cover the added stage.
+     - ``a_leg_source_free``, ``test-orf`` (Legendre reads beside lane reads
+       of the same banks, pair STORE then LOAD), ``test-sched``.
+   * - L7
+     - Equivalent register copies merged by synthesis drive every group from
+       one flop again.
+     - medium
+     - A keep attribute on every copy. A count of the copies in the netlist
+       is not implemented.
+     - Not covered by a test.
+   * - L8
+     - A transport valid bit without reset writes a random word in the first
+       cycle.
+     - medium
+     - Every valid and enable of a transport stage is reset, data are not.
+       The RAM wrapper's range checks start after the first edge.
+     - ``test-orf`` with random initial values, ``test-top-hash``.
+   * - L9
+     - The owner table and the generations reach the six pair-store columns
+       without a register.
+     - low
+     - The paths are timed as they stand and listed in the architecture's
+       Floorplan section.
+     - Layout timing report.
