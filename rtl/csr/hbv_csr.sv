@@ -81,6 +81,7 @@ module hbv_csr #(
     output const_wr_t const_wr_o,
 
     output logic [hbv_pkg::DST_SLOTS*8-1:0] dst_len_o,
+    input  logic                            dst_rd_en_i,
     input  logic [ hbv_pkg::DST_SLOT_W-1:0] dst_rd_slot_i,
     input  logic [                     5:0] dst_rd_word_i,
     output logic [                    31:0] dst_rd_data_o,
@@ -389,6 +390,7 @@ module hbv_csr #(
       .busy_o           (dst_busy),
       .dst_valid_o      (dst_valid_o),
       .dst_len_o        (dst_len_o),
+      .dst_rd_en_i      (dst_rd_en_i),
       .dst_rd_slot_i    (dst_rd_slot_i),
       .dst_rd_word_i    (dst_rd_word_i),
       .dst_rd_data_o    (dst_rd_data_o)

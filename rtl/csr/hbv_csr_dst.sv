@@ -15,6 +15,7 @@ module hbv_csr_dst (
 
     output logic [  hbv_pkg::DST_SLOTS-1:0] dst_valid_o,
     output logic [hbv_pkg::DST_SLOTS*8-1:0] dst_len_o,
+    input  logic                            dst_rd_en_i,
     input  logic [ hbv_pkg::DST_SLOT_W-1:0] dst_rd_slot_i,
     input  logic [                     5:0] dst_rd_word_i,
     output logic [                    31:0] dst_rd_data_o
@@ -98,8 +99,8 @@ module hbv_csr_dst (
       .rdata_o(stage_rdata)
   );
 
-  // The read port pauses while a commit writes. No job is in flight then, so xmd is not copying
-  // and keeps no word read in that time.
+  // A commit writes only while no job is in flight, so xmd never reads the slots then (asserted
+  // below).
   hbv_ram_1r1w #(
       .Width      (32),
       .Depth      (DST_SLOTS * SlotWords),
@@ -109,7 +110,7 @@ module hbv_csr_dst (
       .we_i   (copy_write_q),
       .waddr_i({copy_slot_q, copy_windex_q}),
       .wdata_i(stage_rdata),
-      .re_i   (!copy_write_q),
+      .re_i   (dst_rd_en_i),
       .raddr_i({dst_rd_slot_i, dst_rd_word_i}),
       .rdata_o(dst_rd_data_o)
   );
@@ -121,6 +122,8 @@ module hbv_csr_dst (
   a_no_stage_during_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       busy_o |-> !stage_write_i && !stage_len_write_i);
+  a_no_read_during_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_o |-> !dst_rd_en_i);
   a_commit_length :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_i |-> stage_len_o != '0);
 `endif

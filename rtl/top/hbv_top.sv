@@ -113,6 +113,7 @@ module hbv_top
   logic                             const_wr_valid;
   hbv_const_wr_t                    const_wr;
   logic        [   DST_SLOTS*8-1:0] dst_len;
+  logic                             dst_rd_en;
   logic        [    DST_SLOT_W-1:0] dst_rd_slot;
   logic        [               5:0] dst_rd_word;
   logic        [              31:0] dst_rd_data;
@@ -276,6 +277,7 @@ module hbv_top
       .const_wr_valid_o(const_wr_valid),
       .const_wr_o      (const_wr),
       .dst_len_o       (dst_len),
+      .dst_rd_en_i     (dst_rd_en),
       .dst_rd_slot_i   (dst_rd_slot),
       .dst_rd_word_i   (dst_rd_word),
       .dst_rd_data_o   (dst_rd_data),
@@ -500,6 +502,7 @@ module hbv_top
       .rd_beat_i        (rd_beat[ClientXmd]),
       .rd_credit_o      (rd_credit[ClientXmd]),
       .dst_len_i        (dst_len),
+      .dst_rd_en_o      (dst_rd_en),
       .dst_rd_slot_o    (dst_rd_slot),
       .dst_rd_word_o    (dst_rd_word),
       .dst_rd_data_i    (dst_rd_data),

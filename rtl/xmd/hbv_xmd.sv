@@ -30,6 +30,7 @@ module hbv_xmd #(
 
     // DST table
     input  logic [hbv_pkg::DST_SLOTS*8-1:0] dst_len_i,
+    output logic                            dst_rd_en_o,
     output logic [ hbv_pkg::DST_SLOT_W-1:0] dst_rd_slot_o,
     output logic [                     5:0] dst_rd_word_o,
     input  logic [                    31:0] dst_rd_data_i,
@@ -437,6 +438,7 @@ module hbv_xmd #(
       .dst_len_i     (stream_dst_len),
       .copy_take_o   (copy_take),
       .copy_done_o   (copy_done),
+      .dst_rd_en_o   (dst_rd_en_o),
       .dst_rd_slot_o (dst_rd_slot_o),
       .dst_rd_word_o (dst_rd_word_o),
       .dst_rd_data_i (dst_rd_data_i),

@@ -13,6 +13,7 @@ module hbv_xmd_dst #(
     input  logic [                    7:0] dst_len_i     [NumStreams],
     output logic [         NumStreams-1:0] copy_take_o,
     output logic [         NumStreams-1:0] copy_done_o,
+    output logic                           dst_rd_en_o,
     output logic [hbv_pkg::DST_SLOT_W-1:0] dst_rd_slot_o,
     output logic [                    5:0] dst_rd_word_o,
     input  logic [                   31:0] dst_rd_data_i,
@@ -31,8 +32,9 @@ module hbv_xmd_dst #(
 
   logic [DST_SLOT_W-1:0] dst_slot_q[NumStreams];
 
-  always_ff @(posedge clk_i) begin
-    if (grant_i) dst_slot_q[grant_stream_i] <= grant_slot_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) dst_slot_q <= '{default: '0};
+    else if (grant_i) dst_slot_q[grant_stream_i] <= grant_slot_i;
   end
 
   // COPY SEQUENCE
@@ -71,28 +73,27 @@ module hbv_xmd_dst #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      copy_busy_q   <= 1'b0;
-      cdata_valid_q <= 1'b0;
+      copy_busy_q      <= 1'b0;
+      cdata_valid_q    <= 1'b0;
+      copy_stream_q    <= '0;
+      copy_word_q      <= '0;
+      copy_last_word_q <= '0;
     end else begin
       cdata_valid_q <= copy_busy_q && !drop_i[copy_stream_q];
       if (copy_pick) begin
-        copy_busy_q <= 1'b1;
-      end else if (copy_busy_q
-                   && ((copy_word_q == copy_last_word_q) || drop_i[copy_stream_q])) begin
-        copy_busy_q <= 1'b0;
+        copy_busy_q      <= 1'b1;
+        copy_stream_q    <= copy_pick_stream;
+        copy_word_q      <= '0;
+        copy_last_word_q <= 6'(dst_len_i[copy_pick_stream] >> 2);
+      end else if (copy_busy_q) begin
+        copy_word_q <= copy_word_q + 6'd1;
+        if ((copy_word_q == copy_last_word_q) || drop_i[copy_stream_q]) copy_busy_q <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (copy_pick) begin
-      copy_stream_q    <= copy_pick_stream;
-      copy_word_q      <= '0;
-      copy_last_word_q <= 6'(dst_len_i[copy_pick_stream] >> 2);
-      copy_len_q       <= dst_len_i[copy_pick_stream];
-    end else if (copy_busy_q) begin
-      copy_word_q <= copy_word_q + 6'd1;
-    end
+    if (copy_pick) copy_len_q <= dst_len_i[copy_pick_stream];
 
     cdata_stream_q <= copy_stream_q;
     cdata_word_q   <= copy_word_q;
@@ -101,6 +102,7 @@ module hbv_xmd_dst #(
     if (cdata_valid_q && (cdata_word_q[1:0] != 2'd3)) cdata_acc_q[cdata_word_q[1:0]] <= cdata_in;
   end
 
+  assign dst_rd_en_o   = copy_busy_q;
   assign dst_rd_slot_o = dst_slot_q[copy_stream_q];
   assign dst_rd_word_o = copy_word_q;
 

@@ -61,6 +61,7 @@ module tb_hbv_csr;
   logic                            const_wr_valid;
   hbv_const_wr_t                   const_wr;
   logic          [DST_SLOTS*8-1:0] dst_len;
+  logic                            dst_rd_en;
   logic          [ DST_SLOT_W-1:0] dst_rd_slot;
   logic          [            5:0] dst_rd_word;
   logic          [           31:0] dst_rd_data;
@@ -156,6 +157,7 @@ module tb_hbv_csr;
       .const_wr_valid_o(const_wr_valid),
       .const_wr_o      (const_wr),
       .dst_len_o       (dst_len),
+      .dst_rd_en_i     (dst_rd_en),
       .dst_rd_slot_i   (dst_rd_slot),
       .dst_rd_word_i   (dst_rd_word),
       .dst_rd_data_o   (dst_rd_data),
@@ -700,9 +702,11 @@ module tb_hbv_csr;
     if (dst_len[3*8+:8] != 8'd43) error("DST length");
     for (int unsigned w = 0; w < 11; w++) begin
       @(negedge clk);
+      dst_rd_en   = 1'b1;
       dst_rd_slot = 3'd3;
       dst_rd_word = 6'(w);
       @(negedge clk);
+      dst_rd_en = 1'b0;
       if (dst_rd_data != {bytes[4*w+3], bytes[4*w+2], bytes[4*w+1], bytes[4*w]}) begin
         error($sformatf("DST word %0d reads %h", w, dst_rd_data));
       end
@@ -712,10 +716,14 @@ module tb_hbv_csr;
     reg_write(DST_COMMIT, 32'd7);
     expect_reg(DST_VALID, 32'h88, "second commit");
     @(negedge clk);
+    dst_rd_en   = 1'b1;
     dst_rd_slot = 3'd7;
     dst_rd_word = 6'd0;
     @(negedge clk);
-    if (dst_rd_data != 32'h0403_0201) error("DST slot 7");
+    dst_rd_en   = 1'b0;
+    dst_rd_word = 6'd1;
+    @(negedge clk);
+    if (dst_rd_data != 32'h0403_0201) error("DST slot 7, or a read without its enable");
     if (dst_len[7*8+:8] != 8'd4 || dst_len[3*8+:8] != 8'd43) error("DST lengths");
     clear_events();
     report("DST staging, commit and refusals", e);
@@ -1029,6 +1037,7 @@ module tb_hbv_csr;
     log_info    = '0;
     perf_mul    = 1'b0;
     perf_lin    = 1'b0;
+    dst_rd_en   = 1'b0;
     dst_rd_slot = '0;
     dst_rd_word = '0;
     for (int unsigned i = 0; i < RING_ENTRIES; i++) cpl_count[i] = 0;

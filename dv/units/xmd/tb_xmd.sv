@@ -65,6 +65,7 @@ module tb_xmd;
   hbv_rd_beat_t                               rd_beat;
   logic                                       rd_credit;
   logic           [          DST_SLOTS*8-1:0] dst_len;
+  logic                                       dst_rd_en;
   logic           [           DST_SLOT_W-1:0] dst_rd_slot;
   logic           [                      5:0] dst_rd_word;
   logic           [                     31:0] dst_rd_data;
@@ -91,6 +92,7 @@ module tb_xmd;
       .rd_beat_i        (rd_beat),
       .rd_credit_o      (rd_credit),
       .dst_len_i        (dst_len),
+      .dst_rd_en_o      (dst_rd_en),
       .dst_rd_slot_o    (dst_rd_slot),
       .dst_rd_word_o    (dst_rd_word),
       .dst_rd_data_i    (dst_rd_data),
@@ -106,7 +108,9 @@ module tb_xmd;
   end
 
   always_ff @(posedge clk) begin
-    for (int b = 0; b < 4; b++) dst_rd_data[8*b+:8] <= dst_bytes[256*dst_rd_slot+4*dst_rd_word+b];
+    if (dst_rd_en) begin
+      for (int b = 0; b < 4; b++) dst_rd_data[8*b+:8] <= dst_bytes[256*dst_rd_slot+4*dst_rd_word+b];
+    end
   end
 
   // BOOKKEEPING
