@@ -212,7 +212,8 @@ because an earlier release would let the old write-back clear the new busy bit.
 An operation granted before the flush of its context still issues every slot,
 so its write-backs release the in-flight result table. A LOAD slot issued after
 the flush reads constant entry 0 instead of the load-buffer slot that the flush
-has cleared.
+has cleared or the pair store. A STORE slot to the pair store issued after the
+flush carries the previous generation, and the operand store drops it.
 
 The arbitration bounds, each checked by an assertion, are as follows.
 

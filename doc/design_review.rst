@@ -375,3 +375,21 @@ Faults that a test found after the reviews are listed in the same way.
      - ``test-top-abort-verify``. ``test-sched``: the testbench clears a
        flushed context's load-buffer slots, and one run flushes often enough
        to land between the two slots of an Fp2 load.
+   * - T2
+     - The same flush during an FP2_LOAD from the pair store or an FP2_STORE to
+       it let the second slot read or write the pair store of the flushed
+       context. A write to a private pair slot landed, because the context's
+       generation changes only at its next admission, and pool pages were
+       already released, so a pool write was dropped. The scheduler unit test
+       showed it (7 reads and 9 writes in one run) once it aimed flushes at
+       pair-store slots.
+     - low
+     - A pair-store source in the remaining slots reads constant entry 0, as a
+       load-buffer source does, and a STORE to the pair store carries the
+       previous generation, so the operand store drops it. The assertion
+       ``a_no_pair_after_flush`` checks every linear issue of a context flushed
+       since its last linear grant.
+     - ``test-sched``: the flush-often run flushes the context of a quarter of
+       the pair-store slots it sees, and the cover points
+       ``pair_load_flushed`` and ``pair_store_flushed`` count the flushes that
+       leave slots to issue.

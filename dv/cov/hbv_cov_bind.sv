@@ -57,11 +57,15 @@ bind hbv_pair_pages hbv_cov_pages #(
 
 // SCHEDULER
 bind hbv_sched hbv_cov_sched cov_sched (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .mul_conflict_i(mul_emit && mul_issue_slot.conflict),
-    .lin_conflict_i(lin_emit && lin_issue_slot.conflict),
-    .bank_claim_i  (claim_q != '0)
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .mul_conflict_i      (mul_emit && mul_issue_slot.conflict),
+    .lin_conflict_i      (lin_emit && lin_issue_slot.conflict),
+    .bank_claim_i        (claim_q != '0),
+    .pair_load_flushed_i (lin_active && flush_hot[lin_ctx] && !lin_issue_slot.last
+        && lin_issue_slot.op == 4'(LIN_LOAD) && lin_issue_slot.src_a.space == SPACE_PAIR),
+    .pair_store_flushed_i(lin_active && flush_hot[lin_ctx] && !lin_issue_slot.last
+        && lin_issue_slot.op == 4'(LIN_STORE) && lin_issue_slot.dst.space == SPACE_PAIR)
 );
 
 bind hbv_sched_arbiter hbv_cov_arbiter #(

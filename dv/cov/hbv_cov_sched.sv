@@ -3,7 +3,9 @@ module hbv_cov_sched (
     input logic rst_ni,
     input logic mul_conflict_i,
     input logic lin_conflict_i,
-    input logic bank_claim_i
+    input logic bank_claim_i,
+    input logic pair_load_flushed_i,
+    input logic pair_store_flushed_i
 );
 
   // BANK CONFLICTS RESOLVED
@@ -11,5 +13,10 @@ module hbv_cov_sched (
   mul_conflict_issued : cover property (@(posedge clk_i) disable iff (!rst_ni) mul_conflict_i);
   lin_conflict_issued : cover property (@(posedge clk_i) disable iff (!rst_ni) lin_conflict_i);
   bank_claimed : cover property (@(posedge clk_i) disable iff (!rst_ni) bank_claim_i);
+
+  // FLUSH DURING A PAIR-STORE OPERATION
+  // The flush lands while the linear lane still has slots of the context's LOAD or STORE to send.
+  pair_load_flushed : cover property (@(posedge clk_i) disable iff (!rst_ni) pair_load_flushed_i);
+  pair_store_flushed : cover property (@(posedge clk_i) disable iff (!rst_ni) pair_store_flushed_i);
 
 endmodule

@@ -182,7 +182,8 @@ module hbv_sched_issue
   // FLUSH DURING A LINEAR OPERATION
   // The rest of an operation granted before its context's flush still issues, so that its
   // write-backs release the scoreboard. The flush has cleared the context's load-buffer slots, so a
-  // LOAD among those slots reads constant entry 0 instead.
+  // LOAD among those slots reads constant entry 0 instead, and so does a pair-store LOAD. A STORE
+  // to the pair store carries the previous generation, which the operand store drops.
   logic lin_flushed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -218,9 +219,10 @@ module hbv_sched_issue
     lin_issue_o.truth    = lin_mop.truth;
     lin_issue_o.src_a    = lin_issue_slot.src_a;
     lin_issue_o.src_b    = lin_issue_slot.src_b;
-    if (lin_flushed_q && lin_issue_slot.src_a.space == SPACE_LB) begin
+    if (lin_flushed_q && lin_issue_slot.src_a.space inside {SPACE_LB, SPACE_PAIR}) begin
       lin_issue_o.src_a = '{space: SPACE_CONST, index: '0};
     end
+    if (lin_flushed_q && lin_issue_slot.dst.space == SPACE_PAIR) lin_issue_o.gen -= 1'b1;
   end
 
   assign mul_issue_valid_o = mul_emit;
@@ -374,6 +376,24 @@ module hbv_sched_issue
           barrier_valid_q && $stable(
       barrier_o
   ));
+
+  // Contexts flushed since their last linear grant
+  logic [MAX_CONTEXTS-1:0] after_flush_q;
+  logic                    pair_read;
+  logic                    pair_write;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) after_flush_q <= '0;
+    else after_flush_q <= (after_flush_q | flush_hot_i) & ~grant_lin;
+  end
+
+  assign pair_read = lin_issue_o.op == LIN_LOAD && lin_issue_o.src_a.space == SPACE_PAIR;
+  assign pair_write = lin_issue_o.op == LIN_STORE && lin_issue_o.dst.space == SPACE_PAIR
+      && lin_issue_o.gen == ctx_gen_i[lin_issue_o.ctx*GEN_W+:GEN_W];
+
+  a_no_pair_after_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lin_issue_valid_o && after_flush_q[lin_issue_o.ctx] |-> !pair_read && !pair_write);
 `endif
 
 endmodule

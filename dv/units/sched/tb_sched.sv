@@ -569,6 +569,7 @@ module tb_sched;
     logic       infinity;
     hbv_opnd_t  src_b;
     logic       b_late;
+    logic [GEN_W-1:0] gen;
   } slot_rec_t;
 
   typedef struct {
@@ -578,6 +579,7 @@ module tb_sched;
     int        ctx;
     hbv_opnd_t dst;
     val_t      data;
+    logic [GEN_W-1:0] gen;
   } event_t;
 
   event_t    mul_events         [longint];
@@ -679,6 +681,7 @@ module tb_sched;
         ev.ctx   = s.ctx;
         ev.dst   = s.dst_opnd;
         ev.data  = s.a;
+        ev.gen   = s.gen;
       end else begin
         ev.wb.wr = (hbv_lin_op_e'(s.op) != LIN_FLAG);
       end
@@ -691,6 +694,7 @@ module tb_sched;
   longint last_conflict_mul = -10;
   longint last_conflict_lin = -10;
   int     mul_issues = 0;
+  int     pair_issue_ctx = -1;  // context of this cycle's pair-store issue
   longint window_start = 0;
   int     window_issues = 0;
   longint first_issue             [NumCtx][$];
@@ -744,8 +748,11 @@ module tb_sched;
       end
     end
 
+    pair_issue_ctx = -1;
     if (lin_issue_valid) begin
       logic use_b;
+      logic pair_read;
+      logic pair_write;
       hbv_lin_op_e op;
       c  = lin_issue.ctx;
       op = lin_issue.op;
@@ -764,6 +771,12 @@ module tb_sched;
       s.sel = lin_issue.sel;
       s.sel_b = lin_issue.sel_b;
       s.truth = lin_issue.truth;
+      s.gen = lin_issue.gen;
+      pair_read = op == LIN_LOAD && lin_issue.src_a.space == SPACE_PAIR;
+      pair_write = op == LIN_STORE && lin_issue.dst.space == SPACE_PAIR && lin_issue.gen == gen_of[c];
+      check(!(draining[c] && pair_read), $sformatf("pair-store read of ctx %0d after its flush", c));
+      check(!(draining[c] && pair_write), $sformatf("pair-store write of ctx %0d after its flush", c));
+      if (pair_read || pair_write) pair_issue_ctx = c;
       use_b = op inside {LIN_ADD, LIN_SUB, LIN_SEL};
       conflict = op != LIN_FLAG && issue_conflict(lin_issue.src_a, lin_issue.src_b, 1, use_b);
       sign = 0;
@@ -805,9 +818,10 @@ module tb_sched;
     lin_wb = l.wb;
     if (m.valid && m.wb.wr) regs[m.wb.ctx][m.wb.dst] = m.wb.data[63:0];
     if (l.valid && l.wb.wr) regs[l.wb.ctx][l.wb.dst] = l.wb.data[63:0];
+    // As in the operand store, a pair-store STORE of an older generation is dropped.
     if (l.store) begin
       if (l.dst.space == SPACE_OUT) out_mem[l.ctx][l.dst.index[3:0]] = l.data;
-      else pair_mem[l.ctx][l.dst.index] = l.data;
+      else if (l.gen == gen_of[l.ctx]) pair_mem[l.ctx][l.dst.index] = l.data;
     end
   endtask
 
@@ -937,6 +951,7 @@ module tb_sched;
 
   // PUSHES, LOAD-BUFFER FILLS AND FLUSHES
   int flush_period;
+  int pair_flush_period;
 
   task automatic trace_cycle();
     if (!$test$plusargs("trace")) return;
@@ -1037,10 +1052,14 @@ module tb_sched;
 
   task automatic drive_flush();
     int c;
+    logic aimed;
     flush_valid = 0;
     flush_ctx   = '0;
-    if (mode == "random" && flush_period != 0 && $urandom_range(0, flush_period - 1) == 0) begin
-      c = $urandom_range(0, NumCtx - 1);
+    aimed = mode == "random" && pair_flush_period != 0 && pair_issue_ctx >= 0
+        && $urandom_range(0, pair_flush_period - 1) == 0;
+    if (aimed || (mode == "random" && flush_period != 0
+                  && $urandom_range(0, flush_period - 1) == 0)) begin
+      c = aimed ? pair_issue_ctx : $urandom_range(0, NumCtx - 1);
       if (!draining[c] && !finished[c] && ops_made[c] > 0 && ops_made[c] < target_of(c)) begin
         flush_valid = 1;
         flush_ctx = CTX_W'(c);
@@ -1082,6 +1101,7 @@ module tb_sched;
     if (!$value$plusargs("mode=%s", mode)) mode = "random";
     if (!$value$plusargs("ops=%d", ops_target)) ops_target = 400;
     if (!$value$plusargs("flush=%d", flush_period)) flush_period = 1500;
+    if (!$value$plusargs("flush_pair=%d", pair_flush_period)) pair_flush_period = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("kind=%s", chain_kind)) chain_kind = "fp";
     void'($urandom(seed));

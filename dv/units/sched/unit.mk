@@ -23,11 +23,13 @@ endef
 
 # Each run of the default build is a target of its own, so the runs can go side by side.
 # The frequent flushes land in the middle of Fp2 loads, whose second slot must not read the
-# load-buffer slot that the flush has cleared.
+# load-buffer slot that the flush has cleared. A quarter of the pair-store LOAD and STORE slots
+# are met by a flush of their context, so that the rest of the operation must leave the pair
+# store alone.
 SCHED_RUN_NAMES = random flush flush-often turn chain-fp chain-fp2 hold hold-fp2
 SCHED_ARGS_random = +mode=random +seed=$(SEED)
 SCHED_ARGS_flush = +mode=random +flush=300 +seed=$$(( $(SEED) + 1 ))
-SCHED_ARGS_flush-often = +mode=random +flush=20 +seed=$$(( $(SEED) + 1 ))
+SCHED_ARGS_flush-often = +mode=random +flush=20 +flush_pair=4 +seed=$$(( $(SEED) + 1 ))
 SCHED_ARGS_turn = +mode=turn +seed=$(SEED)
 SCHED_ARGS_chain-fp = +mode=chain +kind=fp +ops=300 +seed=$(SEED)
 SCHED_ARGS_chain-fp2 = +mode=chain +kind=fp2 +ops=300 +seed=$(SEED)
