@@ -93,7 +93,7 @@ Byte strobes are ignored, so every write is a full-word write.
      - BUILD
      - RO
      - build
-     - [7:0] CONTEXTS, [8] HAS_PAIRING, [9] HAS_G1
+     - [7:0] CONTEXTS, [8] HAS_PAIRING, [9] HAS_G1, [23:16] VERSION_MINOR, [31:24] VERSION_MAJOR
    * - 0x008
      - CTRL
      - RW
@@ -214,6 +214,10 @@ Byte strobes are ignored, so every write is a full-word write.
      - RO
      - 0
      - 64-bit counters, low word first. Reading the low word latches the high word.
+
+BUILD also gives the version of this specification that the block follows.
+This is version 1.0, so BUILD.VERSION_MAJOR reads 1 and BUILD.VERSION_MINOR
+reads 0. Bits 15 to 10 of BUILD read 0.
 
 Rings
 -----

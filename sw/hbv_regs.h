@@ -43,9 +43,16 @@
 /* FIELDS */
 #define HBV_ID_VALUE 0x48424C53u
 
-#define HBV_BUILD_CONTEXTS_MASK 0xFFu
-#define HBV_BUILD_HAS_PAIRING   (1u << 8)
-#define HBV_BUILD_HAS_G1        (1u << 9)
+#define HBV_BUILD_CONTEXTS_MASK       0xFFu
+#define HBV_BUILD_HAS_PAIRING         (1u << 8)
+#define HBV_BUILD_HAS_G1              (1u << 9)
+#define HBV_BUILD_VERSION_MINOR_MASK  0xFFu
+#define HBV_BUILD_VERSION_MINOR_SHIFT 16u
+#define HBV_BUILD_VERSION_MAJOR_MASK  0xFFu
+#define HBV_BUILD_VERSION_MAJOR_SHIFT 24u
+
+#define HBV_VERSION_MAJOR 1u
+#define HBV_VERSION_MINOR 0u
 
 #define HBV_CTRL_ENABLE (1u << 0)
 #define HBV_CTRL_DRAIN  (1u << 1)

@@ -575,7 +575,9 @@ module hbv_csr #(
     read_data = '0;
     case (read_addr)
       RegId: read_data = IdValue;
-      RegBuild: read_data = {22'd0, Cfg.has_g1, Cfg.has_pairing, 8'(Cfg.num_contexts)};
+      RegBuild:
+      read_data = {8'(VERSION_MAJOR), 8'(VERSION_MINOR), 6'd0, Cfg.has_g1, Cfg.has_pairing,
+                   8'(Cfg.num_contexts)};
       RegCtrl: read_data = {30'd0, drain_o, enable_q};
       RegStatus: read_data = {27'd0, bus_idle_i, lock_q, cq_stopped, sq_stopped, status_idle};
       RegSqBaseLo: read_data = {sq_base_q[31:6], 6'd0};

@@ -37,6 +37,10 @@ package hbv_pkg;
       has_g1: 1'b1
   };
 
+  // VERSION
+  localparam int unsigned VERSION_MAJOR = 1;
+  localparam int unsigned VERSION_MINOR = 0;
+
   // SIZES
   localparam int unsigned MAX_CONTEXTS = 16;
   localparam int unsigned CTX_W = 4;

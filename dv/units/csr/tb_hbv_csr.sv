@@ -568,6 +568,7 @@ module tb_hbv_csr;
 
   task automatic test_registers();
     int unsigned e = errors;
+    logic [31:0] build_value;
     logic [11:0] read_only[8] = '{
         ID,
         BUILD,
@@ -579,7 +580,11 @@ module tb_hbv_csr;
         PERF_CYCLES
     };
     expect_reg(ID, 32'h4842_4c53, "ID");
-    expect_reg(BUILD, 32'h0000_0310, "BUILD");
+    expect_reg(BUILD, 32'h0100_0310, "BUILD");
+    reg_read(BUILD, build_value);
+    if (build_value[31:24] != 8'd1 || build_value[23:16] != 8'd0)
+      error($sformatf("BUILD gives version %0d.%0d, expected 1.0", build_value[31:24],
+                      build_value[23:16]));
     expect_reg(STATUS, 32'h11, "STATUS after reset");
     expect_reg(IRQ_COALESCE, 32'h1, "IRQ_COALESCE after reset");
     expect_reg(CTRL, 32'h0, "CTRL after reset");

@@ -175,6 +175,7 @@ def read_spec(path):
         "log_depth": r"error log holds (\d+) entries",
         "const_words": r"each as (\w+) 32-bit writes",
         "const_entries": r"constant table has (\d+) entries",
+        "version": r"BUILD\.VERSION_MAJOR reads (\d+) and BUILD\.VERSION_MINOR reads (\d+)",
     }
     for key, pattern in facts.items():
         match = re.search(pattern, " ".join(text.split()))
@@ -300,6 +301,8 @@ def read_rtl(root):
                   re.findall(r"\bLOG_(\w+) = 8'h([0-9a-fA-F]+);", package)}
     rtl["base_align"] = {ring: 2 ** int(low) for low, ring in
                          re.findall(r"logic\s+\[AXI_ADDR_W-1:(\d+)\]\s+(sq|cq)_base_q;", csr)}
+    build = re.search(r"RegBuild:\s*read_data\s*=\s*\{(.*?)\};", csr, re.DOTALL)
+    rtl["build_fields"] = [part.strip() for part in build.group(1).split(",")] if build else []
     for key, found in rtl.items():
         if not found:
             raise CheckError(f"RTL: nothing found for {key}")
@@ -462,6 +465,23 @@ class Checker:
                     int(length.group(2)) if length else None)
         self.expect("RTL DST_MAX_BYTES", params["DST_MAX_BYTES"],
                     int(length.group(2)) if length else None)
+
+        # Version
+        # The register block builds BUILD from the package constants, most significant part first.
+        major, minor = spec["version"]
+        self.expect("header HBV_VERSION_MAJOR", self.define("HBV_VERSION_MAJOR"), major)
+        self.expect("header HBV_VERSION_MINOR", self.define("HBV_VERSION_MINOR"), minor)
+        self.expect("RTL VERSION_MAJOR", params.get("VERSION_MAJOR"), major)
+        self.expect("RTL VERSION_MINOR", params.get("VERSION_MINOR"), minor)
+        for name, value in (("VERSION_MAJOR", major), ("VERSION_MINOR", minor)):
+            field = self.field_of("BUILD", name)
+            self.expect(f"specification, BUILD.{name} holds {value}",
+                        field is not None and value <= field_mask(field), True)
+        fields = [(self.field_of("BUILD", name) or {}).get("high") for name in
+                  ("VERSION_MAJOR", "VERSION_MINOR")]
+        self.expect("specification, BUILD.VERSION_MAJOR and VERSION_MINOR bits", fields, [31, 23])
+        self.expect("RTL BUILD, upper parts", rtl["build_fields"][:2],
+                    ["8'(VERSION_MAJOR)", "8'(VERSION_MINOR)"])
 
         # Codes
         for group, prefix, rtl_key in (("status", "HBV_ST_", "status"), ("opcodes", "HBV_OP_", "opcodes"),

@@ -137,7 +137,7 @@ figures (a) were not measured again.
 | Mutants (two-core CI run of b94eed7) | 30 rows, 26 killed by their tests, 4 survivors each proved equivalent (M13, M32, M33 by SymbiYosys k-induction at depth 4, M22 by eqy), none waived | every row killed, or proved equivalent, or waived (at most two) | `make mutants` |
 
 (b) measured before the job table and the scheduler were split.
-(c) measured on the RTL before the scheduler's changes for a flush during a linear operation (design review, faults found in simulation, T1 and T2) and before the read enable of the DST slots; no other unit changed since.
+(c) measured on the RTL before the scheduler's changes for a flush during a linear operation (design review, faults found in simulation, T1 and T2) and before the read enable of the DST slots and the version field of BUILD; no other unit changed since.
 
 The G1 and pairing figures of the ideal field engine (`make test-g1`,
 `make test-pair`) count sequencer steps and a random-latency model of the
@@ -214,9 +214,8 @@ to `make test` (about 140 s of CPU) and one scheduler run.
 The feature set is complete and no data corruption or hang is known, but the
 block is not released as 1.0. The layout of the four-context build around
 hbv_fmul misses timing and was stopped before routing, so `make pnr` is unmet,
-and no routed netlist is proved equal to its RTL. The register map has no
-version field (ID reads "HBLS" and BUILD gives the context count and the two
-features).
+and no routed netlist is proved equal to its RTL. BUILD reports version 1.0 of
+the interface specification (VERSION_MAJOR 1, VERSION_MINOR 0).
 
 ## Conformance
 
