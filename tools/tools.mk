@@ -56,3 +56,4 @@ synth:
 -include tools/eqv.mk
 -include tools/gl.mk
 -include tools/sva.mk
+-include tools/sim4.mk
