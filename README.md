@@ -38,7 +38,8 @@ make lint test elab coverage formal mutants
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each shipped build, waivers in `rtl/lint.vlt` and the Makefile with reasons |
-| `make test` | every unit test and top-level test on fixed seeds with assertions on, each simulator run writing its own coverage file, and the check of the C register header against the register map; listed known failures run and are reported without failing the target |
+| `make test` | every unit test and top-level test on fixed seeds with assertions on, each simulator run writing its own coverage file, the check of the C register header against the register map and `make sim4-hash`; listed known failures run and are reported without failing the target |
+| `make sim4-hash` | the RTL of the default build in the four-state simulator from unknown state, through reset and one HASH_G2, every assertion on (part of `make test`, no coverage file) |
 | `make elab` | the synthesis tool reads every build and refuses latches, loops, undriven and multiply driven nets |
 | `make coverage` | merges the coverage files of the last `make test` and reports lines, branches and cover points (no simulation of its own) |
 | `make formal` | the proofs of `dv/formal` and the same properties as concurrent SVA in simulator runs |
