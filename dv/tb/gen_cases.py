@@ -982,6 +982,61 @@ def abort_verify_cases(cases):
         cases.close(case, Status.INVALID if invalid else Status.OK)
 
 
+# PAGE HOLDER ABORTED IN ITS PER-PAIR WORK
+
+# Abort points of the holders: the record whose key or message is the anchor, the reading of that
+# beat counted from the holder's grant, and a delay in cycles after it. Record 0 is pair 1, in the
+# context's private slot, so the holder stores into its first pool page from record 1 on.
+HOLDER_RECORDS = 122  # takes all 16 pool pages
+ABORT_POOL = (
+    ("msg", 3, 1, 8),
+    ("key", 1, 1, 8),
+    ("msg", 1, 1, 8),
+    ("msg", 1, 1, 40_000),
+)
+
+
+def abort_pool_cases(cases):
+    """For each abort point, a VERIFY_AGG of 122 records that takes the whole pool and a VERIFY_AGG
+    of two records that waits for one page behind it. Every second waiting job has a second message
+    that differs from the signed one in its last byte."""
+    affine = txn.KFMT_AFFINE_TRUSTED
+    for k, (anchor, record, reading, delay) in enumerate(ABORT_POOL):
+        case = cases.verify_agg(f"holder_{k}", HOLDER_RECORDS, kfmt=affine, sig_override=cases.valid_signature())
+        key_addr, msg_addr, _ = txn.unpack_pair_record(
+            case.memory.read(case.desc.key_addr + txn.PAIR_RECORD_BYTES * record, txn.PAIR_RECORD_BYTES))
+        ABORT_AT[case.name] = (msg_addr if anchor == "msg" else key_addr, reading, delay)
+        cases.close(case, Status.INVALID)
+        case = cases.verify_agg(f"next_{k}", 2, kfmt=affine)
+        if k % 2:
+            addr = case.base + cs.PAIR_MSG_OFFSET + cs.PAIR_MSG_STRIDE + 31
+            case.memory.write(addr, bytes([case.memory.read(addr, 1)[0] ^ 1]))
+        cases.close(case, Status.INVALID if k % 2 else Status.OK)
+
+
+# ABORTS IN THE PAIRING OF VERIFY_FAST
+
+# Lead of each abort point, in cycles before the completion that the job in the same position of
+# the timing round wrote, counted from the job's own message read
+ABORT_PAIRING_LEAD = (60_000, 20_000, 600, 40)
+
+
+def abort_pairing_cases(cases):
+    """VERIFY_FAST jobs of one trusted key: a timing round, an abort round with the same shape, and
+    two jobs that run to completion after it. Every second job of a round has a signature that does
+    not verify."""
+    affine = txn.KFMT_AFFINE_TRUSTED
+    for round_name in ("timing", "aborted"):
+        for k, lead in enumerate(ABORT_PAIRING_LEAD):
+            invalid = k % 2 == 1
+            case = cases.verify_fast(f"{round_name}_{k}", [cases.secret()], kfmt=affine, sig_secret_delta=int(invalid))
+            if round_name == "aborted":
+                ABORT_AT[case.name] = (case.desc.msg_addr, 1, lead)
+            cases.close(case, Status.INVALID if invalid else Status.OK)
+    cases.close(cases.verify_fast("after_ok", [cases.secret()], kfmt=affine), Status.OK)
+    cases.close(cases.verify_fast("after_invalid", [cases.secret()], kfmt=affine, sig_secret_delta=1),
+                Status.INVALID)
+
 def add_abort_points(path):
     """An abort_after line ahead of each spread case's end."""
     lines = []
@@ -1050,6 +1105,8 @@ def main(argv=None):
         ("top_pool.cases", cs.CaseList(args.seed + 17), pool_cases),
         ("top_rewrite.cases", cs.CaseList(args.seed + 18), rewrite_cases),
         ("top_abort_verify.cases", cs.CaseList(args.seed + 19), abort_verify_cases),
+        ("top_abort_pool.cases", cs.CaseList(args.seed + 20), abort_pool_cases),
+        ("top_abort_pairing.cases", cs.CaseList(args.seed + 21), abort_pairing_cases),
     ]
     for name, cases, fill in lists:
         if args.only and name not in args.only:

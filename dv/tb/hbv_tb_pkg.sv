@@ -34,6 +34,8 @@ package hbv_tb_pkg;
   localparam logic [11:0] REG_PERF_COMPLETIONS = 12'h0D8;
 
   localparam logic [31:0] ID_VALUE = 32'h4842_4C53;
+  localparam logic [7:0] VERSION_MAJOR = 8'd1;
+  localparam logic [7:0] VERSION_MINOR = 8'd0;
   localparam logic [31:0] STATUS_RESET = 32'h11;
 
   // Register fields

@@ -32,6 +32,21 @@ task automatic read_build();
         has_pairing, has_g1));
 endtask
 
+// ID and every field of BUILD, the version included, right after reset and again after a job
+task automatic check_identity(string when);
+  logic [31:0] data;
+  host.expect_reg(REG_ID, ID_VALUE, '1, {"ID ", when});
+  host.read(REG_BUILD, data);
+  check(data[7:0] == 8'(build_contexts), $sformatf(
+        "BUILD %s reads %h: CONTEXTS %0d, expected %0d", when, data, data[7:0], build_contexts));
+  check(data[8] == has_pairing && data[9] == has_g1, $sformatf(
+        "BUILD %s reads %h: HAS_PAIRING %0b, HAS_G1 %0b, expected %0b and %0b", when, data, data[8],
+        data[9], has_pairing, has_g1));
+  check(data[31:24] == VERSION_MAJOR && data[23:16] == VERSION_MINOR, $sformatf(
+        "BUILD %s reads %h: version %0d.%0d, expected %0d.%0d", when, data, data[31:24],
+        data[23:16], VERSION_MAJOR, VERSION_MINOR));
+endtask
+
 task automatic wait_sq_head(int unsigned value, longint limit, string what);
   logic [31:0] head;
   longint start = cycle;
@@ -1653,4 +1668,274 @@ task automatic test_abort_verify();
   $display("%0d of %0d jobs ABORTED, %0d cycles", aborted, cases.size(),
            last_completion_cycle - start);
   expect_no_error("aborts spread over the verify phases");
+endtask
+
+// PAGE HOLDER ABORTED IN ITS PER-PAIR WORK
+// Each point runs a VERIFY_AGG of 122 records, which takes all 16 pool pages, and a VERIFY_AGG of
+// two records that asks for one page behind it. The holder is aborted at its point in its per-pair
+// work, counted from its grant, and the waiting job is then granted one of the released pages and
+// must complete with the model's status. The next holder is posted once that grant is seen, so it
+// checks its keys while the waiting job runs and takes the pool when that job ends.
+
+// Ends the run once a test has taken longer than its expected cycles allow
+longint run_limit = 0;
+string  run_what = "";
+
+always @(posedge clk) begin
+  if (run_limit > 0 && cycle > run_limit) begin
+    check(0, $sformatf("watchdog: %s still running at cycle %0d", run_what, cycle));
+    $display("%0d passed, %0d failed", checks_passed, checks_failed);
+    $fatal(1, "watchdog: %s did not finish in its cycles", run_what);
+  end
+end
+
+task automatic test_watchdog(longint limit, string what);
+  run_limit = cycle + limit;
+  run_what  = what;
+endtask
+
+function automatic logic [63:0] last_key(job_case_t job);
+  return mem_address(job.key_addr + 64'(32 * (job.count - 1)));
+endfunction
+
+// First read burst that starts at a beat at or after a cycle, or -1
+function automatic longint first_read(logic [63:0] addr, longint after);
+  foreach (burst_events[i]) begin
+    if (!burst_events[i].is_write && burst_events[i].addr == addr && burst_events[i].cycle >= after) begin
+      return burst_events[i].cycle;
+    end
+  end
+  return -1;
+endfunction
+
+// A VERIFY_AGG asks for pages once it has read its last key twice. The watch runs beside the
+// test, so that it sees readings made while the test waits on something else.
+bit keys_checked[256];
+bit keys_watched[256];
+
+task automatic watch_key_checks(job_case_t job, longint limit);
+  keys_checked[job.tag] = 0;
+  keys_watched[job.tag] = 0;
+  fork
+    begin
+      bit found;
+      count_readings(last_key(job), 2, limit, found);
+      keys_checked[job.tag] = found;
+      keys_watched[job.tag] = 1;
+    end
+  join_none
+endtask
+
+task automatic wait_key_checks(job_case_t job);
+  while (!keys_watched[job.tag]) wait_cycles(16);
+  check(keys_checked[job.tag], $sformatf("%s checked every key", job.name));
+endtask
+
+localparam longint ABORT_POOL_CYCLES = 2_400_000;
+
+task automatic test_abort_pool();
+  job_case_t   holder;
+  job_case_t   waiter;
+  job_case_t   previous;
+  longint      start;
+  longint      granted;
+  longint      aborted;
+  longint      waiter_granted;
+  bit          found;
+  bit          has_previous = 0;
+  int unsigned points = 0;
+  bit          timeline = $test$plusargs("abort_timeline");
+
+  load_cases("dv/tests/cases/top_abort_pool.cases", RESP_SLVERR);
+  bring_up();
+  test_watchdog(ABORT_POOL_CYCLES, "the page holder aborts");
+  foreach (cases[i]) if (cases[i].has_abort) points++;
+
+  holder = cases[find_case("holder_0")];
+  start = cycle;
+  submit(find_case(holder.name), ST_ABORTED);
+  watch_key_checks(holder, 300_000);
+  for (int unsigned k = 0; k < points; k++) begin
+    holder = cases[find_case($sformatf("holder_%0d", k))];
+    waiter = cases[find_case($sformatf("next_%0d", k))];
+    step($sformatf("%s aborted %0d cycles after reading %0d of %h from its grant", holder.name,
+                   holder.abort_delay, holder.abort_reading, holder.abort_anchor));
+
+    // The waiting job is posted once the holder has asked for the pool
+    wait_key_checks(holder);
+    submit(find_case(waiter.name));
+    watch_key_checks(waiter, 300_000);
+    wait_burst(first_message(holder), first_message(holder) + 64, 0, start, 400_000, found);
+    check(found, $sformatf("%s was granted the pool (first message read)", holder.name));
+    granted = first_read(first_message(holder), start);
+    if (has_previous) begin
+      check(granted > expected[previous.tag].cpl_aw_cycle && !expected[previous.tag].pending,
+            $sformatf("%s was granted at %0d, before %s completed", holder.name, granted,
+                      previous.name));
+    end
+
+    // Abort point in the per-pair work
+    count_readings(holder.abort_anchor, holder.abort_reading, 400_000, found);
+    check(found, $sformatf("%s: reading %0d of %h after the grant", holder.name,
+                           holder.abort_reading, holder.abort_anchor));
+    wait_cycles(holder.abort_delay);
+    wait_key_checks(waiter);
+    check(expected[waiter.tag].pending && first_read(first_message(waiter), start) < 0,
+          $sformatf("%s waits for a page while %s holds the pool", waiter.name, holder.name));
+    abort(holder.tag);
+    aborted = cycle;
+
+    // The waiting job takes a page that the holder released
+    wait_burst(first_message(waiter), first_message(waiter) + 64, 0, start, 20_000, found);
+    waiter_granted = first_read(first_message(waiter), start);
+    check(found && waiter_granted > aborted, $sformatf(
+          "%s read its first message at %0d, %s was aborted at %0d", waiter.name,
+          waiter_granted - start, holder.name, aborted - start));
+    while (expected[holder.tag].pending && cycle - aborted < 20_000) wait_cycles(16);
+    check(!expected[holder.tag].pending, $sformatf("%s completed after its abort", holder.name));
+    $display("%s: granted at %0d, aborted %0d cycles later, completion at %0d", holder.name,
+             granted - start, aborted - granted, expected[holder.tag].cpl_aw_cycle - start);
+    if (timeline) begin
+      logic [63:0] base = holder.sig_addr & ~64'hF_FFFF;
+      foreach (burst_events[i]) begin
+        if (!burst_events[i].is_write && burst_events[i].addr >= base
+            && burst_events[i].addr < base + 64'h10_0000 && burst_events[i].cycle >= granted - 20_000) begin
+          $display("  read %h at %0d", burst_events[i].addr - base, burst_events[i].cycle - granted);
+        end
+      end
+    end
+
+    // The next holder checks its keys while this waiting job runs
+    previous = waiter;
+    has_previous = 1;
+    start = cycle;
+    if (k + 1 < points) begin
+      submit(find_case($sformatf("holder_%0d", k + 1)), ST_ABORTED);
+      watch_key_checks(cases[find_case($sformatf("holder_%0d", k + 1))], 300_000);
+    end
+    while (expected[waiter.tag].pending && cycle - start < 600_000) wait_cycles(64);
+    check(!expected[waiter.tag].pending, $sformatf("%s completed", waiter.name));
+    $display("%s: %s, granted %0d cycles after the abort, completion %0d cycles after the grant",
+             waiter.name, status_name(expected[waiter.tag].completed_status),
+             waiter_granted - aborted, expected[waiter.tag].cpl_aw_cycle - waiter_granted);
+  end
+  wait_all(100_000);
+  expect_no_error("page holder aborted in its per-pair work");
+endtask
+
+// ABORTS IN THE PAIRING OF VERIFY_FAST
+// Four VERIFY_FAST jobs of one trusted key run together with memory always ready, which times each
+// position from its message read to its completion write. Four jobs of the same shape then run the
+// same way, each aborted its lead before the completion timed for its position, from the Miller
+// loop to the last cycles of the final exponentiation. A job that committed first keeps its own
+// status, and its abort then finds no job of its tag. Two jobs follow in contexts the aborts
+// flushed.
+localparam longint ABORT_PAIRING_CYCLES = 1_200_000;
+
+task automatic test_abort_pairing();
+  int unsigned unknown[256];
+  longint      timed[4];
+  longint      issued[4];
+  longint      message[4];
+  logic [31:0] count;
+  logic [31:0] entry;
+  longint      start;
+  job_case_t   job;
+
+  ready_mode = READY_ALWAYS;
+  load_cases("dv/tests/cases/top_abort_pairing.cases", RESP_SLVERR);
+  bring_up();
+  test_watchdog(ABORT_PAIRING_CYCLES, "the pairing aborts");
+
+  step("timing round");
+  for (int unsigned k = 0; k < 4; k++) post(find_case($sformatf("timing_%0d", k)));
+  start = cycle;
+  doorbell();
+  wait_all(400_000);
+  for (int unsigned k = 0; k < 4; k++) begin
+    job = cases[find_case($sformatf("timing_%0d", k))];
+    message[k] = first_read(job.msg_addr, start);
+    timed[k] = expected[job.tag].cpl_aw_cycle - message[k];
+    check(message[k] > 0, $sformatf("%s: message read", job.name));
+    $display("%s: %s, message read at %0d, completion %0d cycles later", job.name,
+             status_name(expected[job.tag].completed_status), message[k] - start, timed[k]);
+  end
+
+  step("abort round");
+  for (int unsigned k = 0; k < 4; k++) begin
+    job = cases[find_case($sformatf("aborted_%0d", k))];
+    post(find_case(job.name), ST_ABORTED);
+    expected[job.tag].alt_status = job.status;
+  end
+  start = cycle;
+  doorbell();
+  for (int unsigned k = 0; k < 4; k++) begin
+    fork
+      automatic int unsigned position = k;
+      automatic job_case_t aborted = cases[find_case($sformatf("aborted_%0d", k))];
+      begin
+        longint read;
+        do begin
+          @(posedge clk);
+          read = first_read(aborted.msg_addr, start);
+        end while (read < 0 && cycle - start < 200_000);
+        check(read > 0, $sformatf("%s: message read", aborted.name));
+        message[position] = read;
+        while (cycle < read + timed[position] - longint'(aborted.abort_delay)) @(posedge clk);
+        issued[position] = cycle;
+        abort(aborted.tag);
+      end
+    join_none
+  end
+  wait fork;
+  wait_all(50_000);
+
+  // Every abort that found no job is logged, and nothing else is
+  wait_cycles(100);
+  host.read(REG_ERRLOG_COUNT, count);
+  repeat (count[4:0]) begin
+    host.read(REG_ERRLOG, entry);
+    if (entry[31] && entry[30:24] == 7'(EV_ABORT_UNKNOWN_TAG)) unknown[entry[7:0]]++;
+    else check(0, $sformatf("unexpected error log entry %h", entry));
+  end
+  for (int unsigned k = 0; k < 4; k++) begin
+    expect_t result;
+    job = cases[find_case($sformatf("aborted_%0d", k))];
+    result = expected[job.tag];
+    if (result.completed_status == ST_ABORTED) begin
+      check(unknown[job.tag] == 0 && result.cpl_aw_cycle > issued[k], $sformatf(
+            "%s: ABORTED at %0d, abort issued at %0d, %0d error log entries", job.name,
+            result.cpl_aw_cycle, issued[k], unknown[job.tag]));
+    end else begin
+      check(unknown[job.tag] == 1 && issued[k] + COMMIT_TO_COMPLETION > result.cpl_aw_cycle,
+            $sformatf("%s: %s at %0d, abort issued at %0d, %0d error log entries", job.name,
+                      status_name(result.completed_status), result.cpl_aw_cycle, issued[k],
+                      unknown[job.tag]));
+    end
+    $display("%s: %s, abort %0d cycles after the message read (timed completion %0d), completion %0d after it",
+             job.name, status_name(result.completed_status), issued[k] - message[k], timed[k],
+             result.cpl_aw_cycle - message[k]);
+  end
+
+  step("jobs after the aborts");
+  submit_named("after_ok");
+  submit_named("after_invalid");
+  wait_all(400_000);
+  expect_no_error("aborts in the pairing of VERIFY_FAST");
+endtask
+
+// IDENTIFICATION
+task automatic test_build();
+  step("ID and BUILD after reset");
+  check_identity("after reset");
+  ignored_write(REG_BUILD);
+  check_identity("after a write");
+
+  step("ID and BUILD after a job");
+  load_cases("dv/tests/cases/top_filler.cases", RESP_SLVERR);
+  bring_up(0, 0);
+  submit_named("filler_0");
+  wait_all(20_000);
+  check_identity("after a job");
+  expect_no_error("identification");
 endtask

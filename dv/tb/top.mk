@@ -11,6 +11,11 @@ TOP_TESTS += test-top-hash test-top-split test-top-abort test-top-check-g2 test-
 	test-top-regs test-top-validate test-top-reset-drain test-top-no-pairing test-top-rings \
 	test-top-verify test-top-verify-busy test-top-verify-rejections test-top-abort-verify test-top-mix
 
+# Known failures, each with its reason
+# test-top-build: the register block has no version field yet, so BUILD[31:24] and BUILD[23:16]
+# do not read the version 1.0.
+KNOWN_FAIL_TESTS += test-top-build
+
 # Known failures that make test skips because they take too long (make known-slow)
 SLOW_KNOWN_FAIL_TESTS :=
 known-slow: $(TB_DEFAULT) $(TB_NO_PAIRING)
@@ -67,6 +72,24 @@ test-top-verify-busy: $(TB_DEFAULT)
 # two VERIFY_AGG jobs that run to completion, one holding a pool page and one waiting for the pool
 test-top-abort-verify: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +test=abort_verify
+
+# VERIFY_AGG jobs that hold the whole pool, each aborted in its per-pair work while a VERIFY_AGG of
+# two records waits for a page, then runs to completion on one that the aborted job released
+test-top-abort-pool: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=abort_pool
+
+# VERIFY_FAST jobs aborted in their Miller loop and final exponentiation, up to the last cycles
+# before their timed completion, then two jobs that run to completion
+test-top-abort-pairing: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=abort_pairing
+
+# ID and BUILD in the default build and the build without pairing
+COV_RUNS_test-top-build = 2
+test-top-build: $(TB_DEFAULT) $(TB_NO_PAIRING)
+	status=0; \
+	$(TB_DEFAULT) $(SIM_ARGS) +test=build +watchdog=20000 || status=1; \
+	$(TB_NO_PAIRING) $(SIM_ARGS) +test=build +pairing=0 +watchdog=20000 || status=1; \
+	exit $$status
 
 # An eighth of the mix list, each job in one of the three rounds
 test-top-mix: $(TB_DEFAULT)

@@ -203,6 +203,7 @@ to `make test` (about 140 s of CPU) and one scheduler run.
 | Whole-chip synthesis meets 2.5 ns only when built with the margin held back | built at the full period, an earlier flat run judged the clock out of reach and missed by 673 ps. Built with 150 ps held back, as the unit runs are, it meets 2.5 ns with 172 ps to spare by the layout estimate; hbv_fmul laid out alone meets it with 222 ps to spare |
 | The whole-chip report files hbv_g1 and hbv_pair paths under `top` | they sit in generate blocks, so their instance names start with `g_g1` and `g_pair`; their slack is in the `top` row (33 ps, ideal clocks before repair) |
 | The RAM wrapper's address assertion fails from unknown state | in the four-state simulator, `a_raddr_range` of the DST slot memory fails on every edge until the first DST copy, because its read port reads on every cycle without a write and its address comes from registers of hbv_xmd_dst without reset. Verilator starts from random values and never sees it. The data read is not used before that copy |
+| `test-top-build` fails, a listed known failure of `make test` | it reads ID and BUILD through the register port in the default build and the build without pairing, and expects BUILD[31:24] VERSION_MAJOR 1 and BUILD[23:16] VERSION_MINOR 0. The register block has no version field yet, so both bytes read 0 |
 | A pair-store read or write after its context's flush | the scheduler replaces a load-buffer source of an operation whose context was flushed after its grant, but the second slot of a pair-store LOAD or STORE in that case still goes ahead. That path has no validity check, and no test has shown a fault there |
 | Formal depths | every proof but the FIFO, the RAM wrapper and the page allocator's grant order is bounded at 7 to 11 cycles. The memory master's 8-read and 4-write limits, the scheduler's progress bound and multiply-lane dependencies (25 cycles) lie beyond those depths and are checked only by the simulator runs. The job table's ordering and abort checks follow CHECK_G1, CHECK_G2 and HASH_G2 jobs only |
 | A verify job checks compressed keys one after another | about 38,000 cycles per compressed key and 180,000 per VERIFY_AGG pair at the top level; no target is set for it, but a 128-key VERIFY_FAST with compressed keys takes about 5.2 million cycles |
