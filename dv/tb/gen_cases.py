@@ -986,13 +986,15 @@ def abort_verify_cases(cases):
 
 # Abort points of the holders: the record whose key or message is the anchor, the reading of that
 # beat counted from the holder's grant, and a delay in cycles after it. Record 0 is pair 1, in the
-# context's private slot, so the holder stores into its first pool page from record 1 on.
+# context's private slot, so the holder stores into its first pool page from record 1 on. A
+# record's key is read a few cycles after the record and its P follows, and the message of record k
+# is read about 73,560 cycles before record k + 1, whose read follows the STORE of Q. The first two
+# points aim at the P of pair 2 and the last at its Q, and need retuning when the microcode changes.
 HOLDER_RECORDS = 122  # takes all 16 pool pages
 ABORT_POOL = (
-    ("msg", 3, 1, 8),
-    ("key", 1, 1, 8),
-    ("msg", 1, 1, 8),
-    ("msg", 1, 1, 40_000),
+    ("key", 1, 1, 40),
+    ("key", 1, 1, 140),
+    ("msg", 1, 1, 73_450),
 )
 
 
@@ -1016,26 +1018,38 @@ def abort_pool_cases(cases):
 
 # ABORTS IN THE PAIRING OF VERIFY_FAST
 
-# Lead of each abort point, in cycles before the completion that the job in the same position of
-# the timing round wrote, counted from the job's own message read
-ABORT_PAIRING_LEAD = (60_000, 20_000, 600, 40)
+# Leads in cycles before the completion timed for the job's position, counted from its own message
+# read. The band jobs share one tag and one ABORT, written that lead before the earliest timed
+# completion of the band.
+ABORT_BAND_LEAD = 40
+ABORT_BAND_TAG = 0xB0
+ABORT_PAIRING_LEAD = (60_000, 20_000)
 
 
 def abort_pairing_cases(cases):
-    """VERIFY_FAST jobs of one trusted key: a timing round, an abort round with the same shape, and
-    two jobs that run to completion after it. Every second job of a round has a signature that does
-    not verify."""
+    """Rounds of four VERIFY_FAST jobs of one trusted key, every second one with a signature that
+    does not verify: a timing round, a band round under one tag, and a round of two jobs aborted in
+    their Miller loop and final exponentiation beside two that run to completion."""
     affine = txn.KFMT_AFFINE_TRUSTED
-    for round_name in ("timing", "aborted"):
-        for k, lead in enumerate(ABORT_PAIRING_LEAD):
-            invalid = k % 2 == 1
-            case = cases.verify_fast(f"{round_name}_{k}", [cases.secret()], kfmt=affine, sig_secret_delta=int(invalid))
-            if round_name == "aborted":
-                ABORT_AT[case.name] = (case.desc.msg_addr, 1, lead)
-            cases.close(case, Status.INVALID if invalid else Status.OK)
-    cases.close(cases.verify_fast("after_ok", [cases.secret()], kfmt=affine), Status.OK)
-    cases.close(cases.verify_fast("after_invalid", [cases.secret()], kfmt=affine, sig_secret_delta=1),
-                Status.INVALID)
+
+    def job(name, k, expected=None):
+        invalid = k % 2 == 1
+        case = cases.verify_fast(name, [cases.secret()], kfmt=affine, sig_secret_delta=int(invalid))
+        return case, Status.INVALID if invalid else Status.OK
+
+    for k in range(4):
+        cases.close(*job(f"timing_{k}", k))
+    for k in range(4):
+        case, expected = job(f"band_{k}", k)
+        case.desc.tag = ABORT_BAND_TAG
+        ABORT_AT[case.name] = (case.desc.msg_addr, 1, ABORT_BAND_LEAD)
+        cases.close(case, expected)
+    for k, lead in enumerate(ABORT_PAIRING_LEAD):
+        case, expected = job(f"pairing_{k}", k)
+        ABORT_AT[case.name] = (case.desc.msg_addr, 1, lead)
+        cases.close(case, expected)
+    cases.close(*job("after_ok", 2))
+    cases.close(*job("after_invalid", 3))
 
 def add_abort_points(path):
     """An abort_after line ahead of each spread case's end."""

@@ -1824,22 +1824,76 @@ task automatic test_abort_pool();
 endtask
 
 // ABORTS IN THE PAIRING OF VERIFY_FAST
-// Four VERIFY_FAST jobs of one trusted key run together with memory always ready, which times each
-// position from its message read to its completion write. Four jobs of the same shape then run the
-// same way, each aborted its lead before the completion timed for its position, from the Miller
-// loop to the last cycles of the final exponentiation. A job that committed first keeps its own
-// status, and its abort then finds no job of its tag. Two jobs follow in contexts the aborts
-// flushed.
-localparam longint ABORT_PAIRING_CYCLES = 1_200_000;
+// Rounds of four VERIFY_FAST jobs of one trusted key run with memory always ready, each job rung
+// alone a fixed stagger after the one before. The timing round gives each position the cycles
+// from its message read to its completion write. In the band round the four jobs share one tag,
+// and one ABORT is written a few cycles before the earliest completion timed for the band, so that
+// no abort speeds up the jobs still running and the four positions end up spread over the last
+// cycles before their commit. In the last round two jobs are aborted in their Miller loop and
+// final exponentiation beside two that run to completion. A job that committed before its abort
+// keeps its own status, and an abort that then finds no job is logged.
+localparam longint ABORT_PAIRING_CYCLES = 1_300_000;
+localparam int unsigned PAIRING_STAGGER = 300;
+
+task automatic ring_staggered(input int unsigned index[4], output int unsigned ring[4]);
+  for (int unsigned k = 0; k < 4; k++) begin
+    ring[k] = sq_tail;
+    if (cases[index[k]].has_abort) begin
+      post(index[k], ST_ABORTED);
+      if (expected[cases[index[k]].tag].ring_index == ring[k]) begin
+        expected[cases[index[k]].tag].alt_status = cases[index[k]].status;
+      end else begin
+        tag_sharers[tag_sharers.size() - 1].alt_status = cases[index[k]].status;
+      end
+    end else begin
+      post(index[k]);
+    end
+    doorbell();
+    if (k < 3) wait_cycles(PAIRING_STAGGER);
+  end
+endtask
+
+// Completion entry written since a ring position for a submission ring index: status and the
+// cycle of its address handshake
+function automatic void find_completion(int unsigned from, int unsigned ring, output int unsigned status,
+                                        output longint written);
+  status  = ST_FROM_CASE;
+  written = -1;
+  for (int unsigned e = from; e != cq_next; e = (e + 1) % RING_ENTRIES) begin
+    logic [63:0] addr = cq_base + 64'(e * CPL_BYTES);
+    if (32'(mem_peek(addr + 64'd4)) == ring && aw_cycle_of.exists(addr)) begin
+      status  = 32'(mem_peek(addr + 64'd1));
+      written = aw_cycle_of[addr];
+    end
+  end
+endfunction
+
+task automatic count_unknown_tags(ref int unsigned unknown[256]);
+  logic [31:0] count;
+  logic [31:0] entry;
+  foreach (unknown[i]) unknown[i] = 0;
+  wait_cycles(100);
+  host.read(REG_ERRLOG_COUNT, count);
+  repeat (count[4:0]) begin
+    host.read(REG_ERRLOG, entry);
+    if (entry[31] && entry[30:24] == 7'(EV_ABORT_UNKNOWN_TAG)) unknown[entry[7:0]]++;
+    else check(0, $sformatf("unexpected error log entry %h", entry));
+  end
+endtask
 
 task automatic test_abort_pairing();
   int unsigned unknown[256];
+  int unsigned index[4];
+  int unsigned ring[4];
   longint      timed[4];
-  longint      issued[4];
   longint      message[4];
-  logic [31:0] count;
-  logic [31:0] entry;
+  longint      issued[4];
   longint      start;
+  longint      band_abort;
+  int unsigned from;
+  int unsigned status;
+  int unsigned own_status = 0;
+  longint      written;
   job_case_t   job;
 
   ready_mode = READY_ALWAYS;
@@ -1848,12 +1902,12 @@ task automatic test_abort_pairing();
   test_watchdog(ABORT_PAIRING_CYCLES, "the pairing aborts");
 
   step("timing round");
-  for (int unsigned k = 0; k < 4; k++) post(find_case($sformatf("timing_%0d", k)));
+  for (int unsigned k = 0; k < 4; k++) index[k] = find_case($sformatf("timing_%0d", k));
   start = cycle;
-  doorbell();
+  ring_staggered(index, ring);
   wait_all(400_000);
   for (int unsigned k = 0; k < 4; k++) begin
-    job = cases[find_case($sformatf("timing_%0d", k))];
+    job = cases[index[k]];
     message[k] = first_read(job.msg_addr, start);
     timed[k] = expected[job.tag].cpl_aw_cycle - message[k];
     check(message[k] > 0, $sformatf("%s: message read", job.name));
@@ -1861,18 +1915,59 @@ task automatic test_abort_pairing();
              status_name(expected[job.tag].completed_status), message[k] - start, timed[k]);
   end
 
-  step("abort round");
-  for (int unsigned k = 0; k < 4; k++) begin
-    job = cases[find_case($sformatf("aborted_%0d", k))];
-    post(find_case(job.name), ST_ABORTED);
-    expected[job.tag].alt_status = job.status;
-  end
+  step("band round under one tag, one ABORT just before the earliest timed completion");
+  for (int unsigned k = 0; k < 4; k++) index[k] = find_case($sformatf("band_%0d", k));
+  shared_tags = 1;
+  from = cq_next;
   start = cycle;
-  doorbell();
+  ring_staggered(index, ring);
+  band_abort = -1;
   for (int unsigned k = 0; k < 4; k++) begin
+    job = cases[index[k]];
+    do begin
+      message[k] = first_read(job.msg_addr, start);
+      if (message[k] < 0) wait_cycles(16);
+    end while (message[k] < 0 && cycle - start < 200_000);
+    check(message[k] > 0, $sformatf("%s: message read", job.name));
+    if (band_abort < 0 || message[k] + timed[k] < band_abort) band_abort = message[k] + timed[k];
+  end
+  band_abort -= longint'(cases[index[0]].abort_delay);
+  while (cycle < band_abort) @(posedge clk);
+  abort(cases[index[0]].tag);
+  band_abort = cycle;
+  wait_all(50_000);
+  shared_tags = 0;
+  count_unknown_tags(unknown);
+  for (int unsigned k = 0; k < 4; k++) begin
+    job = cases[index[k]];
+    find_completion(from, ring[k], status, written);
+    check(written > 0, $sformatf("%s: completion found", job.name));
+    if (status == ST_ABORTED) begin
+      check(written > band_abort, $sformatf("%s: ABORTED at %0d, abort at %0d", job.name, written,
+                                            band_abort));
+    end else begin
+      own_status++;
+      check(band_abort + COMMIT_TO_COMPLETION > written, $sformatf(
+            "%s: %s at %0d, abort at %0d", job.name, status_name(status), written, band_abort));
+    end
+    $display("%s: %s, abort %0d cycles before the timed completion, completion %0d cycles after the abort",
+             job.name, status_name(status), message[k] + timed[k] - band_abort, written - band_abort);
+  end
+  check(unknown[cases[index[0]].tag] == (own_status == 4 ? 1 : 0), $sformatf(
+        "band abort: %0d error log entries with %0d of 4 jobs committed first",
+        unknown[cases[index[0]].tag], own_status));
+
+  step("two jobs aborted in their pairing beside two that run to completion");
+  index[0] = find_case("pairing_0");
+  index[1] = find_case("pairing_1");
+  index[2] = find_case("after_ok");
+  index[3] = find_case("after_invalid");
+  start = cycle;
+  ring_staggered(index, ring);
+  for (int unsigned k = 0; k < 2; k++) begin
     fork
       automatic int unsigned position = k;
-      automatic job_case_t aborted = cases[find_case($sformatf("aborted_%0d", k))];
+      automatic job_case_t aborted = cases[index[k]];
       begin
         longint read;
         do begin
@@ -1888,19 +1983,11 @@ task automatic test_abort_pairing();
     join_none
   end
   wait fork;
-  wait_all(50_000);
-
-  // Every abort that found no job is logged, and nothing else is
-  wait_cycles(100);
-  host.read(REG_ERRLOG_COUNT, count);
-  repeat (count[4:0]) begin
-    host.read(REG_ERRLOG, entry);
-    if (entry[31] && entry[30:24] == 7'(EV_ABORT_UNKNOWN_TAG)) unknown[entry[7:0]]++;
-    else check(0, $sformatf("unexpected error log entry %h", entry));
-  end
-  for (int unsigned k = 0; k < 4; k++) begin
+  wait_all(400_000);
+  count_unknown_tags(unknown);
+  for (int unsigned k = 0; k < 2; k++) begin
     expect_t result;
-    job = cases[find_case($sformatf("aborted_%0d", k))];
+    job = cases[index[k]];
     result = expected[job.tag];
     if (result.completed_status == ST_ABORTED) begin
       check(unknown[job.tag] == 0 && result.cpl_aw_cycle > issued[k], $sformatf(
@@ -1912,15 +1999,9 @@ task automatic test_abort_pairing();
                       status_name(result.completed_status), result.cpl_aw_cycle, issued[k],
                       unknown[job.tag]));
     end
-    $display("%s: %s, abort %0d cycles after the message read (timed completion %0d), completion %0d after it",
-             job.name, status_name(result.completed_status), issued[k] - message[k], timed[k],
-             result.cpl_aw_cycle - message[k]);
+    $display("%s: %s, abort %0d cycles before the timed completion", job.name,
+             status_name(result.completed_status), message[k] + timed[k] - issued[k]);
   end
-
-  step("jobs after the aborts");
-  submit_named("after_ok");
-  submit_named("after_invalid");
-  wait_all(400_000);
   expect_no_error("aborts in the pairing of VERIFY_FAST");
 endtask
 

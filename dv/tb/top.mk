@@ -9,7 +9,8 @@ TB_LAYOUT := $(BUILD)/tb/layout/hbv_tb_top
 
 TOP_TESTS += test-top-hash test-top-split test-top-abort test-top-check-g2 test-top-check-g1 \
 	test-top-regs test-top-validate test-top-reset-drain test-top-no-pairing test-top-rings \
-	test-top-verify test-top-verify-busy test-top-verify-rejections test-top-abort-verify test-top-mix
+	test-top-verify test-top-verify-busy test-top-verify-rejections test-top-abort-verify test-top-mix \
+	test-top-abort-pool test-top-abort-pairing
 
 # Known failures, each with its reason
 # test-top-build: the register block has no version field yet, so BUILD[31:24] and BUILD[23:16]
