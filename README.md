@@ -190,7 +190,10 @@ their time in the testbench's watchdog, which stood at 140 times the length of
 the run and, with the testbench now compiled without optimization, took 10 to
 12 minutes of a core to fire. The unit watchdogs now stand at five to ten times
 their runs. Since that run, the scheduler fix also added the whole abort test
-to `make test` (about 140 s of CPU) and one scheduler run.
+to `make test` (about 140 s of CPU) and one scheduler run. The page holder abort test
+(`test-top-abort-pool`) and the pairing abort test (`test-top-abort-pairing`) then added 1.2
+million and 0.9 million simulated cycles, 268 s and 205 s of CPU measured while the machine was
+loaded, and the identification test (`test-top-build`) under a second.
 
 ## Known issues
 
@@ -209,7 +212,7 @@ to `make test` (about 140 s of CPU) and one scheduler run.
 | A verify job checks compressed keys one after another | about 38,000 cycles per compressed key and 180,000 per VERIFY_AGG pair at the top level; no target is set for it, but a 128-key VERIFY_FAST with compressed keys takes about 5.2 million cycles |
 | The job-table unit test has no run with its arrays in macros | none of its arrays is above 4,096 bits in that test's configuration, so such a run would be the run in flops. `make test-jobs-macros` exists outside `make test` |
 | Microcode tables and the simulator's constant evaluation | Verilator 5.052 gives stale words when a helper function of a constant function assigns to its own argument, so the helpers of the sequencer package change a copy. Each unit compares its whole table with run-time calls of its listing at time zero (`a_table_word`) |
-| Top-level tests that infer what the ports cannot show | the context-reuse test infers the new job's context from the other 15 being busy; the stale-pair test relies on the message being read only in the hash phase; the pool test's two 16-page jobs end BUS_ERROR on their first message and their grants are inferred from that read; for a rewrite other than to infinity the test accepts the status of either reading, as the specification allows |
+| Top-level tests that infer what the ports cannot show | the context-reuse test infers the new job's context from the other 15 being busy; the stale-pair test relies on the message being read only in the hash phase; the pool test's two 16-page jobs end BUS_ERROR on their first message and their grants are inferred from that read; for a rewrite other than to infinity the test accepts the status of either reading, as the specification allows; the page holder abort test takes a holder's request from the second reading of its last key and its grant from its first message read, and knows that the waiting job's page was the holder's only because the holder held all 16; the pairing abort test places its aborts by the completion timed for the same position in an earlier round, which a later round misses by up to about 1,000 cycles, so it cannot name the cycle of a job's last STORE |
 | CI misses the half-hour aim on two cores | the two-core run took 98 min, inside the 120-minute limit with 22 min to spare. `make test` alone takes 54 min there, most of it the top-level testbench: one build of about 1,400 s of CPU at -Os and 20 runs of 15 to 400 s each. The eight-core time of the present tree was not measured |
 
 ## Release
