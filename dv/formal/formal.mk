@@ -6,7 +6,7 @@ FORMAL_BUILD = $(BUILD)/formal
 # Each entry is FILE.TASK of a proof file in dv/formal. The file states the size, the engine and,
 # for a bounded check, the depth.
 FORMAL_PROOFS = fifo.depth1 fifo.depth3 fifo.depth4 ram.write_through ram.no_collision \
-	pages.order pages.owner pages.wait pages.cover dma.bmc dma.cover jobs.bmc jobs.cover sched.bmc
+	pages.order pages.owner pages.wait pages.cover dma.prove dma.bmc dma.cover jobs.bmc jobs.cover sched.bmc
 
 # The scheduler's cover task reached a linear operation that reads a register in the cycle of
 # its write-back at step 11, in a run by hand of about ten minutes, so it is not part of the

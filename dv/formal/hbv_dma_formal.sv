@@ -1,7 +1,10 @@
 // Proof harness of hbv_dma: three clients and an AXI4 memory that answers in ID order.
 module hbv_dma_formal
   import hbv_pkg::*;
-(
+#(
+    parameter int unsigned MaxReads  = 2,
+    parameter int unsigned MaxWrites = 2
+) (
     input logic                                   clk_i,
     input logic                                   rst_ni,
     input logic                                   drain_i,
@@ -28,7 +31,8 @@ module hbv_dma_formal
     input logic                                   m_axi_rvalid
 );
 
-  localparam int unsigned BurstDepth = 8;
+  localparam int unsigned BurstDepth = MaxReads + 1;
+  localparam int unsigned WriteDepth = MaxWrites + 1;
 
   // DUT PORTS
   hbv_rd_req_t  rd_req     [NUM_CLIENTS];
@@ -73,7 +77,7 @@ module hbv_dma_formal
   logic [NUM_CLIENTS-1:0][BurstDepth-1:0][AXI_LEN_W-1:0] rd_len_q;
   logic [NUM_CLIENTS-1:0][3:0]                           rd_count_q;
   logic [NUM_CLIENTS-1:0][AXI_LEN_W-1:0]                 rd_beat_q;
-  logic [BurstDepth-1:0][AXI_ID_W-1:0]                   aw_id_q;
+  logic [WriteDepth-1:0][AXI_ID_W-1:0]                   aw_id_q;
   logic [3:0]                                            aw_count_q;
   logic [NUM_CLIENTS-1:0][3:0]                           b_due_q;
 
@@ -147,7 +151,7 @@ module hbv_dma_formal
         logic [3:0] count;
         count = aw_count_q;
         if (wlast_taken) begin
-          for (int unsigned k = 0; k + 1 < BurstDepth; k++) aw_id_q[k] <= aw_id_q[k+1];
+          for (int unsigned k = 0; k + 1 < WriteDepth; k++) aw_id_q[k] <= aw_id_q[k+1];
           count = count - 1'b1;
         end
         if (awvalid && m_axi_awready) begin
@@ -199,6 +203,11 @@ module hbv_dma_formal
   // Reads and writes of the parse client complete within the depth of the check.
   c_read_beat : cover property (@(posedge clk_i) rst_ni && rd_beat_valid[CLIENT_PARSE]);
   c_write_response : cover property (@(posedge clk_i) rst_ni && wr_rsp_valid[CLIENT_PARSE]);
+  // A burst waits at each limit.
+  c_reads_full : cover property (@(posedge clk_i)
+      rst_ni && u_props.reads_q == 8'(MaxReads) && u_dma.ar_pick_valid);
+  c_writes_full : cover property (@(posedge clk_i)
+      rst_ni && u_props.writes_q == 8'(MaxWrites) && u_dma.u_wr.act_valid_q);
 
   for (genvar i = 0; i < NUM_CLIENTS; i++) begin : g_client
     assign rd_req[i]       = rd_req_i[i];
@@ -207,7 +216,10 @@ module hbv_dma_formal
     assign wr_beat[i].last = wr_beats_owed_q[i] == 9'd1;
   end
 
-  hbv_dma u_dma (
+  hbv_dma #(
+      .MaxReads (MaxReads),
+      .MaxWrites(MaxWrites)
+  ) u_dma (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .drain_i        (drain_i),
@@ -265,7 +277,10 @@ module hbv_dma_formal
       .m_axi_rready   (rready)
   );
 
-  hbv_dma_props u_props (
+  hbv_dma_props #(
+      .MaxReads (MaxReads),
+      .MaxWrites(MaxWrites)
+  ) u_props (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .wr_req_valid_i (wr_req_valid_i),

@@ -4,6 +4,8 @@ module hbv_dma_props
   import hbv_pkg::*;
 #(
     parameter int unsigned CountW = 8,
+    parameter int unsigned MaxReads = AXI_MAX_READS,
+    parameter int unsigned MaxWrites = AXI_MAX_WRITES,
     parameter bit StampedData = 1'b1  // read data bytes carry the burst ID
 ) (
     input logic                         clk_i,
@@ -99,9 +101,9 @@ module hbv_dma_props
   // Limits of the memory port in the interface specification, Ports section.
 `ifdef FORMAL
   f_reads_outstanding : assert property (@(posedge clk_i)
-      !rst_ni || reads_q <= CountW'(AXI_MAX_READS));
+      !rst_ni || reads_q <= CountW'(MaxReads));
   f_writes_outstanding : assert property (@(posedge clk_i)
-      !rst_ni || writes_q <= CountW'(AXI_MAX_WRITES));
+      !rst_ni || writes_q <= CountW'(MaxWrites));
   f_ar_page : assert property (@(posedge clk_i) !rst_ni || !m_axi_arvalid || ar_in_page);
   f_aw_page : assert property (@(posedge clk_i) !rst_ni || !m_axi_awvalid || aw_in_page);
   f_read_client : assert property (@(posedge clk_i)
@@ -110,9 +112,9 @@ module hbv_dma_props
       !rst_ni || (wr_rsp_valid_o & ~response_ok) == '0);
 `else
   a_reads_outstanding : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      reads_q <= CountW'(AXI_MAX_READS));
+      reads_q <= CountW'(MaxReads));
   a_writes_outstanding : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      writes_q <= CountW'(AXI_MAX_WRITES));
+      writes_q <= CountW'(MaxWrites));
   a_ar_page : assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_arvalid |-> ar_in_page);
   a_aw_page : assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_awvalid |-> aw_in_page);
   for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_client

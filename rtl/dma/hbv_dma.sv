@@ -1,6 +1,8 @@
 // AXI4 master that serves the host memory reads and writes of the ring, parse and xmd clients.
 module hbv_dma #(
     parameter hbv_pkg::hbv_cfg_t Cfg       = hbv_pkg::HBV_CFG_DEFAULT,
+    parameter int unsigned       MaxReads  = hbv_pkg::AXI_MAX_READS,   // a power of two
+    parameter int unsigned       MaxWrites = hbv_pkg::AXI_MAX_WRITES,  // a power of two
     parameter type               rd_req_t  = hbv_pkg::hbv_rd_req_t,
     parameter type               rd_beat_t = hbv_pkg::hbv_rd_beat_t,
     parameter type               wr_req_t  = hbv_pkg::hbv_wr_req_t,
@@ -82,7 +84,7 @@ module hbv_dma #(
 
   localparam int unsigned NumClients = NUM_CLIENTS;
   localparam int unsigned ClientW = 2;
-  localparam int unsigned OutW = $clog2(AXI_MAX_READS + 1);
+  localparam int unsigned OutW = $clog2(MaxReads + 1);
   localparam logic [2:0] SizeBeat = 3'd4;  // 16 bytes
   localparam logic [1:0] BurstIncr = 2'b01;
 
@@ -178,6 +180,7 @@ module hbv_dma #(
     hbv_dma_rd #(
         .rd_req_t (rd_req_t),
         .rd_beat_t(rd_beat_t),
+        .MaxReads (MaxReads),
         .Client   (hbv_client_e'(c))
     ) u_rd (
         .clk_i        (clk_i),
@@ -232,7 +235,7 @@ module hbv_dma #(
   end
 
   assign ar_issue = ar_pick_valid && !drain_i && (!m_axi_arvalid || m_axi_arready) &&
-      (rd_outstanding_q != OutW'(AXI_MAX_READS));
+      (rd_outstanding_q != OutW'(MaxReads));
   assign r_done = m_axi_rvalid && m_axi_rready && m_axi_rlast;
 
   always_comb begin
@@ -279,7 +282,8 @@ module hbv_dma #(
   hbv_dma_wr #(
       .wr_req_t (wr_req_t),
       .wr_beat_t(wr_beat_t),
-      .wr_rsp_t (wr_rsp_t)
+      .wr_rsp_t (wr_rsp_t),
+      .MaxWrites(MaxWrites)
   ) u_wr (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -447,7 +451,7 @@ module hbv_dma #(
   a_ar_pick_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_pick_valid |-> 32'(ar_pick) < NumClients);
   a_reads_outstanding :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_outstanding_q <= OutW'(AXI_MAX_READS));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_outstanding_q <= OutW'(MaxReads));
   a_r_known_id :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       m_axi_rvalid |-> 32'(m_axi_rid) < NumClients);

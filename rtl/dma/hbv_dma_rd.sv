@@ -2,6 +2,7 @@
 module hbv_dma_rd #(
     parameter type                  rd_req_t  = hbv_pkg::hbv_rd_req_t,
     parameter type                  rd_beat_t = hbv_pkg::hbv_rd_beat_t,
+    parameter int unsigned          MaxReads  = hbv_pkg::AXI_MAX_READS,
     parameter hbv_pkg::hbv_client_e Client    = hbv_pkg::CLIENT_PARSE
 ) (
     input logic clk_i,
@@ -40,7 +41,7 @@ module hbv_dma_rd #(
   // The ring client has no context, so it takes no flush and charges no job.
   localparam logic Flushable = Client != CLIENT_RING;
   localparam int unsigned MaxBeats = 8;  // one burst never needs more than RD_CREDITS
-  localparam int unsigned Depth = AXI_MAX_READS;
+  localparam int unsigned Depth = MaxReads;
   localparam int unsigned PtrW = $clog2(Depth);
   localparam int unsigned BeatW = 4;  // beats of one burst, 1..8
   localparam int unsigned RemW = 9;  // AXI beats of one request, up to 257

@@ -2,7 +2,8 @@
 module hbv_dma_wr #(
     parameter type wr_req_t  = hbv_pkg::hbv_wr_req_t,
     parameter type wr_beat_t = hbv_pkg::hbv_wr_beat_t,
-    parameter type wr_rsp_t  = hbv_pkg::hbv_wr_rsp_t
+    parameter type wr_rsp_t  = hbv_pkg::hbv_wr_rsp_t,
+    parameter int unsigned MaxWrites = hbv_pkg::AXI_MAX_WRITES
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -50,7 +51,7 @@ module hbv_dma_wr #(
   localparam int unsigned MaxBeats = 16;
   localparam int unsigned BeatW = 5;
   localparam int unsigned RemW = 9;
-  localparam int unsigned Depth = AXI_MAX_WRITES;
+  localparam int unsigned Depth = MaxWrites;
   localparam int unsigned PtrW = $clog2(Depth);
 
   typedef struct packed {
