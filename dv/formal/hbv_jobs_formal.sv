@@ -1,5 +1,5 @@
-// Proof harness of hbv_jobs at two contexts: CHECK_G1, CHECK_G2, HASH_G2 and unknown opcodes,
-// with units that answer only what was started.
+// Proof harness of hbv_jobs at two contexts: every opcode and unknown ones, with units and a
+// page allocator that answer only what was started.
 module hbv_jobs_formal
   import hbv_pkg::*;
 #(
@@ -33,6 +33,8 @@ module hbv_jobs_formal
     input logic                     out_done_valid_i,
     input logic [CTX_W-1:0]         out_done_ctx_i,
     input logic                     out_done_err_i,
+    input logic                     page_grant_valid_i,
+    input logic [CTX_W-1:0]         page_grant_ctx_i,
     input logic [NumCtx-1:0]        unit_idle_i
 );
 
@@ -72,6 +74,7 @@ module hbv_jobs_formal
   hbv_done_t                     xmd_done;
   hbv_done_t                     parse_done;
   hbv_out_done_t                 out_done;
+  hbv_done_t                     page_grant;
 
   // UNIT MODEL
   // A unit reports only on what it was started for, in the generation it was started in, and
@@ -81,9 +84,11 @@ module hbv_jobs_formal
   logic [NumCtx-1:0]            xmd_q;
   logic [NumCtx-1:0]            parse_q;
   logic [NumCtx-1:0]            out_q;
+  logic [NumCtx-1:0]            page_q;
   logic [NumCtx-1:0][GEN_W-1:0] xmd_gen_q;
   logic [NumCtx-1:0][GEN_W-1:0] parse_gen_q;
   logic [NumCtx-1:0][GEN_W-1:0] out_gen_q;
+  logic [NumCtx-1:0][GEN_W-1:0] page_gen_q;
   logic                         desc_held_q;
   hbv_desc_t                    desc_prev_q;
   logic                         started_q = 1'b0;
@@ -100,6 +105,8 @@ module hbv_jobs_formal
       xmd_gen_q   <= '0;
       parse_gen_q <= '0;
       out_gen_q   <= '0;
+      page_q      <= '0;
+      page_gen_q  <= '0;
       desc_held_q <= 1'b0;
     end else begin
       if (desc_valid_i && desc_ready) index_q <= RING_IDX_W'((32'(index_q) + 1) % Indexes);
@@ -124,11 +131,17 @@ module hbv_jobs_formal
           out_gen_q[c] <= out_req.gen;
         end
         if (out_done_valid_i && out_done_ctx_i == CTX_W'(c)) out_q[c] <= 1'b0;
+        if (page_req_valid && page_req.ctx == CTX_W'(c)) begin
+          page_q[c]     <= 1'b1;
+          page_gen_q[c] <= page_req.gen;
+        end
+        if (page_grant_valid_i && page_grant_ctx_i == CTX_W'(c)) page_q[c] <= 1'b0;
         if (flush_valid && flush_ctx == CTX_W'(c)) begin
           routine_q[c] <= 1'b0;
           xmd_q[c]     <= 1'b0;
           parse_q[c]   <= 1'b0;
           out_q[c]     <= 1'b0;
+          page_q[c]    <= 1'b0;
         end
       end
     end
@@ -139,6 +152,7 @@ module hbv_jobs_formal
   assign xmd_done   = '{ctx: xmd_done_ctx_i, gen: xmd_gen_q[xmd_done_ctx_i[0]]};
   assign parse_done = '{ctx: parse_done_ctx_i, gen: parse_gen_q[parse_done_ctx_i[0]]};
   assign out_done   = '{ctx: out_done_ctx_i, gen: out_gen_q[out_done_ctx_i[0]], err: out_done_err_i};
+  assign page_grant = '{ctx: page_grant_ctx_i, gen: page_gen_q[page_grant_ctx_i[0]]};
 
   always_comb begin
     for (int unsigned c = 0; c < MAX_CONTEXTS; c++) idle[c] = (c < NumCtx) ? unit_idle_i[c] : 1'b1;
@@ -149,7 +163,8 @@ module hbv_jobs_formal
     if (!started_q) assume (!rst_ni);
     if (desc_held_q) assume (desc_valid_i && desc_i == desc_prev_q);
     if (desc_valid_i) begin
-      assume (desc_i.opcode inside {OPC_CHECK_G1, OPC_CHECK_G2, OPC_HASH_G2, 8'h00});
+      assume (desc_i.opcode inside {OPC_CHECK_G1, OPC_CHECK_G2, OPC_HASH_G2, OPC_VERIFY_FAST,
+                                    OPC_VERIFY_AGG, 8'h00});
       assume (desc_i.tag < 8'd4);
     end
     if (abort_valid_i) assume (abort_tag_i < 8'd4);
@@ -159,6 +174,9 @@ module hbv_jobs_formal
       assume (parse_done_ctx_i < CTX_W'(NumCtx) && parse_q[parse_done_ctx_i[0]]);
     end
     if (out_done_valid_i) assume (out_done_ctx_i < CTX_W'(NumCtx) && out_q[out_done_ctx_i[0]]);
+    if (page_grant_valid_i) begin
+      assume (page_grant_ctx_i < CTX_W'(NumCtx) && page_q[page_grant_ctx_i[0]]);
+    end
     if (dma_fail_valid_i) assume (dma_fail_i.ctx < CTX_W'(NumCtx));
     if (parse_fail_valid_i) assume (parse_fail_i.ctx < CTX_W'(NumCtx));
     if (leg_fail_valid_i) assume (leg_fail_i.ctx < CTX_W'(NumCtx));
@@ -225,8 +243,8 @@ module hbv_jobs_formal
       .page_req_valid_o   (page_req_valid),
       .page_req_ready_i   (1'b1),
       .page_req_o         (page_req),
-      .page_grant_valid_i (1'b0),
-      .page_grant_i       ('0),
+      .page_grant_valid_i (page_grant_valid_i),
+      .page_grant_i       (page_grant),
       .budget_valid_o     (budget_valid),
       .budget_ctx_o       (budget_ctx),
       .budget_bytes_o     (budget_bytes),
@@ -261,6 +279,8 @@ module hbv_jobs_formal
       .abort_valid_i     (abort_valid_i),
       .abort_tag_i       (abort_tag_i),
       .jobs_busy_o       (jobs_busy),
+      .const_locked_i    (const_locked_i),
+      .dst_valid_i       (dst_valid_i),
       .barrier_valid_i   (barrier_valid_i),
       .barrier_i         (barrier_i),
       .dma_fail_valid_i  (dma_fail_valid_i),
@@ -284,5 +304,10 @@ module hbv_jobs_formal
   c_ordered : cover property (@(posedge clk_i)
       rst_ni && cpl_valid && cpl_ready_i && u_props.committed_q[cpl.ring_index[2:0]] &&
       u_props.committed_before_q[cpl.ring_index[2:0]] != '0);
+  c_verify_row : cover property (@(posedge clk_i)
+      rst_ni && u_props.followed_q[0] && u_props.run_last_q[0] >= 10'd9 &&
+      u_props.run_barriers_q[0] != '0);
+  c_verify_aborted : cover property (@(posedge clk_i)
+      rst_ni && u_props.followed_q[1] && u_props.run_last_q[1] >= 10'd9 && u_props.aborted[1]);
 
 endmodule

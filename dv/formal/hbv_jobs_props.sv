@@ -2,8 +2,11 @@
 module hbv_jobs_props
   import hbv_pkg::*;
 #(
-    parameter int unsigned NumCtx  = 16,
-    parameter int unsigned Indexes = RING_ENTRIES  // ring indices the testbench uses
+    parameter int unsigned NumCtx     = 16,
+    parameter int unsigned Indexes    = RING_ENTRIES,  // ring indices the testbench uses
+    parameter bit          HasPairing = 1'b1,
+    parameter bit          HasG1      = 1'b1,
+    parameter int unsigned NumPairs   = 128
 ) (
     input logic                          clk_i,
     input logic                          rst_ni,
@@ -17,6 +20,8 @@ module hbv_jobs_props
     input logic                          abort_valid_i,
     input logic [TAG_W-1:0]              abort_tag_i,
     input logic                          jobs_busy_o,
+    input logic                          const_locked_i,
+    input logic [DST_SLOTS-1:0]          dst_valid_i,
     input logic                          barrier_valid_i,
     input hbv_barrier_t                  barrier_i,
     input logic                          dma_fail_valid_i,
@@ -33,39 +38,50 @@ module hbv_jobs_props
 );
 
   localparam int unsigned IndexW = (Indexes > 1) ? $clog2(Indexes) : 1;
+  localparam int unsigned BarrierW = 10;  // routine rows of the longest VERIFY_AGG, 513
 
   // SHADOW STATE
-  // Every descriptor taken and not yet completed, by ring index. A CHECK_G1, CHECK_G2 or
-  // HASH_G2 job is followed in its context from its admission (the budget output) for as long as
-  // the ports tell for certain that it has not committed. Its commit is seen at the ports when a
-  // failure report of its generation, a failing barrier, the third barrier of a CHECK job or an
-  // abort ends it. The second barrier of HASH_G2 ends the following without a commit, because the
-  // result write that follows makes the job immune to an abort.
+  // Every descriptor taken and not yet completed, by ring index. An admitted job is followed in
+  // its context from its admission (the budget output) for as long as the ports tell for certain
+  // that it has not committed. Each row of a job that starts a routine ends with one barrier, so
+  // the barriers count its rows. Its commit is seen at the ports when a failure report of its
+  // generation, a failing barrier, its last barrier or an abort ends it. The second barrier of
+  // HASH_G2 ends the following without a commit, because the result write that follows makes
+  // the job immune to an abort.
   logic [Indexes-1:0]              outstanding_q;
   logic [Indexes-1:0]              expect_abort_q;
   logic [Indexes-1:0]              committed_q;  // commit seen at the ports
   logic [Indexes-1:0][Indexes-1:0] committed_before_q;
   logic                            stage_valid_q;
+  logic                            stage_live_q;  // passed every check so far
   logic [IndexW-1:0]               stage_index_q;
   logic [TAG_W-1:0]                stage_tag_q;
   logic [7:0]                      stage_opcode_q;
+  logic [7:0]                      stage_kfmt_q;
+  logic [15:0]                     stage_count_q;
+  logic [MSG_LEN_W-1:0]            stage_msg_len_q;
+  logic [7:0]                      stage_dst_slot_q;
   logic [NumCtx-1:0]               followed_q;
   logic [NumCtx-1:0][IndexW-1:0]   run_index_q;
   logic [NumCtx-1:0][TAG_W-1:0]    run_tag_q;
   logic [NumCtx-1:0]               run_hash_q;
-  logic [NumCtx-1:0][1:0]          run_barriers_q;
+  logic [NumCtx-1:0][BarrierW-1:0] run_last_q;  // barriers before the last one
+  logic [NumCtx-1:0][BarrierW-1:0] run_barriers_q;
 
   logic                            take;
   logic                            complete;
   logic [IndexW-1:0]               take_index;
   logic [IndexW-1:0]               cpl_index;
-  logic                            stage_followable;
+  logic                            stage_checks_pass;
+  logic                            stage_known;
+  logic [BarrierW-1:0]             stage_last;
   logic                            stage_aborted;
   logic [NumCtx-1:0]               followed;
   logic [NumCtx-1:0][IndexW-1:0]   run_index;
   logic [NumCtx-1:0][TAG_W-1:0]    run_tag;
   logic [NumCtx-1:0]               run_hash;
-  logic [NumCtx-1:0][1:0]          run_barriers;
+  logic [NumCtx-1:0][BarrierW-1:0] run_last;
+  logic [NumCtx-1:0][BarrierW-1:0] run_barriers;
   logic [NumCtx-1:0]               ends;
   logic [NumCtx-1:0]               aborted;
   logic [Indexes-1:0]              commit_now;
@@ -76,10 +92,45 @@ module hbv_jobs_props
   assign take_index = IndexW'(desc_index_i);
   assign cpl_index  = IndexW'(cpl_o.ring_index);
 
-  // A staged CHECK_G1 or CHECK_G2 always passes validation, so an abort of its tag must end it.
-  assign stage_followable = stage_valid_q &&
-      (stage_opcode_q == OPC_CHECK_G1 || stage_opcode_q == OPC_CHECK_G2);
-  assign stage_aborted = abort_valid_i && stage_followable && !budget_valid_o &&
+  // CHECKS AT ADMISSION
+  // The descriptor checks of the interface specification (Status codes), on the staged fields
+  // and the present DST slots and constant lock. A staged descriptor that fails one is rejected
+  // at once, and one that passes waits for a context, so an abort of its tag must end it.
+  always_comb begin
+    logic verify;
+    logic hashes;
+    logic [15:0] count_max;
+    verify = stage_opcode_q inside {OPC_VERIFY_FAST, OPC_VERIFY_AGG};
+    hashes = stage_opcode_q inside {OPC_HASH_G2, OPC_VERIFY_FAST, OPC_VERIFY_AGG};
+    count_max = (stage_opcode_q == OPC_VERIFY_AGG) ? 16'(NumPairs - 1) : 16'd128;
+    case (stage_opcode_q)
+      OPC_HASH_G2, OPC_CHECK_G2: stage_known = 1'b1;
+      OPC_CHECK_G1: stage_known = HasG1;
+      OPC_VERIFY_FAST: stage_known = HasPairing && HasG1;
+      OPC_VERIFY_AGG: stage_known = HasPairing && (HasG1 || stage_kfmt_q == KFMT_AFFINE_TRUSTED);
+      default: stage_known = 1'b0;
+    endcase
+    stage_checks_pass = stage_known &&
+        !(verify && stage_kfmt_q > KFMT_AFFINE_TRUSTED) &&
+        !(verify && (stage_count_q == '0 || stage_count_q > count_max)) &&
+        !(stage_opcode_q inside {OPC_HASH_G2, OPC_VERIFY_FAST} &&
+          stage_msg_len_q > MSG_LEN_W'(MSG_MAX_BYTES)) &&
+        !(hashes && (stage_dst_slot_q >= 8'(DST_SLOTS) ||
+                     !dst_valid_i[stage_dst_slot_q[DST_SLOT_W-1:0]])) &&
+        !(hashes && !const_locked_i);
+
+    // routine rows of the job, from the phase table of the architecture document
+    case (stage_opcode_q)
+      OPC_HASH_G2: stage_last = BarrierW'(1);
+      OPC_VERIFY_FAST: stage_last = BarrierW'(9);
+      OPC_VERIFY_AGG:
+      stage_last = BarrierW'(4) + BarrierW'(HasG1 || stage_kfmt_q != KFMT_AFFINE_TRUSTED) +
+          BarrierW'({stage_count_q[7:0], 2'b00});
+      default: stage_last = BarrierW'(2);
+    endcase
+  end
+
+  assign stage_aborted = abort_valid_i && stage_live_q && stage_checks_pass && !budget_valid_o &&
       stage_tag_q == abort_tag_i;
 
   always_comb begin
@@ -98,18 +149,19 @@ module hbv_jobs_props
       run_index[c] = run_index_q[c];
       run_tag[c] = run_tag_q[c];
       run_hash[c] = run_hash_q[c];
+      run_last[c] = run_last_q[c];
       run_barriers[c] = run_barriers_q[c];
       if (admitted_now) begin
-        followed[c] = stage_valid_q && (stage_followable || stage_opcode_q == OPC_HASH_G2);
+        followed[c] = stage_valid_q && stage_known;
         run_index[c] = stage_index_q;
         run_tag[c] = stage_tag_q;
         run_hash[c] = stage_opcode_q == OPC_HASH_G2;
+        run_last[c] = stage_last;
         run_barriers[c] = '0;
       end
 
       barrier_hit = barrier_valid_i && barrier_i.ctx == CTX_W'(c);
-      ends[c] = (barrier_hit && (barrier_i.fail ||
-                 run_barriers[c] == (run_hash[c] ? 2'd1 : 2'd2))) ||
+      ends[c] = (barrier_hit && (barrier_i.fail || run_barriers[c] == run_last[c])) ||
           (dma_fail_valid_i && dma_fail_i.ctx == CTX_W'(c) && dma_fail_i.gen == gen) ||
           (parse_fail_valid_i && parse_fail_i.ctx == CTX_W'(c) && parse_fail_i.gen == gen) ||
           (leg_fail_valid_i && leg_fail_i.ctx == CTX_W'(c) && leg_fail_i.gen == gen) ||
@@ -137,13 +189,19 @@ module hbv_jobs_props
       committed_q        <= '0;
       committed_before_q <= '0;
       stage_valid_q      <= 1'b0;
+      stage_live_q       <= 1'b0;
       stage_index_q      <= '0;
       stage_tag_q        <= '0;
       stage_opcode_q     <= '0;
+      stage_kfmt_q       <= '0;
+      stage_count_q      <= '0;
+      stage_msg_len_q    <= '0;
+      stage_dst_slot_q   <= '0;
       followed_q         <= '0;
       run_index_q        <= '0;
       run_tag_q          <= '0;
       run_hash_q         <= '0;
+      run_last_q         <= '0;
       run_barriers_q     <= '0;
     end else begin
       for (int unsigned c = 0; c < NumCtx; c++) begin
@@ -151,8 +209,9 @@ module hbv_jobs_props
         run_index_q[c]    <= run_index[c];
         run_tag_q[c]      <= run_tag[c];
         run_hash_q[c]     <= run_hash[c];
+        run_last_q[c]     <= run_last[c];
         run_barriers_q[c] <= run_barriers[c] +
-            2'(barrier_valid_i && barrier_i.ctx == CTX_W'(c) && run_barriers[c] != '1);
+            BarrierW'(barrier_valid_i && barrier_i.ctx == CTX_W'(c) && run_barriers[c] != '1);
       end
 
       for (int unsigned i = 0; i < Indexes; i++) begin
@@ -163,13 +222,25 @@ module hbv_jobs_props
         if (abort_now[i]) expect_abort_q[i] <= 1'b1;
       end
 
-      if (budget_valid_o || stage_aborted) stage_valid_q <= 1'b0;
-      if (complete && stage_valid_q && cpl_index == stage_index_q) stage_valid_q <= 1'b0;
+      if (stage_valid_q && !budget_valid_o && !stage_checks_pass) stage_live_q <= 1'b0;
+      if (budget_valid_o || stage_aborted) begin
+        stage_valid_q <= 1'b0;
+        stage_live_q  <= 1'b0;
+      end
+      if (complete && stage_valid_q && cpl_index == stage_index_q) begin
+        stage_valid_q <= 1'b0;
+        stage_live_q  <= 1'b0;
+      end
       if (take) begin
-        stage_valid_q  <= 1'b1;
-        stage_index_q  <= take_index;
-        stage_tag_q    <= desc_i.tag;
-        stage_opcode_q <= desc_i.opcode;
+        stage_valid_q    <= 1'b1;
+        stage_live_q     <= 1'b1;
+        stage_index_q    <= take_index;
+        stage_tag_q      <= desc_i.tag;
+        stage_opcode_q   <= desc_i.opcode;
+        stage_kfmt_q     <= desc_i.kfmt;
+        stage_count_q    <= desc_i.count;
+        stage_msg_len_q  <= desc_i.msg_len;
+        stage_dst_slot_q <= desc_i.dst_slot;
       end
 
       if (complete) begin
@@ -191,8 +262,8 @@ module hbv_jobs_props
   // PROPERTIES
   // Exactly one completion for every descriptor taken, none for any other, and all of them
   // out once the table is idle. Completions follow the commits seen at the ports, and an abort
-  // ends every followed job of its tag, and a staged CHECK descriptor of its tag, with ABORTED
-  // (interface specification, Abort and Ordering rules). The table holds at most the contexts
+  // ends every followed job of its tag, and a staged descriptor of its tag that passed its
+  // checks, with ABORTED (interface specification, Abort and Ordering rules). The table holds at most the contexts
   // plus four descriptors without a completion (interface specification, Rings).
   logic cpl_known;
   logic cpl_status_ok;

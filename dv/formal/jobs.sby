@@ -1,4 +1,4 @@
-# hbv_jobs, 2 contexts, 8 ring indices, CHECK_G1, CHECK_G2, HASH_G2 and unknown opcodes
+# hbv_jobs, 2 contexts, 8 ring indices, every opcode and unknown ones, pool pages granted on request
 [tasks]
 bmc
 cover
