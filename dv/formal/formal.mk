@@ -6,11 +6,14 @@ FORMAL_BUILD = $(BUILD)/formal
 # Each entry is FILE.TASK of a proof file in dv/formal. The file states the size, the engine and,
 # for a bounded check, the depth.
 FORMAL_PROOFS = fifo.depth1 fifo.depth3 fifo.depth4 ram.write_through ram.no_collision \
-	pages.order pages.owner pages.wait pages.cover dma.prove dma.bmc dma.cover jobs.bmc jobs.cover sched.bmc
+	pages.order pages.owner pages.wait pages.cover dma.prove dma.bmc dma.cover jobs.bmc jobs.cover \
+	sched.bmc sched.mul
 
-# The scheduler's cover task reached a linear operation that reads a register in the cycle of
-# its write-back at step 11, in a run by hand of about ten minutes, so it is not part of the
-# target: sby -f dv/formal/sched.sby cover
+# Proofs that take too long for CI, run by make formal-deep.
+FORMAL_DEEP = sched.deep
+
+# The scheduler's cover task is left out of both targets, because the smtbmc engine takes
+# minutes per step beyond step 9: sby -f dv/formal/sched.sby cover
 
 # A proof leaves the status line of its run. A run that ends without one, or a crash of the
 # prover, is recorded as ERROR, so that the report fails. A counterexample found by abc bmc3 also
@@ -83,29 +86,39 @@ SVA_ARGS_sched_old_read = +mode=random +seed=$(SEED)
 
 # REPORT
 # One line per proof and per simulator run. Anything but PASS fails the target, and its status
-# is removed so that the next run repeats it.
-formal: $(addprefix $(FORMAL_BUILD)/,$(addsuffix .status,$(FORMAL_PROOFS) $(addprefix sva-,$(SVA_RUNS))))
-	@bad=0; for proof in $(FORMAL_PROOFS); do \
-	  file=dv/formal/$${proof%%.*}.sby; task=$${proof#*.}; \
-	  option() { sed -n "s/^\($$task: \)\{0,1\}$$1 //p" $$file | tail -1; }; \
-	  status=$$(cat $(FORMAL_BUILD)/$$proof.status); \
-	  engine=$$(sed -n '/^\[engines\]/,/^\[/p' $$file | sed -n "s/^\($$task: \)\{0,1\}\(smtbmc\|abc\)/\2/p" | head -1); \
-	  mode=$$(option mode); depth=$$(option depth); \
-	  case $$mode in \
-	    bmc) scope="bounded, $$depth cycles";; \
-	    cover) scope="cover, $$depth cycles";; \
-	    prove) scope="full proof";; \
-	    *) scope="mode $$mode";; \
-	  esac; \
-	  size=$$(sed -n '1s/^# //p' $$file); \
-	  echo "formal $$proof: $$status, $$engine, $$scope ($$size)"; \
-	  [ "$$status" = PASS ] || { bad=1; rm -f $(FORMAL_BUILD)/$$proof.status; }; \
-	done; \
-	for run in $(SVA_RUNS); do \
-	  status=$$(cat $(FORMAL_BUILD)/sva-$$run.status 2>/dev/null || echo MISSING); \
-	  echo "simulator SVA $$run: $$status"; \
-	  case "$$status" in PASS*) ;; *) bad=1; rm -f $(FORMAL_BUILD)/sva-$$run.status;; esac; \
-	done; \
-	exit $$bad
+# is removed so that the next run repeats it. The first line of a proof file gives the size that
+# its tasks share, and a comment line "# TASK: ..." what one task adds to it.
+define formal_report
+@bad=0; for proof in $(1); do \
+  file=dv/formal/$${proof%%.*}.sby; task=$${proof#*.}; \
+  option() { sed -n "s/^\($$task: \)\{0,1\}$$1 //p" $$file | tail -1; }; \
+  status=$$(cat $(FORMAL_BUILD)/$$proof.status); \
+  engine=$$(sed -n '/^\[engines\]/,/^\[/p' $$file | sed -n "s/^\($$task: \)\{0,1\}\(smtbmc\|abc\)/\2/p" | head -1); \
+  mode=$$(option mode); depth=$$(option depth); \
+  case $$mode in \
+    bmc) scope="bounded, $$depth cycles";; \
+    cover) scope="cover, $$depth cycles";; \
+    prove) scope="full proof";; \
+    *) scope="mode $$mode";; \
+  esac; \
+  size=$$(sed -n '1s/^# //p' $$file); \
+  part=$$(sed -n "s/^# $$task: //p" $$file); \
+  [ -n "$$part" ] && size="$$size; $$part"; \
+  echo "formal $$proof: $$status, $$engine, $$scope ($$size)"; \
+  [ "$$status" = PASS ] || { bad=1; rm -f $(FORMAL_BUILD)/$$proof.status; }; \
+done; \
+for run in $(2); do \
+  status=$$(cat $(FORMAL_BUILD)/sva-$$run.status 2>/dev/null || echo MISSING); \
+  echo "simulator SVA $$run: $$status"; \
+  case "$$status" in PASS*) ;; *) bad=1; rm -f $(FORMAL_BUILD)/sva-$$run.status;; esac; \
+done; \
+exit $$bad
+endef
 
-.PHONY: formal
+formal: $(addprefix $(FORMAL_BUILD)/,$(addsuffix .status,$(FORMAL_PROOFS) $(addprefix sva-,$(SVA_RUNS))))
+	$(call formal_report,$(FORMAL_PROOFS),$(SVA_RUNS))
+
+formal-deep: $(addprefix $(FORMAL_BUILD)/,$(addsuffix .status,$(FORMAL_DEEP)))
+	$(call formal_report,$(FORMAL_DEEP),)
+
+.PHONY: formal formal-deep

@@ -3,7 +3,15 @@
 module hbv_sched_formal
   import hbv_pkg::*;
 #(
-    parameter int unsigned NumCtx = 2
+    parameter int unsigned NumCtx    = 2,
+    parameter int unsigned NumRegs   = 8,
+    parameter bit          Fp2Ops    = 1'b1,  // Fp2 operations as well as MUL, ADD and SUB
+    parameter bit          Flushes   = 1'b1,
+    parameter int unsigned AgeLimit  = 2,
+    parameter int unsigned HoldLimit = 2,
+    parameter int unsigned LinLat    = LIN_LAT,
+    // the shortest multiply lane whose write-backs still reach the bank reservation window
+    parameter int unsigned MulLat    = ORF_RD_LAT + LinLat + 4
 ) (
     input logic                   clk_i,
     input logic                   rst_ni,
@@ -19,9 +27,9 @@ module hbv_sched_formal
       has_pairing: 1'b1,
       has_g1: 1'b1
   };
-  localparam int unsigned NumRegs = 8;
-  localparam int unsigned MulDepth = ORF_RD_LAT + 1 + MUL_LAT;
-  localparam int unsigned LinDepth = ORF_RD_LAT + 1 + LIN_LAT;
+  localparam int unsigned WbRegs = 0;  // registers between a lane's output and the write-back
+  localparam int unsigned MulDepth = ORF_RD_LAT + 1 + MulLat + WbRegs;
+  localparam int unsigned LinDepth = ORF_RD_LAT + 1 + LinLat + WbRegs;
 
   hbv_mop_push_t                        map_push;
   hbv_mop_push_t                        g2_push;
@@ -44,7 +52,7 @@ module hbv_sched_formal
   always @(posedge clk_i) started_q <= 1'b1;
 
   // LANES
-  // A slot writes back MUL_LAT or LIN_LAT cycles after its operands are read, and a slot whose
+  // A slot writes back MulLat or LinLat cycles after its operands are read, and a slot whose
   // sources share a read port is read one cycle later.
   hbv_wb_t [MulDepth-1:0] mul_pipe_q;
   logic    [MulDepth-1:0] mul_pipe_valid_q;
@@ -109,9 +117,13 @@ module hbv_sched_formal
         pair = push_mop_i[c].op inside {MOP_FP2_MUL, MOP_FP2_SQR, MOP_FP2_ADD, MOP_FP2_SUB,
                                         MOP_FP2_CONJ, MOP_FP2_MUL_XI};
         assume (mop_space[c]);
-        assume (push_mop_i[c].op inside {MOP_MUL, MOP_MUL_SD, MOP_MUL_DBL, MOP_FP2_MUL,
-            MOP_FP2_SQR, MOP_FP2_MUL_FP, MOP_ADD, MOP_SUB, MOP_NEG, MOP_X2, MOP_MOV, MOP_FP2_ADD,
-            MOP_FP2_SUB, MOP_FP2_CONJ, MOP_FP2_MUL_XI});
+        if (Fp2Ops) begin
+          assume (push_mop_i[c].op inside {MOP_MUL, MOP_MUL_SD, MOP_MUL_DBL, MOP_FP2_MUL,
+              MOP_FP2_SQR, MOP_FP2_MUL_FP, MOP_ADD, MOP_SUB, MOP_NEG, MOP_X2, MOP_MOV,
+              MOP_FP2_ADD, MOP_FP2_SUB, MOP_FP2_CONJ, MOP_FP2_MUL_XI});
+        end else begin
+          assume (push_mop_i[c].op inside {MOP_MUL, MOP_ADD, MOP_SUB});
+        end
         assume (operand_ok(push_mop_i[c].dst, pair || push_mop_i[c].op == MOP_FP2_MUL_FP, 1'b1));
         assume (operand_ok(push_mop_i[c].src_a, pair || push_mop_i[c].op == MOP_FP2_MUL_FP, 1'b0));
         assume (operand_ok(push_mop_i[c].src_b, pair, 1'b0));
@@ -120,14 +132,18 @@ module hbv_sched_formal
                 push_mop_i[c].truth == '0 && push_mop_i[c].status == ST_OK);
       end
     end
-    if (flush_valid_i) assume (flush_ctx_i < CTX_W'(NumCtx));
+    if (flush_valid_i) assume (Flushes && flush_ctx_i < CTX_W'(NumCtx));
   end
 
   assign map_push = '{ctx: CTX_W'(0), mop: push_mop_i[0]};
   assign g2_push  = '{ctx: CTX_W'(1), mop: push_mop_i[1]};
 
   hbv_sched #(
-      .Cfg(Cfg)
+      .Cfg      (Cfg),
+      .AgeLimit (AgeLimit),
+      .HoldLimit(HoldLimit),
+      .MulLat   (MulLat),
+      .LinLat   (LinLat)
   ) u_sched (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -168,8 +184,12 @@ module hbv_sched_formal
   );
 
   hbv_sched_props #(
-      .NumCtx (NumCtx),
-      .NumRegs(NumRegs)
+      .NumCtx   (NumCtx),
+      .NumRegs  (NumRegs),
+      .AgeLimit (AgeLimit),
+      .HoldLimit(HoldLimit),
+      .MulLat   (MulLat),
+      .LinLat   (LinLat)
   ) u_props (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -197,6 +217,19 @@ module hbv_sched_formal
   );
 
   // REACHED STATES
+  logic mul_dependent;
+
+  always_comb begin
+    mul_dependent = 1'b0;
+    for (int unsigned k = 0; k <= ORF_RD_LAT; k++) begin
+      if (mul_pipe_valid_q[k] && mul_pipe_q[k].wr && mul_issue_valid &&
+          mul_issue.ctx == mul_pipe_q[k].ctx && mul_issue.src_a.space == SPACE_REG &&
+          mul_issue.src_a.index[REG_W-1:0] == mul_pipe_q[k].dst)
+        mul_dependent = 1'b1;
+    end
+  end
+
+  c_dependent_multiply : cover property (@(posedge clk_i) rst_ni && mul_dependent);
   c_dependent_linear : cover property (@(posedge clk_i)
       rst_ni && lin_pipe_valid_q[0] && lin_issue_valid && lin_issue.ctx == lin_pipe_q[0].ctx &&
       lin_issue.src_a.space == SPACE_REG && lin_issue.src_a.index[REG_W-1:0] == lin_pipe_q[0].dst);

@@ -5,10 +5,15 @@ module hbv_sched_props
     parameter int unsigned NumCtx       = 16,
     parameter int unsigned NumRegs      = NUM_REGS,  // registers the stimulus uses
     parameter bit          WriteThrough = 1'b1,
+    parameter int unsigned AgeLimit     = 8,
+    parameter int unsigned HoldLimit    = 16,
+    parameter int unsigned MulLat       = MUL_LAT,
+    parameter int unsigned LinLat       = LIN_LAT,
     // A context that requests without a break is granted within this many cycles: the linear
     // lane's bound under multiply write-backs (architecture document, Scheduler), plus the cycle
     // in which readiness is computed ahead.
-    parameter int unsigned IssueBound   = 16 + 5 + MUL_LAT - LIN_LAT + 1 + 8 + NumCtx * 4 + 2
+    parameter int unsigned IssueBound   = HoldLimit + 5 + MulLat - LinLat + 1 + AgeLimit +
+        NumCtx * 4 + 2
 ) (
     input logic                              clk_i,
     input logic                              rst_ni,
@@ -70,9 +75,8 @@ module hbv_sched_props
   hbv_lin_issue_t                            lin_prev_data_q;
   logic [NumCtx-1:0][7:0]              legendre_q;
   read_t [4:0]                         read_now;  // mul a, mul b, lin a, lin b, Legendre a
-  read_t [4:0]                         read_next_q;  // operands read one cycle after issue
-  read_t [1:0]                         read_wait_q;  // b of a conflicting slot, a cycle early
-  read_t [1:0]                         read_late_q;  // the same b in its read cycle
+  read_t [ORF_RD_LAT:1][4:0]           read_next_q;  // operands on their way to the read
+  read_t [ORF_RD_LAT+1:1][1:0]         read_late_q;  // b of a conflicting slot, a cycle later
 
   function automatic logic [1:0] landing(logic [CTX_W-1:0] ctx, logic [REG_W-1:0] index,
                                          logic mul_valid, hbv_wb_t mul, logic lin_valid,
@@ -158,14 +162,23 @@ module hbv_sched_props
     return read.owed - landing(read.ctx, read.index, mul_valid, mul, lin_valid, lin);
   endfunction
 
+  function automatic read_t advanced(read_t read, logic mul_valid, hbv_wb_t mul, logic lin_valid,
+                                     hbv_wb_t lin);
+    read_t result;
+    result = read;
+    if (read.valid && read.owed != '0)
+      result.owed = read.owed - landing(read.ctx, read.index, mul_valid, mul, lin_valid, lin);
+    return result;
+  endfunction
+
   always_comb begin
     for (int unsigned k = 0; k < 5; k++) begin
-      stale_next[k] = remaining(read_next_q[k], WriteThrough, mul_wb_valid_i, mul_wb_i,
+      stale_next[k] = remaining(read_next_q[ORF_RD_LAT][k], WriteThrough, mul_wb_valid_i, mul_wb_i,
                                 lin_wb_valid_i, lin_wb_i) != '0;
     end
     for (int unsigned k = 0; k < 2; k++) begin
-      stale_late[k] = remaining(read_late_q[k], WriteThrough, mul_wb_valid_i, mul_wb_i,
-                                lin_wb_valid_i, lin_wb_i) != '0;
+      stale_late[k] = remaining(read_late_q[ORF_RD_LAT+1][k], WriteThrough, mul_wb_valid_i,
+                                mul_wb_i, lin_wb_valid_i, lin_wb_i) != '0;
     end
   end
 
@@ -181,7 +194,6 @@ module hbv_sched_props
       lin_prev_data_q <= '0;
       legendre_q     <= '0;
       read_next_q    <= '0;
-      read_wait_q    <= '0;
       read_late_q    <= '0;
     end else begin
       now_q           <= now_q + 1'b1;
@@ -195,16 +207,22 @@ module hbv_sched_props
       if (lin_issue_valid_o && 32'(lin_issue_o.ctx) < NumCtx) begin
         start_q[lin_issue_o.ctx[$clog2(NumCtx+1)-1:0]][1] <= lin_since;
       end
-      read_next_q    <= read_now;
-      read_next_q[1] <= mul_conflict ? '0 : read_now[1];
-      read_next_q[3] <= lin_conflict ? '0 : read_now[3];
-      read_wait_q[0] <= mul_conflict ? read_now[1] : '0;
-      read_wait_q[1] <= lin_conflict ? read_now[3] : '0;
-      for (int unsigned k = 0; k < 2; k++) begin
-        read_late_q[k] <= read_wait_q[k];
-        if (read_wait_q[k].valid && read_wait_q[k].owed != '0) begin
-          read_late_q[k].owed <= read_wait_q[k].owed - landing(read_wait_q[k].ctx,
-              read_wait_q[k].index, mul_wb_valid_i, mul_wb_i, lin_wb_valid_i, lin_wb_i);
+      // operands are read ORF_RD_LAT cycles after issue, the b of a conflicting slot one later
+      read_next_q[1]    <= read_now;
+      read_next_q[1][1] <= mul_conflict ? '0 : read_now[1];
+      read_next_q[1][3] <= lin_conflict ? '0 : read_now[3];
+      read_late_q[1][0] <= mul_conflict ? read_now[1] : '0;
+      read_late_q[1][1] <= lin_conflict ? read_now[3] : '0;
+      for (int unsigned d = 2; d <= ORF_RD_LAT; d++) begin
+        for (int unsigned k = 0; k < 5; k++) begin
+          read_next_q[d][k] <= advanced(read_next_q[d-1][k], mul_wb_valid_i, mul_wb_i,
+                                        lin_wb_valid_i, lin_wb_i);
+        end
+      end
+      for (int unsigned d = 2; d <= ORF_RD_LAT + 1; d++) begin
+        for (int unsigned k = 0; k < 2; k++) begin
+          read_late_q[d][k] <= advanced(read_late_q[d-1][k], mul_wb_valid_i, mul_wb_i,
+                                        lin_wb_valid_i, lin_wb_i);
         end
       end
 

@@ -1,21 +1,37 @@
-# hbv_sched, 2 contexts, registers 0 to 7, multiply and linear operations without flags
+# hbv_sched, 2 contexts, age and hold limits of 2 cycles, operations without flags
+# bmc: Fp and Fp2 operations on registers 0 to 7, lanes of LIN_LAT and ORF_RD_LAT + LIN_LAT + 4 cycles
+# cover: Fp and Fp2 operations on registers 0 to 7, lanes of LIN_LAT and ORF_RD_LAT + LIN_LAT + 4 cycles
+# mul: MUL, ADD and SUB on registers 0 and 1, lanes of 1 and ORF_RD_LAT + 5 cycles
+# deep: MUL, ADD and SUB on registers 0 and 1, lanes of 1 and ORF_RD_LAT + 5 cycles
 [tasks]
 bmc
+mul
+deep
 cover
 
 [options]
 bmc: mode bmc
 bmc: depth 10
+mul: mode bmc
+mul: depth 13
+deep: mode bmc
+deep: depth 16
 cover: mode cover
 cover: depth 12
 timeout 1200
+deep: timeout 10800
 
 [engines]
 bmc: abc bmc3
+mul: abc bmc3
+deep: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS --top hbv_sched_formal rtl/pkg/hbv_pkg.sv -f rtl/sched/sched.f formal/hbv_sched_props.sv formal/hbv_sched_formal.sv
+bmc: read_slang -D FORMAL -D SYNTHESIS --top hbv_sched_formal rtl/pkg/hbv_pkg.sv -f rtl/sched/sched.f formal/hbv_sched_props.sv formal/hbv_sched_formal.sv
+cover: read_slang -D FORMAL -D SYNTHESIS --top hbv_sched_formal rtl/pkg/hbv_pkg.sv -f rtl/sched/sched.f formal/hbv_sched_props.sv formal/hbv_sched_formal.sv
+mul: read_slang -D FORMAL -D SYNTHESIS -G LinLat=1 -G Fp2Ops=0 -G NumRegs=2 --top hbv_sched_formal rtl/pkg/hbv_pkg.sv -f rtl/sched/sched.f formal/hbv_sched_props.sv formal/hbv_sched_formal.sv
+deep: read_slang -D FORMAL -D SYNTHESIS -G LinLat=1 -G Fp2Ops=0 -G NumRegs=2 --top hbv_sched_formal rtl/pkg/hbv_pkg.sv -f rtl/sched/sched.f formal/hbv_sched_props.sv formal/hbv_sched_formal.sv
 prep -top hbv_sched_formal
 async2sync
 setundef -undriven -zero

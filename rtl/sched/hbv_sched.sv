@@ -5,6 +5,10 @@ module hbv_sched
 #(
     parameter hbv_cfg_t Cfg = HBV_CFG_DEFAULT,
     parameter bit WriteThrough = 1'b1,  // operand store returns the new word on a write
+    parameter int unsigned AgeLimit = 8,  // passed-over cycles before a requester wins first
+    parameter int unsigned HoldLimit = 16,  // linear head waits before it claims its banks
+    parameter int unsigned MulLat = MUL_LAT,
+    parameter int unsigned LinLat = LIN_LAT,
     parameter type mop_push_t = hbv_mop_push_t,
     parameter type mul_issue_t = hbv_mul_issue_t,
     parameter type lin_issue_t = hbv_lin_issue_t,
@@ -67,11 +71,9 @@ module hbv_sched
 
   localparam int unsigned NumCtx = Cfg.num_contexts;
   localparam int unsigned CountW = $clog2(MOP_QUEUE_DEPTH + 1);
-  localparam int unsigned AgeLimit = 8;
-  localparam int unsigned HoldLimit = 16;  // linear head waits before it claims its banks
-  localparam int unsigned MulPendDepth = MUL_LAT + 2;
-  localparam int unsigned LinPendDepth = LIN_LAT + 2;
-  localparam int unsigned ResvBase = ORF_RD_LAT + LIN_LAT + 2;  // first linear write, from now
+  localparam int unsigned MulPendDepth = MulLat + 2;
+  localparam int unsigned LinPendDepth = LinLat + 2;
+  localparam int unsigned ResvBase = ORF_RD_LAT + LinLat + 2;  // first linear write, from now
   localparam int unsigned ResvWindow = 4;
   localparam int unsigned LegCountW = 8;
   // Write-backs this many cycles ahead count as landed for an operation granted next cycle.
@@ -87,7 +89,7 @@ module hbv_sched
   // even while multiply write-backs keep its bank taken.
   localparam int unsigned MulWaitBound = AgeLimit + NumCtx * MulMaxCycles;
   localparam int unsigned LinWaitBound = AgeLimit + NumCtx * LinMaxCycles;
-  localparam int unsigned LinHoldBound = HoldLimit + MulMaxCycles + MUL_LAT - LIN_LAT + 1 +
+  localparam int unsigned LinHoldBound = HoldLimit + MulMaxCycles + MulLat - LinLat + 1 +
       LinWaitBound;
 
   typedef struct packed {
@@ -403,7 +405,7 @@ module hbv_sched
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .insert_i      (mul_emit && (mul_issue_slot.wr || mul_issue_slot.flag_wr)),
-      .insert_index_i($clog2(MulPendDepth)'(MUL_LAT + 32'(mul_issue_slot.conflict))),
+      .insert_index_i($clog2(MulPendDepth)'(MulLat + 32'(mul_issue_slot.conflict))),
       .insert_entry_i(mul_pend_entry),
       .entries_o     (mul_pend)
   );
@@ -415,7 +417,7 @@ module hbv_sched
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .insert_i      (lin_emit && (lin_issue_slot.wr || lin_issue_slot.flag_wr || lin_issue_slot.op == 4'(LIN_STORE))),
-      .insert_index_i($clog2(LinPendDepth)'(LIN_LAT + 32'(lin_issue_slot.conflict))),
+      .insert_index_i($clog2(LinPendDepth)'(LinLat + 32'(lin_issue_slot.conflict))),
       .insert_entry_i(lin_pend_entry),
       .entries_o(lin_pend)
   );
