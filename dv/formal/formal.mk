@@ -7,7 +7,7 @@ FORMAL_BUILD = $(BUILD)/formal
 # for a bounded check, the depth.
 FORMAL_PROOFS = fifo.depth1 fifo.depth3 fifo.depth4 ram.write_through ram.no_collision \
 	pages.order pages.owner pages.wait pages.cover dma.prove dma.bmc dma.cover jobs.bmc jobs.cover \
-	sched.bmc sched.mul
+	sched.bmc sched.mul arbiter.requesters arbiter.age
 
 # Proofs that take too long for CI, run by make formal-deep.
 FORMAL_DEEP = sched.deep
@@ -72,6 +72,7 @@ SVA_FILES_jobs = rtl/pkg/hbv_pkg.sv rtl/common/hbv_fifo.sv rtl/common/hbv_ram_1r
 
 SVA_TOP_sched = tb_sched
 SVA_FILES_sched = rtl/pkg/hbv_pkg.sv -f rtl/sched/sched.f dv/formal/hbv_sched_props.sv \
+	dv/formal/hbv_sched_arbiter_props.sv \
 	dv/formal/hbv_sched_bind.sv dv/units/sched/tb_sched.sv
 SVA_ARGS_sched = +mode=random +flush=300 +seed=$(SEED)
 SVA_TOP_sched_chain = tb_sched

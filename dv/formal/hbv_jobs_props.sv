@@ -38,13 +38,13 @@ module hbv_jobs_props
 );
 
   localparam int unsigned IndexW = (Indexes > 1) ? $clog2(Indexes) : 1;
-  localparam int unsigned BarrierW = 10;  // routine rows of the longest VERIFY_AGG, 513
+  localparam int unsigned BarrierW = 10;  // the longest VERIFY_AGG has 514 barriers
 
   // SHADOW STATE
   // Every descriptor taken and not yet completed, by ring index. An admitted job is followed in
   // its context from its admission (the budget output) for as long as the ports tell for certain
-  // that it has not committed. Each row of a job that starts a routine ends with one barrier, so
-  // the barriers count its rows. Its commit is seen at the ports when a failure report of its
+  // that it has not committed. Each phase of a job that runs a routine ends with one barrier, so
+  // the barriers count its phases. Its commit is seen at the ports when a failure report of its
   // generation, a failing barrier, its last barrier or an abort ends it. The second barrier of
   // HASH_G2 ends the following without a commit, because the result write that follows makes
   // the job immune to an abort.
@@ -119,7 +119,8 @@ module hbv_jobs_props
                      !dst_valid_i[stage_dst_slot_q[DST_SLOT_W-1:0]])) &&
         !(hashes && !const_locked_i);
 
-    // routine rows of the job, from the phase table of the architecture document
+    // barriers of the job but its last, one per phase with a routine (architecture document,
+    // Phases)
     case (stage_opcode_q)
       OPC_HASH_G2: stage_last = BarrierW'(1);
       OPC_VERIFY_FAST: stage_last = BarrierW'(9);
@@ -263,8 +264,9 @@ module hbv_jobs_props
   // Exactly one completion for every descriptor taken, none for any other, and all of them
   // out once the table is idle. Completions follow the commits seen at the ports, and an abort
   // ends every followed job of its tag, and a staged descriptor of its tag that passed its
-  // checks, with ABORTED (interface specification, Abort and Ordering rules). The table holds at most the contexts
-  // plus four descriptors without a completion (interface specification, Rings).
+  // checks, with ABORTED (interface specification, Abort and Ordering rules). The table holds
+  // at most the contexts plus four descriptors without a completion (interface specification,
+  // Rings).
   logic cpl_known;
   logic cpl_status_ok;
   logic cpl_in_order;

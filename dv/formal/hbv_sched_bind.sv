@@ -7,3 +7,8 @@ bind hbv_sched hbv_sched_props #(
     .MulLat      (MulLat),
     .LinLat      (LinLat)
 ) u_sched_props (.*);
+// Aging check bound into each lane arbiter of hbv_sched.
+bind hbv_sched_arbiter hbv_sched_arbiter_props #(
+    .Requesters(Requesters),
+    .AgeLimit  (AgeLimit)
+) u_arbiter_props (.*);

@@ -1,5 +1,5 @@
-// Proof harness of hbv_sched at two contexts: field operations on registers 0 to 7 and lanes
-// that write back at their fixed latencies.
+// Proof harness of hbv_sched at two contexts: field operations on a few registers, and lanes that
+// write back at set latencies.
 module hbv_sched_formal
   import hbv_pkg::*;
 #(
@@ -101,8 +101,8 @@ module hbv_sched_formal
   end
 
   // ENVIRONMENT
-  // Multiply and linear operations without flags, on registers 0 to 7 and the first four
-  // constants, Fp2 operands on even indices.
+  // Multiply and linear operations without flags, on the first NumRegs registers and the first
+  // four constants, Fp2 operands on even indices.
   function automatic logic operand_ok(hbv_opnd_t opnd, logic pair, logic is_dst);
     if (opnd.space == SPACE_REG) return opnd.index < OPND_INDEX_W'(NumRegs) && !(pair && opnd.index[0]);
     if (opnd.space == SPACE_CONST && !is_dst) return opnd.index < OPND_INDEX_W'(4) && !(pair && opnd.index[0]);

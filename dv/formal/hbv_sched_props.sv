@@ -173,8 +173,8 @@ module hbv_sched_props
 
   always_comb begin
     for (int unsigned k = 0; k < 5; k++) begin
-      stale_next[k] = remaining(read_next_q[ORF_RD_LAT][k], WriteThrough, mul_wb_valid_i, mul_wb_i,
-                                lin_wb_valid_i, lin_wb_i) != '0;
+      stale_next[k] = remaining(read_next_q[ORF_RD_LAT][k], WriteThrough, mul_wb_valid_i,
+                                mul_wb_i, lin_wb_valid_i, lin_wb_i) != '0;
     end
     for (int unsigned k = 0; k < 2; k++) begin
       stale_late[k] = remaining(read_late_q[ORF_RD_LAT+1][k], WriteThrough, mul_wb_valid_i,
