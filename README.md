@@ -42,6 +42,7 @@ make lint test elab coverage formal mutants
 | `make elab` | the synthesis tool reads every build and refuses latches, loops, undriven and multiply driven nets |
 | `make coverage` | merges the coverage files of the last `make test` and reports lines, branches and cover points (no simulation of its own) |
 | `make formal` | the proofs of `dv/formal` and the same properties as concurrent SVA in simulator runs |
+| `make formal-deep` | the scheduler proof that is too long for CI (outside `make formal`) |
 | `make mutants` | the equivalence proofs of the surviving mutants, then all 30 mutant rows (deliberate test bugs, applied to copies) |
 | `make synth`, `make synth-<unit>` | synthesis of the whole default build, or of one unit, at the ASAP7 slow corner, 2.5 ns, with its report |
 | `make pnr` | synthesis and layout of hbv_fmul alone and of the four-context build around it, with the report of each |
@@ -133,7 +134,7 @@ figures (a) were not measured again.
 | Four-context netlists of synthesis for layout (c), the same two runs | pass, pass (73,405 cycles) | pass | `make gl-reset`, `make gl-hash` |
 | Line / branch coverage of `rtl/` over the runs of `make test` | 99.9% (1,739 of 1,740 lines) / 100% (1,201 of 1,201 branches); 912 excluded lines, most of them the microcode listings, whose words the ROM cover points count | at least 90% / 90% | `make coverage` |
 | Cover points of the test plan | 1,689 hit; 16 listed: 14 status and command pairs that cannot occur and 2 G1 words reached only by a key count of 0, which admission refuses | every point hit or listed with its reason | `make coverage` |
-| Formal: proofs and simulator runs of the same properties | 14 proof tasks and 11 simulator runs pass; full proofs of the FIFO, the RAM wrapper and the page allocator's grant order, the rest bounded at 7 to 11 cycles (sizes and depths in the formal notes of `dv/formal`) | every proof passes | `make formal` |
+| Formal: proofs and simulator runs of the same properties | 18 proof tasks and 11 simulator runs pass in `make formal`, in 5 min 23 s on two cores; full proofs of the FIFO, the RAM wrapper, the page allocator's grant order, the memory master's outstanding limits and 4 KiB rule (limits set to 2 reads and 2 writes) and the scheduler arbiter's aging bound (16 requesters at age limit 4, 4 at age limit 8), the rest bounded at 7 to 13 cycles. `make formal-deep` adds the scheduler's multiply dependencies at a 6-cycle multiply lane, bounded at 16 cycles (21 min). Sizes, depths and times in the formal notes of `dv/formal` | every proof passes | `make formal`, `make formal-deep` |
 | Mutants (two-core CI run of b94eed7) | 30 rows, 26 killed by their tests, 4 survivors each proved equivalent (M13, M32, M33 by SymbiYosys k-induction at depth 4, M22 by eqy), none waived | every row killed, or proved equivalent, or waived (at most two) | `make mutants` |
 
 (b) measured before the job table and the scheduler were split.
@@ -161,7 +162,10 @@ top-level run.
 
 `make formal` runs the SymbiYosys proofs of `dv/formal` at small sizes and the
 same properties as concurrent SVA, bound into the unit testbenches and run in
-the simulator. Its notes give each proof's size and depth.
+the simulator. Where a limit of the product lies beyond the reach of a proof,
+the unit takes it as a parameter that defaults to the product's value and the
+proof sets it small. `make formal-deep` runs the scheduler proof that is too
+long for CI. The notes give each proof's size, depth and time.
 
 `make mutants` runs the equivalence proofs of the four surviving mutants, then
 applies each of the 30 rows of `dv/mutants/mutants.tsv` to a copy of the tree
@@ -204,7 +208,7 @@ to `make test` (about 140 s of CPU) and one scheduler run.
 | The whole-chip report files hbv_g1 and hbv_pair paths under `top` | they sit in generate blocks, so their instance names start with `g_g1` and `g_pair`; their slack is in the `top` row (33 ps, ideal clocks before repair) |
 | The RAM wrapper's address assertion fails from unknown state | in the four-state simulator, `a_raddr_range` of the DST slot memory fails on every edge until the first DST copy, because its read port reads on every cycle without a write and its address comes from registers of hbv_xmd_dst without reset. Verilator starts from random values and never sees it. The data read is not used before that copy |
 | A pair-store read or write after its context's flush | the scheduler replaces a load-buffer source of an operation whose context was flushed after its grant, but the second slot of a pair-store LOAD or STORE in that case still goes ahead. That path has no validity check, and no test has shown a fault there |
-| Formal depths | every proof but the FIFO, the RAM wrapper and the page allocator's grant order is bounded at 7 to 11 cycles. The memory master's 8-read and 4-write limits, the scheduler's progress bound and multiply-lane dependencies (25 cycles) lie beyond those depths and are checked only by the simulator runs. The job table's ordering and abort checks follow CHECK_G1, CHECK_G2 and HASH_G2 jobs only |
+| Formal depths and sizes | the memory master's outstanding limits are proved at 2 reads and 2 writes, not at the product's 8 and 4, and its routing of read data and write responses is bounded at 11 cycles. The scheduler's progress bound (25 cycles in the proofs) is beyond every proof depth, and its multiply dependencies are proved only at a 6-cycle multiply lane, bounded at 16 cycles (`make formal-deep`, outside CI). The lane arbiter's aging bound is proved at 16 requesters or at age limit 8, not both. The job table's proof reaches VERIFY jobs only through their aborts, failures and first phases, because their commit at the last barrier lies beyond 11 cycles. At the product's sizes these are checked by the simulator runs only (formal notes of `dv/formal`, Limits) |
 | A verify job checks compressed keys one after another | about 38,000 cycles per compressed key and 180,000 per VERIFY_AGG pair at the top level; no target is set for it, but a 128-key VERIFY_FAST with compressed keys takes about 5.2 million cycles |
 | The job-table unit test has no run with its arrays in macros | none of its arrays is above 4,096 bits in that test's configuration, so such a run would be the run in flops. `make test-jobs-macros` exists outside `make test` |
 | Microcode tables and the simulator's constant evaluation | Verilator 5.052 gives stale words when a helper function of a constant function assigns to its own argument, so the helpers of the sequencer package change a copy. Each unit compares its whole table with run-time calls of its listing at time zero (`a_table_word`) |
