@@ -418,10 +418,11 @@ module hbv_orf
   // A flush in the cycle of the issue clears the slot before the read reaches the load buffer,
   // so the read is dropped in the transport register and the lane gets zero. The word would go
   // only to the flushed context, but the load buffer's macro may be writing that slot again.
+  // The pair store drops its reads of that cycle in the same way.
   logic                 lb_take;
   logic                 lb_side_sign;
   logic                 lb_side_inf;
-  logic                 lb_flushed;
+  logic                 read_flushed;
   fp_t                  lb_rdata;
   logic                 lb_re_q;
   logic                 lb_take_q;
@@ -432,7 +433,7 @@ module hbv_orf
 
   assign lb_take = lin_issue_valid_i && (lin_issue_i.op == LIN_LOAD)
       && (lin_issue_i.src_a.space == SPACE_LB);
-  assign lb_flushed = flush_valid_i && (flush_ctx_i == lin_port_ctx);
+  assign read_flushed = flush_valid_i && (flush_ctx_i == lin_port_ctx);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -441,9 +442,9 @@ module hbv_orf
       lb_dropped_q <= 1'b0;
       lb_zero_q    <= 1'b0;
     end else begin
-      lb_re_q      <= lin_port_re[ORF_PORT_LB] && !lb_flushed;
-      lb_take_q    <= lb_take && !lb_flushed;
-      lb_dropped_q <= lin_port_re[ORF_PORT_LB] && lb_flushed;
+      lb_re_q      <= lin_port_re[ORF_PORT_LB] && !read_flushed;
+      lb_take_q    <= lb_take && !read_flushed;
+      lb_dropped_q <= lin_port_re[ORF_PORT_LB] && read_flushed;
       lb_zero_q    <= lb_dropped_q;
     end
   end
@@ -479,7 +480,25 @@ module hbv_orf
   assign mul_port_rdata[ORF_PORT_LB] = '0;
 
   // PAIR STORE
+  // A read issued in the cycle of its context's flush is dropped on the way, as for the load
+  // buffer, so that no pair-store read follows the flush.
   if (Cfg.has_pairing) begin : g_pair
+    logic pair_dropped_q;
+    logic pair_zero_q;
+    fp_t  pair_rdata;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pair_dropped_q <= 1'b0;
+        pair_zero_q    <= 1'b0;
+      end else begin
+        pair_dropped_q <= lin_port_re[ORF_PORT_PAIR] && read_flushed;
+        pair_zero_q    <= pair_dropped_q;
+      end
+    end
+
+    assign lin_port_rdata[ORF_PORT_PAIR] = pair_zero_q ? '0 : pair_rdata;
+
     hbv_orf_pair #(
         .Cfg    (Cfg),
         .store_t(store_t)
@@ -490,9 +509,9 @@ module hbv_orf
         .store_valid_i(store_valid_i),
         .store_i      (store_i),
         .page_owner_i (page_owner_i),
-        .re_i         (lin_port_re[ORF_PORT_PAIR]),
+        .re_i         (lin_port_re[ORF_PORT_PAIR] && !read_flushed),
         .rd_index_i   (lin_port_index[ORF_PORT_PAIR]),
-        .rdata_o      (lin_port_rdata[ORF_PORT_PAIR])
+        .rdata_o      (pair_rdata)
     );
   end else begin : g_no_pair
     assign lin_port_rdata[ORF_PORT_PAIR] = '0;

@@ -309,14 +309,21 @@ module tb_orf;
   // TRANSPORT
   // Reads reach the arrays XPORT_RD_ADDR cycles after the issue, and writes XPORT_WR cycles
   // after the lane's output, so the model takes those inputs from that many cycles ago. A
-  // load-buffer read whose context is flushed in the cycle of the issue is dropped on the way.
+  // load-buffer or pair-store read whose context is flushed in the cycle it is presented is
+  // dropped on the way, and the lane gets zero.
   typedef struct {
-    logic           mul_valid;
-    hbv_mul_issue_t mul;
-    logic           lin_valid;
-    hbv_lin_issue_t lin;
-    logic           lin_flushed;
+    logic             mul_valid;
+    hbv_mul_issue_t   mul;
+    logic             lin_valid;
+    hbv_lin_issue_t   lin;
+    logic             lin_flushed;
+    logic             flush_valid;
+    logic [CTX_W-1:0] flush_ctx;
   } read_rec_t;
+
+  function automatic bit read_dropped(hbv_opnd_t opnd, logic [CTX_W-1:0] ctx);
+    return opnd.space inside {SPACE_LB, SPACE_PAIR} && rd.flush_valid && rd.flush_ctx == ctx;
+  endfunction
 
   typedef struct {
     logic       mul_valid;
@@ -338,7 +345,9 @@ module tb_orf;
         mul_issue,
         lin_issue_valid,
         lin_issue,
-        flush_valid && flush_ctx == lin_issue.ctx
+        flush_valid && flush_ctx == lin_issue.ctx,
+        flush_valid,
+        flush_ctx
     });
     write_line.push_back('{mul_wb_valid, mul_wb, lin_wb_valid, lin_wb, store_valid, store});
     rd = '{default: '0};
@@ -444,6 +453,7 @@ module tb_orf;
     // linear lane
     if (lin_second) begin
       lin_pending.req.b = read_value(lin_pending.req.ctx, lin_pending_b);
+      if (read_dropped(lin_pending_b, lin_pending.req.ctx)) lin_pending.req.b = '0;
       lin_expect.push_back(lin_pending);
       lin_second = 1'b0;
     end
@@ -476,12 +486,13 @@ module tb_orf;
       entry.src_b = rd.lin.src_b;
       entry.a_due = cycle + ORF_FWD;
       entry.b_due = cycle + ORF_FWD + longint'(conflict);
-      if (load_lb && rd.lin_flushed) begin
+      if (read_dropped(rd.lin.src_a, rd.lin.ctx)) begin
         entry.req.a = '0;
         entry.req.side_sign = 1'b0;
         entry.req.side_inf = 1'b0;
       end
       if (use_b && !conflict) entry.req.b = read_value(rd.lin.ctx, rd.lin.src_b);
+      if (use_b && !conflict && read_dropped(rd.lin.src_b, rd.lin.ctx)) entry.req.b = '0;
       entry.cycle = cycle + 1 + XPORT_RD_DATA + longint'(conflict);
       mark_busy(rd.lin.ctx, cycle - XPORT_RD_ADDR + 1, entry.cycle);
       if (conflict) begin
