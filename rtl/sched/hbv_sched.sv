@@ -103,6 +103,14 @@ module hbv_sched
   localparam int unsigned LinHoldBound = HoldLimit + MulMaxCycles + MulLat - LinLat + 1 +
       LinWaitBound;
 
+  // The lane requests forward any write of a register in the ORF_FWD cycles after their read.
+  // A younger operation's first write lands at the earliest 2 + LIN_WB_LAT cycles after the
+  // older one's grant, so it must come after the older one's last read and its forward window.
+  // This holds for the operand store's own lanes, not for the shorter lanes of the proofs.
+  if (MulMaxCycles + XPORT_RD_ADDR + ORF_FWD >= 2 + LIN_WB_LAT) begin : g_forward_order_check
+    $error("a younger write could reach the forward window of an older read");
+  end
+
   typedef struct packed {
     logic             wr;
     logic             store;
