@@ -106,10 +106,10 @@ figures (a) were not measured again.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| 256 HASH_G2 of 32 bytes, 16 in flight, memory ready 50% random: multiplier issue slots used (a) | 83.7% | at least 80% | `make perf` |
-| Same run: cycles per completion (a) | 9,382 | at most 14,000 | `make perf` |
-| Same run: linear-lane issue slots used (a) | 41.9% | none | `make perf` |
-| VERIFY_FAST with 64 AFFINE_TRUSTED keys, idle engine, doorbell to completion write (a) | 272,823 cycles (the same in the four-context build) | at most 300,000 | `make figure-verify-fast`, `make test-top-layout-verify-fast` |
+| 256 HASH_G2 of 32 bytes, 16 in flight, memory ready 50% random: multiplier issue slots used | 83.7% | at least 80% | `make perf` |
+| Same run: cycles per completion | 9,381 | at most 14,000 | `make perf` |
+| Same run: linear-lane issue slots used | 41.9% | none | `make perf` |
+| VERIFY_FAST with 64 AFFINE_TRUSTED keys, idle engine, doorbell to completion write | 273,642 cycles; the four-context build was not run again on this tree (272,823 before the transport registers) | at most 300,000 | `make figure-verify-fast`, `make test-top-layout-verify-fast` |
 | BAD_FLAGS, X_OUT_OF_RANGE in CHECK_G1 / CHECK_G2, deciding byte to completion write, idle and behind 15 HASH_G2 (a) | 11 to 13 cycles | 1,000 | `make test-top-check-g1`, `make test-top-check-g2` |
 | NOT_ON_CURVE in CHECK_G1 / CHECK_G2, idle and behind 15 HASH_G2 (a) | 579 to 733 cycles | 60,000 | `make test-top-check-g1`, `make test-top-check-g2` |
 | NOT_ON_CURVE in VERIFY_FAST / VERIFY_AGG: signature, last compressed key (128th of VERIFY_FAST, 127th of VERIFY_AGG), last trusted affine key, idle and busy (a) | 523 to 2,239 cycles | 60,000 | `make test-top-verify-rejections` |
@@ -121,7 +121,7 @@ figures (a) were not measured again.
 | 128-pair Miller loop, sequencer steps per bit | 8,435 | none | `make test-pair` |
 | G1 routines on the ideal field engine: screen of 128 trusted keys, decompression, subgroup check, aggregate of 128 trusted keys | 9,099 / 2,459 / 13,220 / 36,458 cycles | none | `make test-g1` |
 | 128 Legendre symbols | 14,350 cycles | 30,000 | `make test-fmul` |
-| Product to dependent product | 25 cycles (Fp), 27 (Fp2 multiply) | 28 cycles | `make test-sched` |
+| Product to dependent product | 25 cycles (Fp), 27 (Fp2 multiply) | 28 cycles plus the two transport registers on that path (30) | `make test-sched` |
 | Parser rejection of a bad flag, range or length byte | at most 30 cycles after the word | 1,000 cycles | `make test-parse` |
 | Whole default build, synthesis, built with 150 ps held back, slack against 2.5 ns (c) | 759,878 cells, 135,050 registers, 172,627.5 um², 222 fakeregfile_128x64 macros, slack 172 ps (latest paths in hbv_fmul's leaf products) | 2.5 ns | `make synth` |
 | Units alone, synthesis, slack at 2.5 ns with 150 ps held back | csr 244, dma 234, fmul 160, g1 349, g2 244, jobs 184 (b), map 697, orf 195, pair 247, pair_pages 264, parse 152, sched 167 (c), xmd 166 ps | at least 150 ps | `make synth-<unit>` |
