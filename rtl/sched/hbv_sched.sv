@@ -71,13 +71,24 @@ module hbv_sched
 
   localparam int unsigned NumCtx = Cfg.num_contexts;
   localparam int unsigned CountW = $clog2(MOP_QUEUE_DEPTH + 1);
-  localparam int unsigned MulPendDepth = MulLat + 2;
-  localparam int unsigned LinPendDepth = LinLat + 2;
-  localparam int unsigned ResvBase = ORF_RD_LAT + LinLat + 2;  // first linear write, from now
+  localparam int unsigned MulWbLat = ORF_RD_LAT + MulLat + XPORT_WR;  // issue to bank write
+  localparam int unsigned LinWbLat = ORF_RD_LAT + LinLat + XPORT_WR;
+  localparam int unsigned MulPendDepth = MulWbLat + 1;
+  localparam int unsigned LinPendDepth = LinWbLat + 1;
+  localparam int unsigned ResvBase = LinWbLat + 2;  // first linear write, from now
   localparam int unsigned ResvWindow = 4;
   localparam int unsigned LegCountW = 8;
-  // Write-backs this many cycles ahead count as landed for an operation granted next cycle.
-  localparam int unsigned BypassCycles = WriteThrough ? 3 : 2;
+  // Write-backs this many cycles ahead count as landed for an operation granted next cycle,
+  // whose read reaches the macros XPORT_RD_ADDR cycles after its issue. The lane requests also
+  // take the write-backs of the ORF_FWD cycles after that read from the lane outputs, which the
+  // Legendre operand and the pair store do not. Without write-through there is no forward,
+  // because the write-back of the read's own cycle would be missed.
+  localparam int unsigned MacroBypassCycles = (WriteThrough ? 3 : 2) + XPORT_RD_ADDR;
+  localparam int unsigned BypassCycles = MacroBypassCycles + (WriteThrough ? ORF_FWD : 0);
+  // A busy bit clears this many cycles before its write-back lands, which is as early as the
+  // first read that could still miss it. A new writer of the register may then be granted as
+  // soon as before the transport registers, and its own write lands long after the old one.
+  localparam int unsigned ClearAhead = XPORT_RD_ADDR + (WriteThrough ? ORF_FWD : 0);
   localparam int unsigned InflightW = 2;
 
   // Longest lane occupancy of one macro-operation (Fp2 multiply with two read conflicts).
@@ -91,6 +102,14 @@ module hbv_sched
   localparam int unsigned LinWaitBound = AgeLimit + NumCtx * LinMaxCycles;
   localparam int unsigned LinHoldBound = HoldLimit + MulMaxCycles + MulLat - LinLat + 1 +
       LinWaitBound;
+
+  // The lane requests forward any write of a register in the ORF_FWD cycles after their read.
+  // A younger operation's first write lands at the earliest 2 + LIN_WB_LAT cycles after the
+  // older one's grant, so it must come after the older one's last read and its forward window.
+  // This holds for the operand store's own lanes, not for the shorter lanes of the proofs.
+  if (MulMaxCycles + XPORT_RD_ADDR + ORF_FWD >= 2 + LIN_WB_LAT) begin : g_forward_order_check
+    $error("a younger write could reach the forward window of an older read");
+  end
 
   typedef struct packed {
     logic             wr;
@@ -114,6 +133,7 @@ module hbv_sched
   logic [MAX_CONTEXTS-1:0][NUM_REGS-1:0] busy_q;
   logic [MAX_CONTEXTS-1:0][NUM_REGS-1:0] busy_d;
   logic [MAX_CONTEXTS-1:0][NUM_REGS-1:0] src_release;
+  logic [MAX_CONTEXTS-1:0][NUM_REGS-1:0] leg_release;
   logic [MAX_CONTEXTS-1:0][NUM_REGS-1:0] dst_release;
   logic [MAX_CONTEXTS-1:0][NUM_REGS-1:0] head_dst_mask;
   logic [MAX_CONTEXTS-1:0][NUM_BANKS-1:0] head_banks;
@@ -128,6 +148,7 @@ module hbv_sched
   logic [MAX_CONTEXTS-1:0][LegCountW-1:0] leg_count_q;
   logic [MAX_CONTEXTS-1:0][LegCountW-1:0] leg_count_d;
   logic [MAX_CONTEXTS-1:0] store_pending;
+  logic [MAX_CONTEXTS-1:0] landing_soon;
   logic [MAX_CONTEXTS-1:0] store_any;
   logic [MAX_CONTEXTS-1:0] quiet;
   logic [MAX_CONTEXTS-1:0] ready_mul_d;
@@ -173,11 +194,13 @@ module hbv_sched
   logic [NUM_BANKS-1:0][ResvWindow-1:0] resv;
   logic lin_seq_store;
 
-  function automatic logic [NUM_REGS-1:0] wb_mask(logic valid, logic write,
-                                                  logic [CTX_W-1:0] source, logic [REG_W-1:0] index,
-                                                  logic [CTX_W-1:0] owner);
-    return (valid && write && source == owner) ? reg_onehot(index) : '0;
-  endfunction
+  logic [MAX_CONTEXTS-1:0][NUM_REGS-1:0] clearing;  // busy bits that clear in this cycle
+
+  always_comb begin
+    clearing = '0;
+    if (mul_pend[ClearAhead].wr) clearing[mul_pend[ClearAhead].ctx][mul_pend[ClearAhead].dst] = 1'b1;
+    if (lin_pend[ClearAhead].wr) clearing[lin_pend[ClearAhead].ctx][lin_pend[ClearAhead].dst] = 1'b1;
+  end
 
   // PUSH PORTS
   assign flush_hot = ctx_decode(flush_ctx_i, flush_valid_i);
@@ -221,26 +244,33 @@ module hbv_sched
   // WRITE-BACK PREDICTION
   // Write-backs due within BypassCycles release their registers as sources early, because an
   // operation granted in the next cycle reads its operands a cycle after that. A destination
-  // is released only by a write-back that lands by the grant, because a later one would clear
-  // the busy bit that the new operation sets.
+  // is released only by a write-back whose busy bit clears by the grant, because a later clear
+  // would hit the busy bit that the new operation sets. Entries below ClearAhead have cleared
+  // their busy bit already, so a busy bit set beside one belongs to a later writer and must
+  // not be released by it.
   for (genvar c = 0; c < MAX_CONTEXTS; c++) begin : g_written
     logic [NUM_REGS-1:0] src_mask;
+    logic [NUM_REGS-1:0] leg_mask;
     logic [NUM_REGS-1:0] dst_mask;
     always_comb begin
       src_mask = '0;
+      leg_mask = '0;
       dst_mask = '0;
-      for (int unsigned k = 0; k < BypassCycles; k++) begin
+      for (int unsigned k = ClearAhead; k < BypassCycles; k++) begin
         if (mul_pend[k].wr && mul_pend[k].ctx == CTX_W'(unsigned'(c))) begin
           src_mask |= reg_onehot(mul_pend[k].dst);
-          if (k < 2) dst_mask |= reg_onehot(mul_pend[k].dst);
+          if (k < MacroBypassCycles) leg_mask |= reg_onehot(mul_pend[k].dst);
+          if (k < 2 + ClearAhead) dst_mask |= reg_onehot(mul_pend[k].dst);
         end
         if (lin_pend[k].wr && lin_pend[k].ctx == CTX_W'(unsigned'(c))) begin
           src_mask |= reg_onehot(lin_pend[k].dst);
-          if (k < 2) dst_mask |= reg_onehot(lin_pend[k].dst);
+          if (k < MacroBypassCycles) leg_mask |= reg_onehot(lin_pend[k].dst);
+          if (k < 2 + ClearAhead) dst_mask |= reg_onehot(lin_pend[k].dst);
         end
       end
     end
     assign src_release[c] = src_mask;
+    assign leg_release[c] = leg_mask;
     assign dst_release[c] = dst_mask;
   end
 
@@ -249,6 +279,18 @@ module hbv_sched
     for (genvar j = 0; j < ResvWindow; j++) begin : g_slot
       assign resv[b][j] = mul_pend[ResvBase+j].wr &&
           mul_pend[ResvBase+j].dst[BANK_W-1:0] == BANK_W'(unsigned'(b));
+    end
+  end
+
+  // WRITES PAST THEIR BUSY BIT
+  // Includes the entry that clears its busy bit in this cycle, because idle_d looks at busy_d.
+  for (genvar c = 0; c < MAX_CONTEXTS; c++) begin : g_landing
+    always_comb begin
+      landing_soon[c] = 1'b0;
+      for (int unsigned k = 0; k <= ClearAhead; k++) begin
+        if (mul_pend[k].wr && mul_pend[k].ctx == CTX_W'(unsigned'(c))) landing_soon[c] = 1'b1;
+        if (lin_pend[k].wr && lin_pend[k].ctx == CTX_W'(unsigned'(c))) landing_soon[c] = 1'b1;
+      end
     end
   end
 
@@ -263,7 +305,7 @@ module hbv_sched
       for (int unsigned k = 0; k < LinPendDepth; k++) begin
         if (lin_pend[k].store && lin_pend[k].ctx == CTX_W'(unsigned'(c))) begin
           early = 1'b1;
-          if (k >= BypassCycles) late = 1'b1;
+          if (k >= MacroBypassCycles) late = 1'b1;
         end
       end
     end
@@ -280,8 +322,8 @@ module hbv_sched
       for (int unsigned f = 0; f < NUM_FLAGS; f++) flag_pending[c][f] = (inflight_q[c][f] != '0);
     end
 
-    assign quiet[c] = (busy_q[c] == '0) && (flag_pending[c] == '0) && (leg_count_q[c] == '0) &&
-        !store_any[c] && !mul_seq_hot[c] && !lin_seq_hot[c] && !leg_held[c] && !barrier_held[c];
+    assign quiet[c] = (busy_q[c] == '0) && !landing_soon[c] && (flag_pending[c] == '0) &&
+        (leg_count_q[c] == '0) && !store_any[c] && !mul_seq_hot[c] && !lin_seq_hot[c] && !leg_held[c] && !barrier_held[c];
 
     hbv_sched_ready #(
         .ResvWindow(ResvWindow)
@@ -294,6 +336,7 @@ module hbv_sched
         .flush_i           (flush_hot[c]),
         .busy_i            (busy_q[c]),
         .src_release_i     (src_release[c]),
+        .leg_release_i     (leg_release[c]),
         .dst_release_i     (dst_release[c]),
         .flag_pending_i    (flag_pending[c]),
         .lb_ok_i           (lb_valid_i[c*LB_SLOTS+:LB_SLOTS] & ~consumed_q[c]),
@@ -405,7 +448,7 @@ module hbv_sched
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .insert_i      (mul_emit && (mul_issue_slot.wr || mul_issue_slot.flag_wr)),
-      .insert_index_i($clog2(MulPendDepth)'(MulLat + 32'(mul_issue_slot.conflict))),
+      .insert_index_i($clog2(MulPendDepth)'(MulWbLat - 1 + 32'(mul_issue_slot.conflict))),
       .insert_entry_i(mul_pend_entry),
       .entries_o     (mul_pend)
   );
@@ -417,7 +460,7 @@ module hbv_sched
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .insert_i      (lin_emit && (lin_issue_slot.wr || lin_issue_slot.flag_wr || lin_issue_slot.op == 4'(LIN_STORE))),
-      .insert_index_i($clog2(LinPendDepth)'(LinLat + 32'(lin_issue_slot.conflict))),
+      .insert_index_i($clog2(LinPendDepth)'(LinWbLat - 1 + 32'(lin_issue_slot.conflict))),
       .insert_entry_i(lin_pend_entry),
       .entries_o(lin_pend)
   );
@@ -428,11 +471,7 @@ module hbv_sched
     logic [NUM_REGS-1:0] set;
     logic [NUM_REGS-1:0] clear;
     assign set = (grant_mul[c] || grant_lin[c]) ? head_dst_mask[c] : '0;
-    assign clear = wb_mask(
-        mul_wb_valid_i, mul_wb_i.wr, mul_wb_i.ctx, mul_wb_i.dst, CTX_W'(unsigned'(c))
-    ) | wb_mask(
-        lin_wb_valid_i, lin_wb_i.wr, lin_wb_i.ctx, lin_wb_i.dst, CTX_W'(unsigned'(c))
-    );
+    assign clear = clearing[c];
     assign busy_d[c] = (busy_q[c] & ~clear) | set;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -535,7 +574,7 @@ module hbv_sched
   // SPACE AND IDLE
   for (genvar c = 0; c < MAX_CONTEXTS; c++) begin : g_status
     logic idle_d;
-    assign idle_d = (count_next[c] == '0) && !pop[c] && (busy_d[c] == '0) &&
+    assign idle_d = (count_next[c] == '0) && !pop[c] && (busy_d[c] == '0) && !landing_soon[c] &&
         (inflight_d[c] == '0) && (leg_count_d[c] == '0) && !store_any[c] && !mul_seq_hot[c] &&
         !lin_seq_hot[c] && !leg_held[c] && !barrier_held[c];
 
@@ -589,7 +628,8 @@ module hbv_sched
     logic [7:0] hold_wait_q;
     logic [3:0] hits;
     logic [NUM_REGS-1:0] landing;  // written back before the next read
-    logic [NUM_REGS-1:0] landing_now;
+    logic [NUM_REGS-1:0] clearing_now;
+    logic [NUM_REGS-1:0] landing_leg;  // written back by the Legendre operand's read
 
     assign hits = {
       pair_mop_valid_i && pair_mop_i.ctx == CTX_W'(unsigned'(c)),
@@ -611,17 +651,10 @@ module hbv_sched
       end
     end
 
-    always_comb begin
-      landing_now = '0;
-      if (mul_pend[0].wr && mul_pend[0].ctx == CTX_W'(unsigned'(c)))
-        landing_now |= reg_onehot(mul_pend[0].dst);
-      if (lin_pend[0].wr && lin_pend[0].ctx == CTX_W'(unsigned'(c)))
-        landing_now |= reg_onehot(lin_pend[0].dst);
-    end
-
+    assign clearing_now = clearing[c];
     always_comb begin
       landing = '0;
-      for (int unsigned k = 0; k + 1 < BypassCycles; k++) begin
+      for (int unsigned k = ClearAhead; k + 1 < BypassCycles; k++) begin
         if (mul_pend[k].wr && mul_pend[k].ctx == CTX_W'(unsigned'(c)))
           landing |= reg_onehot(mul_pend[k].dst);
         if (lin_pend[k].wr && lin_pend[k].ctx == CTX_W'(unsigned'(c)))
@@ -629,27 +662,40 @@ module hbv_sched
       end
     end
 
-    // A source may still be busy at the grant only if its write-back lands before the first
-    // read in the next cycle, and a destination only if its write-back lands in this cycle.
+    always_comb begin
+      landing_leg = '0;
+      for (int unsigned k = ClearAhead; k < XPORT_RD_ADDR + 32'(WriteThrough); k++) begin
+        if (mul_pend[k].wr && mul_pend[k].ctx == CTX_W'(unsigned'(c)))
+          landing_leg |= reg_onehot(mul_pend[k].dst);
+        if (lin_pend[k].wr && lin_pend[k].ctx == CTX_W'(unsigned'(c)))
+          landing_leg |= reg_onehot(lin_pend[k].dst);
+      end
+    end
+
+    // A source may still be busy at the grant only if its write-back reaches the lane request,
+    // and a destination only if its busy bit clears in this cycle.
     a_operands_free :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         grant_mul[c] || grant_lin[c] |->
             ((mop_src_mask(
         head[c]
-    ) & busy_q[c] & ~landing) | (head_dst_mask[c] & busy_q[c] & ~landing_now)) == '0);
-    // The operand store reads a Legendre operand in the cycle it takes the issue or later.
+    ) & busy_q[c] & ~landing) | (head_dst_mask[c] & busy_q[c] & ~clearing_now)) == '0);
+    // A Legendre operand's read reaches the macros XPORT_RD_ADDR cycles after the operand
+    // store takes the issue, or later.
     a_leg_source_free :
     assert property (@(posedge clk_i) disable iff (!rst_ni) leg_sent[c] |-> (reg_mask(
         head[c].src_a, 1'b1, 1'b0
-    ) & busy_q[c] & ~(WriteThrough ? landing_now : '0)) == '0);
+    ) & busy_q[c] & ~landing_leg) == '0);
+    // Every write of the context clears a busy bit that is still set, ClearAhead cycles before
+    // it lands, so no busy bit of a later writer of the register is cleared.
     a_mul_wb_busy :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        mul_wb_valid_i && mul_wb_i.wr && mul_wb_i.ctx == CTX_W'(unsigned'(c)) |->
-            busy_q[c][mul_wb_i.dst]);
+        mul_pend[ClearAhead].wr && mul_pend[ClearAhead].ctx == CTX_W'(unsigned'(c)) |->
+            busy_q[c][mul_pend[ClearAhead].dst]);
     a_lin_wb_busy :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        lin_wb_valid_i && lin_wb_i.wr && lin_wb_i.ctx == CTX_W'(unsigned'(c)) |->
-            busy_q[c][lin_wb_i.dst]);
+        lin_pend[ClearAhead].wr && lin_pend[ClearAhead].ctx == CTX_W'(unsigned'(c)) |->
+            busy_q[c][lin_pend[ClearAhead].dst]);
     a_one_writer :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(hits));
     a_mul_wait_bound :
