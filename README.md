@@ -110,10 +110,10 @@ figures (a) were not measured again.
 | Same run: cycles per completion | 9,381 | at most 14,000 | `make perf` |
 | Same run: linear-lane issue slots used | 41.9% | none | `make perf` |
 | VERIFY_FAST with 64 AFFINE_TRUSTED keys, idle engine, doorbell to completion write | 273,642 cycles; the four-context build was not run again on this tree (272,823 before the transport registers) | at most 300,000 | `make figure-verify-fast`, `make test-top-layout-verify-fast` |
-| BAD_FLAGS, X_OUT_OF_RANGE in CHECK_G1 / CHECK_G2, deciding byte to completion write, idle and behind 15 HASH_G2 (a) | 11 to 13 cycles | 1,000 | `make test-top-check-g1`, `make test-top-check-g2` |
-| NOT_ON_CURVE in CHECK_G1 / CHECK_G2, idle and behind 15 HASH_G2 (a) | 579 to 733 cycles | 60,000 | `make test-top-check-g1`, `make test-top-check-g2` |
-| NOT_ON_CURVE in VERIFY_FAST / VERIFY_AGG: signature, last compressed key (128th of VERIFY_FAST, 127th of VERIFY_AGG), last trusted affine key, idle and busy (a) | 523 to 2,239 cycles | 60,000 | `make test-top-verify-rejections` |
-| BAD_FLAGS, X_OUT_OF_RANGE of a signature or key, BAD_LENGTH of a message or record, in both verify commands, idle (a) | 11 to 16 cycles | 1,000 | `make test-top-verify-rejections` |
+| BAD_FLAGS, X_OUT_OF_RANGE in CHECK_G1 / CHECK_G2, deciding byte to completion write, idle and behind 15 HASH_G2 | 11 to 13 cycles | 1,000 | `make test-top-check-g1`, `make test-top-check-g2` |
+| NOT_ON_CURVE in CHECK_G1 / CHECK_G2, idle and behind 15 HASH_G2 | 583 to 746 cycles | 60,000 | `make test-top-check-g1`, `make test-top-check-g2` |
+| NOT_ON_CURVE in VERIFY_FAST / VERIFY_AGG: signature, last compressed key (128th of VERIFY_FAST, 127th of VERIFY_AGG), last trusted affine key, idle and busy | 559 to 2,348 cycles | 60,000 | `make test-top-verify-rejections` |
+| BAD_FLAGS, X_OUT_OF_RANGE of a signature or key, BAD_LENGTH of a message or record, in both verify commands, idle | 11 to 20 cycles | 1,000 | `make test-top-verify-rejections` |
 | Good-job throughput with half the jobs malformed, both runs in one `make perf-robust` | 9,382 cycles per good completion for the 256 good jobs alone, 10,197 with a malformed job after each good one, 8.0% lower | at most 10% lower | `make perf-robust` |
 | VERIFY_AGG of 127 records plus the signature, every pool page granted | Both jobs complete with the model's status (OK, and INVALID for the one changed message), 51 ms of simulated time each (about 20.4 million cycles with bring-up), 6,040 s of CPU per run at -O2 (RTL of tree 2edd8b4, before the microcode tables, the splits and the multiplier change) | none | `make test-top-verify-agg-127`, `make test-top-verify-agg-127-invalid` |
 | One HASH_G2 of 32 bytes, idle, doorbell to completion (a) | 73,394 cycles (73,406 in the four-context build) | none | `make test-top-hash`, `make test-top-layout-hash` |
