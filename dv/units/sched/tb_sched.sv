@@ -821,7 +821,11 @@ module tb_sched;
       end
     end
 
+    // Flushes are aimed at the cycle of the pair-store issue itself, not of its read.
     pair_issue_ctx = -1;
+    if (lin_issue_valid && ((lin_issue.op == LIN_LOAD && lin_issue.src_a.space == SPACE_PAIR)
+        || (lin_issue.op == LIN_STORE && lin_issue.dst.space == SPACE_PAIR)))
+      pair_issue_ctx = lin_issue.ctx;
     if (lin_read_valid) begin
       logic use_b;
       logic pair_read;
@@ -852,7 +856,6 @@ module tb_sched;
       pair_write = op == LIN_STORE && lin_read.dst.space == SPACE_PAIR && lin_read.gen == gen_of[c];
       check(!(after_flush && pair_read), $sformatf("pair-store read of ctx %0d after its flush", c));
       check(!(after_flush && pair_write), $sformatf("pair-store write of ctx %0d after its flush", c));
-      if (pair_read || pair_write) pair_issue_ctx = c;
       use_b = op inside {LIN_ADD, LIN_SUB, LIN_SEL};
       conflict = op != LIN_FLAG && issue_conflict(lin_read.src_a, lin_read.src_b, 1, use_b);
       sign = 0;
