@@ -568,7 +568,9 @@ LOAD of the pair store after a STORE (2 cycles) and the Legendre operand
      - Assertion on every pool write at each column. ``test-orf``: a STORE
        whose page is granted to another context while the STORE is in its
        transport register is dropped, and random traffic changes owners with
-       STOREs in flight. The top-level case of the race is not written.
+       STOREs in flight. ``test-top-abort-pool`` aborts page holders in their
+       per-pair work and the next jobs complete OK, but nothing shows that a
+       STORE was in a transport register at the abort.
    * - L2
      - The added registers lengthen the turnaround, so fewer operations are
        in flight per context and multiplier use could fall below 80%.
