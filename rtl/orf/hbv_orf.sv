@@ -418,7 +418,6 @@ module hbv_orf
   // A flush in the cycle of the issue clears the slot before the read reaches the load buffer,
   // so the read is dropped in the transport register and the lane gets zero. The word would go
   // only to the flushed context, but the load buffer's macro may be writing that slot again.
-  // The pair store drops its reads of that cycle in the same way.
   logic                 lb_take;
   logic                 lb_side_sign;
   logic                 lb_side_inf;
