@@ -109,7 +109,7 @@ figures (a) were not measured again.
 | 256 HASH_G2 of 32 bytes, 16 in flight, memory ready 50% random: multiplier issue slots used | 83.7% | at least 80% | `make perf` |
 | Same run: cycles per completion | 9,381 | at most 14,000 | `make perf` |
 | Same run: linear-lane issue slots used | 41.9% | none | `make perf` |
-| VERIFY_FAST with 64 AFFINE_TRUSTED keys, idle engine, doorbell to completion write | 273,642 cycles; the four-context build was not run again on this tree (272,823 before the transport registers) | at most 300,000 | `make figure-verify-fast`, `make test-top-layout-verify-fast` |
+| VERIFY_FAST with 64 AFFINE_TRUSTED keys, idle engine, doorbell to completion write | 273,642 cycles, the same in the four-context build (272,823 before the transport registers) | at most 300,000 | `make figure-verify-fast`, `make test-top-layout-verify-fast` |
 | BAD_FLAGS, X_OUT_OF_RANGE in CHECK_G1 / CHECK_G2, deciding byte to completion write, idle and behind 15 HASH_G2 (a) | 11 to 13 cycles | 1,000 | `make test-top-check-g1`, `make test-top-check-g2` |
 | NOT_ON_CURVE in CHECK_G1 / CHECK_G2, idle and behind 15 HASH_G2 (a) | 579 to 733 cycles | 60,000 | `make test-top-check-g1`, `make test-top-check-g2` |
 | NOT_ON_CURVE in VERIFY_FAST / VERIFY_AGG: signature, last compressed key (128th of VERIFY_FAST, 127th of VERIFY_AGG), last trusted affine key, idle and busy (a) | 523 to 2,239 cycles | 60,000 | `make test-top-verify-rejections` |
