@@ -100,9 +100,9 @@ layout. The tree each figure was measured on is given where it is not the
 present one. Since the figures marked (a) were measured, the microcode became
 tables, the job table and the scheduler were split into more modules and the
 multiplier's leaf operands changed; the unit tests print the same cycle figures
-before and after, and the good-job baseline of `make perf-robust` on the
-present tree repeats the 9,382 cycles of `make perf`, but the other top-level
-figures (a) were not measured again.
+before and after, but the other top-level figures (a) were not measured again.
+The figures of `make perf`, `make perf-robust` and `make figure-verify-fast`
+were measured again with the transport registers.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
@@ -114,7 +114,7 @@ figures (a) were not measured again.
 | NOT_ON_CURVE in CHECK_G1 / CHECK_G2, idle and behind 15 HASH_G2 (a) | 579 to 733 cycles | 60,000 | `make test-top-check-g1`, `make test-top-check-g2` |
 | NOT_ON_CURVE in VERIFY_FAST / VERIFY_AGG: signature, last compressed key (128th of VERIFY_FAST, 127th of VERIFY_AGG), last trusted affine key, idle and busy (a) | 523 to 2,239 cycles | 60,000 | `make test-top-verify-rejections` |
 | BAD_FLAGS, X_OUT_OF_RANGE of a signature or key, BAD_LENGTH of a message or record, in both verify commands, idle (a) | 11 to 16 cycles | 1,000 | `make test-top-verify-rejections` |
-| Good-job throughput with half the jobs malformed, both runs in one `make perf-robust` | 9,382 cycles per good completion for the 256 good jobs alone, 10,197 with a malformed job after each good one, 8.0% lower | at most 10% lower | `make perf-robust` |
+| Good-job throughput with half the jobs malformed, both runs in one `make perf-robust` | 9,368 cycles per good completion for the 256 good jobs alone, 10,212 with a malformed job after each good one, 8.3% lower | at most 10% lower | `make perf-robust` |
 | VERIFY_AGG of 127 records plus the signature, every pool page granted | Both jobs complete with the model's status (OK, and INVALID for the one changed message), 51 ms of simulated time each (about 20.4 million cycles with bring-up), 6,040 s of CPU per run at -O2 (RTL of tree 2edd8b4, before the microcode tables, the splits and the multiplier change) | none | `make test-top-verify-agg-127`, `make test-top-verify-agg-127-invalid` |
 | One HASH_G2 of 32 bytes, idle, doorbell to completion (a) | 73,394 cycles (73,406 in the four-context build) | none | `make test-top-hash`, `make test-top-layout-hash` |
 | 2-pair Miller loop / final exponentiation, sequencer steps × 3 (one context advances every third cycle) | 33,885 / 42,345 cycles | about 35,000 / 45,000 (architecture budget) | `make test-pair` |
