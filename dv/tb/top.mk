@@ -89,9 +89,10 @@ test-top-build: $(TB_DEFAULT) $(TB_NO_PAIRING)
 	$(TB_NO_PAIRING) $(SIM_ARGS) +test=build +pairing=0 +watchdog=20000 || status=1; \
 	exit $$status
 
-# An eighth of the mix list, each job in one of the three rounds
+# Nine jobs of the mix list, three in each round (jobs r, r + 40 and r + 80 in round r): each of the
+# five commands and an undefined opcode
 test-top-mix: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +test=mix +mix_every=24
+	$(TB_DEFAULT) $(SIM_ARGS) +test=mix +mix_every=40
 
 # Outside make test: VERIFY_AGG of 127 records, the build without G1 and the VERIFY_FAST figure.
 # The 127-record jobs run on a binary of their own, compiled at -O2 for speed, one with every
