@@ -20,11 +20,12 @@ COV_RUN_ARGS = +verilator+coverage+file+$$(mkdir -p $(COV_DIR)/runs/$@ && \
 	echo $(COV_DIR)/runs/$@/$$(date +%s%N).dat)
 endif
 
-# Simulator builds follow the cover points. The g1, map, pair and seq tests build in their recipes.
+# Simulator builds follow the cover points.
 COV_DEPS = dv/cov/coverage.vlt $(COV_POINT_FILES) dv/cov/hbv_cov_bind_pair.sv dv/cov/hbv_cov_bind_g1.sv $(COV_TOP_FILES)
 ifeq ($(COVERAGE),1)
 $(CSR_SIM) $(CSR_SIM_MACROS) $(DMA_SIM) $(FMUL_SIM) $(BUILD)/jobs/obj/tb_hbv_jobs $(PARSE_SIM) \
 	$(XMD_SIM) $(BUILD)/seq/obj/Vtb_seq $(BUILD)/map/obj/Vtb_map \
+	$(BUILD)/g1/obj/Vtb_g1 $(BUILD)/pair/obj/Vtb_pair \
 	$(foreach variant,$(ORF_VARIANTS),$(ORF_BUILD)/$(variant)/tb) \
 	$(foreach variant,$(PAGES_VARIANTS),$(PAGES_BUILD)/$(variant)/tb) \
 	$(BUILD)/sched/write_through/Vtb_sched $(BUILD)/sched/old_read/Vtb_sched \
