@@ -175,30 +175,84 @@ equivalent (or waived, which no row is).
 
 ## CI time
 
-`.ci/run` on a clean clone with an empty HOME on this machine runs the six
-targets and prints one `N passed, N failed` line. To fit two cores, the
-testbenches of the short unit tests are compiled without optimization (those of
-the top level and of the G1, pairing and map units at -Os), the microcode words
-are covergroup bins rather than cover properties, the mutant rows run one per
-core, and the random mix runs an eighth of its list (`make test-top-mix-full`
-runs all of it).
+`.ci/run` on a clean clone with an empty HOME runs the six targets and prints
+one `N passed, N failed` line. It must pass well inside 120 minutes on two
+cores, and we aim at half an hour on the eight cores of this machine. To fit:
+
+- the testbenches of the short unit tests are compiled without optimization,
+  those of the top level and of the G1 and pairing units at -Os. The map
+  unit's testbench is compiled without optimization too, because its build
+  took 84 s at -Os for a run of 3 s, and 26 s without for a run of 20 s
+  (tree c4f5d7f, `make test-map`). The G1 unit's stays at -Os, because
+  without optimization its build took 43 s and its run 150 s on that tree,
+  against 158 s and 19 s at -Os on tree dc13f0d;
+- the microcode words are covergroup bins rather than cover properties;
+- `make test` lists the top-level tests first, the longest of them ahead
+  (`LONG_TESTS` in the Makefile). Make passes over a test whose testbench is
+  still being built, so the unit tests fill the cores while the top-level
+  testbenches are built, and the long top-level runs start as soon as theirs
+  is ready, rather than after the short ones. Every simulator build is a
+  target of its own (the G1 and pairing testbenches were built in their
+  tests' recipes), because make starts a test whose recipe builds its
+  testbench only in a later pass, after the top-level runs;
+- the mutant rows run one per core, and the two top-level rows run on the
+  testbenches without pairing (M32) and without G1 (M33), which are compiled
+  without optimization. M32's line is the same in every build;
+- two top-level tests run part of their batch in CI, and their full forms are
+  targets of their own.
+
+| Target outside CI | What it adds to the form in CI |
+|---|---|
+| `make test-top-verify-full` | the two longest jobs of the verify batch, VERIFY_FAST with 128 compressed keys and VERIFY_AGG of 16 pairs, which `make test-top-verify` leaves out |
+| `make test-top-mix-full` | every one of the 96 jobs of the mix list in each of the three rounds, where `make test-top-mix` runs nine (jobs r, r + 40 and r + 80 in round r) |
+| `make test-top-verify-agg-127`, `make test-top-verify-agg-127-invalid` | VERIFY_AGG of 127 records on a binary of its own at -O2 |
+| `make test-top-no-g1` | the run of the build without G1, which CI builds only for mutant row M33 |
+| `make test-top-layout-hash`, `make test-top-layout-verify-fast` | the four-context build |
+| `make perf`, `make perf-robust`, `make figure-verify-fast` | the throughput and latency figures |
+| `make test-jobs-macros`, `make test-sched-old-read`, `make known-slow` | the job table with macros, the scheduler built for an operand store that returns the old word, and known failures that run too long for CI (none at present) |
+
+The mix list has no line, branch or cover point of its own: with the runs of
+`make test` of tree dc13f0d, each point that `make test-top-mix` hit was also
+hit by another test. Its nine jobs take each of the five commands and an
+undefined opcode: HASH_G2 with a bus error, CHECK_G1 OK, CHECK_G2 OK and
+BAD_FLAGS, VERIFY_FAST INVALID twice, and VERIFY_AGG OK and INVALID.
+
+We measured the CPU time (user and system) of every build and run of
+`make test` on tree dc13f0d and of `make mutants` on tree 973ae2d, with an
+empty compiler cache at the start, as in CI. The machine was shared, and the
+same build took up to a third less CPU time in a quieter hour, so the figures
+rank the work rather than predict a time.
+
+| Work | CPU time | Measured by |
+|---|---|---|
+| All of `make test` | 4,447 s. On tree c4f5d7f with the nine mix jobs, 4,428 s, of which the default top-level testbench took 894 s | `make test` |
+| Top-level testbench, default build, -Os | 1,045 s (57 s of it the simulator's front end) | `make test` |
+| Top-level testbench without pairing, no optimization | 287 s | `make test` |
+| Unit testbenches: pairing, G1, scheduler, map, operand store (three builds) | 166, 158, 126, 110 and 93 s | `make test` |
+| The other 14 unit testbench builds | 2 to 50 s each, 428 s in all | `make test` |
+| Top-level runs | random mix (an eighth of its list) 372 s, verify 210, verify behind busy jobs 144, pool 127, build without pairing 117, CHECK_G2 83, stale pair 75, aborts in verify 75, context reuse 74, HASH_G2 70, sign bits 70, CHECK_G1 68, verify rejections 57, aborts 56, reset and drain 46, rings 35, registers 29, validation 25, result split 17, rewrites 12 s | `make test-top-<name>` |
+| Top-level runs added since tree dc13f0d (tree c4f5d7f) | page holder abort 255 s, pairing abort 189 s, identification 2 s | `make test-top-abort-pool`, `make test-top-abort-pairing`, `make test-top-build` |
+| Random mix with nine jobs (tree c4f5d7f) | 274 s, 3 ms of simulated time against 4 ms for the eighth of the list | `make test-top-mix` |
+| Unit runs, vector generators and the model's self-check | 255 s in all, the longest the two pairing runs (59 s) and the model (47 s) | `make test` |
+| Mutant proofs | 67 s | `make mutant-proofs` |
+| Mutant rows of the units (28 rows) | 5 to 138 s each, 1,077 s in all. The copies find the unchanged objects in the cache, so most rows cost the simulator's front end, the C++ of the mutated module and the run. The two G1 rows, the map row and one scheduler row rebuilt most of their testbench (91 to 129 s) | `make mutants` |
+| Mutant row M33 | 579 s: the testbench without G1 (286 s) and its run (292 s). On tree c4f5d7f, 707 s: 297 s and 410 s | `make mutants` |
+| Mutant row M32 | on `make test-top-hash`, as it was: a fresh default top-level testbench at -Os, because the mutant changes the precompiled header and the cache holds none of its objects (about the 1,045 s above), and the 70 s run; that measurement was stopped during the build. On `make test-top-no-pairing` (tree c4f5d7f): 255 s, the testbench without pairing 202 s and its run 54 s | `make mutants` |
+
+Runs of earlier trees:
 
 | Run | Time | Tree |
 |---|---|---|
 | Two cores (taskset, cores 6 and 7), while a validation run, equivalence jobs and layout used the other six | lint 3 min, `make test` 54 min, elab and coverage 2 min, formal 3 min, mutants 38 min: 98 min in all, "6 passed, 0 failed" | b94eed7 |
 | Six cores (taskset, cores 0 to 5), lint, test, elab, coverage and formal only, while the two-core run and equivalence jobs ran | 25 min (lint 37 s, `make test` 23 min), all passed | 5134ccd |
 | Mutant rows of the memory master, register slave, operand store, job table and page allocator after their watchdogs were sized to their runs, six cores | 3 min in all, every row killed or proved equivalent as its row says | 9ce3670 |
-| Eight cores | not measured on the present tree, because layout and equivalence runs held cores throughout. The landing run of the previous tree (79c1135) took 2,860 s | 79c1135 |
+| Eight cores, landing run | 2,860 s | 79c1135 |
 
-In the two-core run the memory-master rows of `make mutants` spent most of
-their time in the testbench's watchdog, which stood at 140 times the length of
-the run and, with the testbench now compiled without optimization, took 10 to
-12 minutes of a core to fire. The unit watchdogs now stand at five to ten times
-their runs. Since that run, the scheduler fix also added the whole abort test
-to `make test` (about 140 s of CPU) and one scheduler run. The page holder abort test
-(`test-top-abort-pool`) and the pairing abort test (`test-top-abort-pairing`) then added 1.2
-million and 0.9 million simulated cycles, 268 s and 205 s of CPU measured while the machine was
-loaded, and the identification test (`test-top-build`) under a second.
+In the two-core run of b94eed7 the memory-master rows of `make mutants`
+spent most of their time in the testbench's watchdog, which then stood at 140
+times the length of the run. The unit watchdogs now stand at five to ten times
+their runs, and the memory-master rows took 9 to 39 s each in the measurement
+above.
 
 ## Known issues
 
@@ -215,7 +269,7 @@ loaded, and the identification test (`test-top-build`) under a second.
 | The job-table unit test has no run with its arrays in macros | none of its arrays is above 4,096 bits in that test's configuration, so such a run would be the run in flops. `make test-jobs-macros` exists outside `make test` |
 | Microcode tables and the simulator's constant evaluation | Verilator 5.052 gives stale words when a helper function of a constant function assigns to its own argument, so the helpers of the sequencer package change a copy. Each unit compares its whole table with run-time calls of its listing at time zero (`a_table_word`) |
 | Top-level tests that infer what the ports cannot show | the context-reuse test infers the new job's context from the other 15 being busy; the stale-pair test relies on the message being read only in the hash phase; the pool test's two 16-page jobs end BUS_ERROR on their first message and their grants are inferred from that read; for a rewrite other than to infinity the test accepts the status of either reading, as the specification allows; the page holder abort test takes a holder's request from the second reading of its last key and its grant from its first message read, and knows that the waiting job's page was the holder's only because the holder held all 16; the pairing abort test places its aborts by the completion timed for the same position in an earlier round, which a later round misses by up to about 1,000 cycles, so it cannot name the cycle of a job's last STORE |
-| CI misses the half-hour aim on two cores | the two-core run took 98 min, inside the 120-minute limit with 22 min to spare. `make test` alone takes 54 min there, most of it the top-level testbench: one build of about 1,400 s of CPU at -Os and 20 runs of 15 to 400 s each. The eight-core time of the present tree was not measured |
+| CI time of the present tree not measured | the two-core and eight-core times of the present tree were not measured. The last two-core run (b94eed7) took 98 min, inside the 120-minute limit with 22 min to spare. The CPU time of each build and run of `make test` and `make mutants` is in the CI time section |
 
 ## Release
 
