@@ -15,15 +15,24 @@ export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FIELD UNIT AS A MACRO OF THE TOP
 ifeq ($(DESIGN_NAME),hbv_top)
-export FMUL_RESULTS  = $(WORK_HOME)/../hbv_fmul/results/asap7/hbv_fmul/base
+export FMUL_RESULTS ?= $(WORK_HOME)/../hbv_fmul/results/asap7/hbv_fmul/base
 export ADDITIONAL_LEFS += $(FMUL_RESULTS)/hbv_fmul.lef
 export WC_LIB_FILES    += $(FMUL_RESULTS)/hbv_fmul_WC.lib
 export BC_LIB_FILES    += $(FMUL_RESULTS)/hbv_fmul_BC.lib
 export ADDITIONAL_GDS   = $(FMUL_RESULTS)/6_final.gds
 # The platform's grid with M7 stripes over the core and over hbv_fmul, dropped to its M6 power pins
 export PDN_TCL          = $(dir $(DESIGN_CONFIG))pdn_top.tcl
-# hbv_fmul in the lower left corner, its pins facing the core
+# Every macro placed by script: hbv_fmul in the lower left corner, its pins facing the core, the
+# operand store above it and the pair store to its right
 export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))macro_top.tcl
+# The core holds hbv_fmul (about 381 um square), 156 register files in lines with their gaps and
+# channels (about 70,000 um2) and the standard cells, about 31,000 um2 after synthesis and some
+# 55,000 um2 after repair, clock tree and hold buffers. That leaves the cells about 165,000 um2,
+# a third full, so that the router has room for the wide operand and write buses.
+export DIE_AREA  = 0 0 640 640
+export CORE_AREA = 2.16 2.16 637.84 637.84
+# Ports on the top and right edges, away from hbv_fmul
+export PLACE_PINS_ARGS = -exclude left:* -exclude bottom:*
 endif
 
 # FIELD UNIT ALONE: its signal wires and its grid (the platform's, up to M6) stay at or below M6, so
@@ -42,7 +51,6 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
 # FLOORPLAN AND PLACEMENT
-export CORE_UTILIZATION ?= 50
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
