@@ -23,16 +23,16 @@ export ADDITIONAL_GDS   = $(FMUL_RESULTS)/6_final.gds
 # The platform's grid with M7 stripes over the core and over hbv_fmul, dropped to its M6 power pins
 export PDN_TCL          = $(dir $(DESIGN_CONFIG))pdn_top.tcl
 # Every macro placed by script: hbv_fmul in the lower left corner, its pins facing the core, the
-# operand store above it and the pair store to its right
+# operand store to its right and the pair store beyond
 export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))macro_top.tcl
-# The core holds hbv_fmul (about 381 um square), 156 register files in lines with their gaps and
-# channels (about 70,000 um2) and the standard cells, about 31,000 um2 after synthesis and some
-# 55,000 um2 after repair, clock tree and hold buffers. That leaves the cells about 165,000 um2,
-# a third full, so that the router has room for the wide operand and write buses.
-export DIE_AREA  = 0 0 640 640
-export CORE_AREA = 2.16 2.16 637.84 637.84
-# Ports on the top and right edges, away from hbv_fmul
-export PLACE_PINS_ARGS = -exclude left:* -exclude bottom:*
+# The core holds hbv_fmul (445 um square), 156 register files in stacks with their channels
+# (some 85,000 um2 beside hbv_fmul's right edge) and the standard cells, about 33,000 um2 after
+# synthesis and some 55,000 um2 after repair, clock tree and hold buffers. The cells then fill
+# about 40% of the 135,000 um2 left to them, which leaves the router room for the wide buses.
+export DIE_AREA  = 0 0 700 620
+export CORE_AREA = 2.16 2.16 697.84 617.84
+# Ports on the top edge alone, over the host side's units
+export PLACE_PINS_ARGS = -exclude left:* -exclude bottom:* -exclude right:*
 endif
 
 # FIELD UNIT ALONE: its signal wires and its grid (the platform's, up to M6) stay at or below M6, so

@@ -8,22 +8,15 @@ set core_top [expr {[$core yMax] / double($dbu)}]
 lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
 
 # SPACING (um)
-set pin_gap 4.32        ;# between the pin edges of a pair
-set back_gap 0.864      ;# between the backs of two pairs
-set group_gap 8.64      ;# between two memories in a line
-set line_gap 17.28      ;# between two lines, a channel with rows for their registers and muxes
-set fmul_channel 30.24  ;# between hbv_fmul's pin edges and the first macros
+set fmul_channel 38.88  ;# hbv_fmul's right edge to the operand store: lane muxes and registers
+set pair_channel 12.96  ;# between the pin edges of two stacks, with rows for their registers
+set back_gap 0.864      ;# between the backs of two stacks
+set block_gap 17.28     ;# between the operand store and the pair store, and between tiers
 
-# Macros snap to 0.432 um across (site and M5 pitch) and 2.16 um up (row and M4 pitch), so that
-# their pins lie on the tracks.
+# Macros snap to 0.432 um across (site and M5 pitch) and 0.048 um up (M4 pitch), so that their
+# pins lie on the tracks and a stack of register files has no gaps.
 proc snap {value step} {
   return [expr {round(ceil($value / $step - 1e-6) * $step * 1000) / 1000.0}]
-}
-
-proc macro_size {inst} {
-  global dbu
-  set master [$inst getMaster]
-  return [list [expr {[$master getWidth] / double($dbu)}] [expr {[$master getHeight] / double($dbu)}]]
 }
 
 # Every macro is left FIRM, so the flow's macro placer, which runs after this script, finds
@@ -32,23 +25,28 @@ proc place_at {inst x y orientation} {
   global dbu
   $inst setPlacementStatus PLACED
   $inst setOrient $orientation
-  $inst setLocation [expr {round([snap $x 0.432] * $dbu)}] [expr {round([snap $y 2.16] * $dbu)}]
+  $inst setLocation [expr {round([snap $x 0.432] * $dbu)}] [expr {round([snap $y 0.048] * $dbu)}]
   $inst setPlacementStatus FIRM
 }
 
+proc box_of {inst} {
+  global dbu
+  set box [$inst getBBox]
+  return [list [expr {[$box xMin] / double($dbu)}] [expr {[$box yMin] / double($dbu)}] \
+    [expr {[$box xMax] / double($dbu)}] [expr {[$box yMax] / double($dbu)}]]
+}
+
 # FIELD UNIT
+# In the lower left corner, unturned: its pins lie on its right and top edges
 set fmul [$block findInst u_fmul]
 if {$fmul eq "NULL"} {
   utl::error FLW 901 "macro placement: no instance u_fmul"
 }
 place_at $fmul [expr {$core_left + $halo_x}] [expr {$core_bottom + $halo_y}] R0
-set fmul_box [$fmul getBBox]
-set fmul_right [expr {[$fmul_box xMax] / double($dbu)}]
-set fmul_top [expr {[$fmul_box yMax] / double($dbu)}]
+lassign [box_of $fmul] fmul_left fmul_bottom fmul_right fmul_top
 
 # MEMORIES BY INSTANCE NAME
-# A memory is one hbv_ram_1r1w, named by the path above g_macro. Its macros are sorted by
-# row and column.
+# A memory is one hbv_ram_1r1w, named by the path above g_macro, with its macros in row order
 proc macro_key {name} {
   regexp {g_row\[(\d+)\]\.g_column\[(\d+)\]} $name -> row column
   return [format "%04d %04d" $row $column]
@@ -76,113 +74,112 @@ foreach memory [dict keys $memories] {
 
 proc take_memory {pattern} {
   global memories
-  set found [lsort -dictionary [lsearch -all -inline -regexp [dict keys $memories] $pattern]]
-  if {[llength $found] == 0} {
-    utl::error FLW 903 "macro placement: no memory matches $pattern"
+  set found [lsearch -all -inline -regexp [dict keys $memories] $pattern]
+  if {[llength $found] != 1} {
+    utl::error FLW 903 "macro placement: [llength $found] memories match $pattern"
   }
-  set macros {}
-  foreach memory $found {
-    lappend macros [dict get $memories $memory]
-    dict unset memories $memory
-  }
+  set macros [dict get $memories [lindex $found 0]]
+  dict unset memories [lindex $found 0]
   return $macros
 }
 
-# LINES
-# A line is a list of groups, each a list of macros, placed left to right from x at height y.
-# A register file has every signal pin on its left edge (M4), so the macros of a group stand in
-# pairs that face each other across a pin gap (MY, then R0), and the pairs stand back to back.
-# The gap is too narrow for rows (tapcell keeps MACRO_ROWS_HALO_X clear beside a macro), so it
-# is left to the router, which climbs out of it to M5 to M7 over the macros.
-proc place_line {groups x y} {
-  global pin_gap back_gap group_gap
-  set first_group 1
-  foreach group $groups {
-    if {!$first_group} {
-      set x [expr {$x + $group_gap}]
+# STACKS
+# A register file has every signal pin on its left edge (M4). Its macros are stacked upward,
+# and two stacks face each other across a channel: the left one turned (MY) so that its pins
+# face right. The next pair stands back to back with it. The stacks of a pair share their
+# write data, which the channel's registers drive, and the router leaves the channel on M5
+# to M7 over the macros. Returns the x past the pairs.
+proc place_pairs {pairs x y} {
+  global pair_channel back_gap
+  foreach pair $pairs {
+    lassign $pair left right
+    set top $y
+    foreach inst $left {
+      place_at $inst $x $top MY
+      lassign [box_of $inst] - - left_edge top
     }
-    set first_group 0
-    set index 0
-    foreach inst $group {
-      lassign [macro_size $inst] width height
-      if {$index % 2 == 0} {
-        if {$index > 0} {
-          set x [expr {$x + $back_gap}]
-        }
-        place_at $inst $x $y MY
-        set x [expr {[[$inst getBBox] xMax] / double($::dbu) + $pin_gap}]
-      } else {
-        place_at $inst $x $y R0
-        set x [expr {[[$inst getBBox] xMax] / double($::dbu)}]
-      }
-      incr index
+    set x [expr {$left_edge + $pair_channel}]
+    set right_edge $x
+    set top $y
+    foreach inst $right {
+      place_at $inst $x $top R0
+      lassign [box_of $inst] - - right_edge top
     }
+    set x [expr {$right_edge + $back_gap}]
   }
-  return $x
-}
-
-proc line_height {groups} {
-  set height 0
-  foreach group $groups {
-    foreach inst $group {
-      set height [expr {max($height, [lindex [macro_size $inst] 1])}]
-    }
-  }
-  return $height
+  return [expr {$x - $back_gap}]
 }
 
 # OPERAND STORE
-# Above hbv_fmul. The copy read by the multiply lane of each bank lies under the copy read by
-# the linear and Legendre lanes, so that the write of a bank reaches both from the channel
-# between the two lines. The constant table's ports follow the same split, and the load buffer
-# ends the upper line.
-set mul_line {}
-set lin_line {}
+# Right of hbv_fmul, facing its lane inputs and write-backs, in two tiers. Each bank's multiply
+# copy faces its linear copy, so that one register of the bank's write reaches both. The
+# constant table's two ports face each other, and the load buffer stands alone.
+set banks {}
 foreach bank {0 1 2 3} {
-  lappend mul_line [lindex [take_memory "^u_orf\\.g_bank\\\[$bank\\\]\\.u_mul_copy$"] 0]
-  lappend lin_line [lindex [take_memory "^u_orf\\.g_bank\\\[$bank\\\]\\.u_lin_copy$"] 0]
+  lappend banks [list [take_memory "^u_orf\\.g_bank\\\[$bank\\\]\\.u_mul_copy$"] \
+    [take_memory "^u_orf\\.g_bank\\\[$bank\\\]\\.u_lin_copy$"]]
 }
-lappend mul_line [lindex [take_memory {^u_orf\.u_const\.g_port\[0\]\.}] 0]
-lappend lin_line [lindex [take_memory {^u_orf\.u_const\.g_port\[1\]\.}] 0]
-lappend lin_line [lindex [take_memory {^u_orf\.u_lb\.}] 0]
+set constants [list [take_memory {^u_orf\.u_const\.g_port\[0\]\.}] \
+  [take_memory {^u_orf\.u_const\.g_port\[1\]\.}]]
+set load_buffer [list [take_memory {^u_orf\.u_lb\.}] {}]
 
-set y [expr {$fmul_top + $halo_y + $fmul_channel}]
-place_line $mul_line $core_left $y
-set y [expr {$y + [line_height $mul_line] + $line_gap}]
-set operand_right [place_line $lin_line $core_left $y]
-set operand_top [expr {$y + [line_height $lin_line]}]
-
-# PAIR STORE
-# Right of hbv_fmul, one line for each column of the memory, from the bottom of the core up.
-# A column holds the same 64 bits of every row, so each line takes one column's write data
-# and gives one column's read data.
-set pair [lindex [take_memory {^u_orf\.g_pair\.u_pair\.}] 0]
-set columns [dict create]
-foreach inst $pair {
-  regexp {g_column\\?\[(\d+)\\?\]} [$inst getName] -> column
-  dict lappend columns $column $inst
-}
+set lower_tier [lrange $banks 0 2]
+set upper_tier [list [lindex $banks 3] $constants $load_buffer]
 set x [expr {$fmul_right + $halo_x + $fmul_channel}]
 set y [expr {$core_bottom + $halo_y}]
-set pair_right $x
-foreach column [lsort -integer [dict keys $columns]] {
-  set line [list [dict get $columns $column]]
-  set pair_right [expr {max($pair_right, [place_line $line $x $y])}]
-  set y [expr {$y + [line_height $line] + $line_gap}]
+set operand_right [place_pairs $lower_tier $x $y]
+foreach inst [lindex $lower_tier 0 0] {
+  lassign [box_of $inst] - - - lower_top
 }
-set pair_top [expr {$y - $line_gap}]
+set operand_right [expr {max($operand_right, [place_pairs $upper_tier $x \
+  [expr {$lower_top + $block_gap}]])}]
+
+# PAIR STORE
+# Beyond the operand store, one stack for each 64-bit column, from the bottom of the core up.
+# The store may be one memory of six macro columns or one memory for each column. Either way
+# a stack takes one column's write data and gives one column's read data, and columns 0 and 1,
+# 2 and 3, 4 and 5 face each other.
+set columns [dict create]
+foreach memory [lsort -dictionary [lsearch -all -inline -regexp [dict keys $memories] {^u_orf\.g_pair\.}]] {
+  foreach inst [dict get $memories $memory] {
+    set name [string map {\\ {}} [$inst getName]]
+    if {![regexp {^u_orf\.g_pair\..*g_column\[(\d+)\]\.u_data\.} $name -> column]} {
+      regexp {g_column\[(\d+)\]\.u_macro$} $name -> column
+    }
+    dict lappend columns $column $inst
+  }
+  dict unset memories $memory
+}
+if {[dict size $columns] == 0} {
+  utl::error FLW 903 "macro placement: no pair store"
+}
+set column_stacks {}
+foreach column [lsort -integer [dict keys $columns]] {
+  lappend column_stacks [dict get $columns $column]
+}
+set pair_pairs {}
+for {set i 0} {$i < [llength $column_stacks]} {incr i 2} {
+  lappend pair_pairs [list [lindex $column_stacks $i] [lindex $column_stacks [expr {$i + 1}]]]
+}
+set pair_right [place_pairs $pair_pairs [expr {$operand_right + $block_gap}] \
+  [expr {$core_bottom + $halo_y}]]
 
 # OTHER REGISTER FILES
-# The host side's memories, in one line under the top edge of the core, right-aligned, where
-# their units are placed near the ports.
+# The host side's memories, in pairs of single macros under the top edge of the core, right-aligned
 set others {}
 foreach memory [lsort -dictionary [dict keys $memories]] {
-  lappend others [dict get $memories $memory]
+  foreach inst [dict get $memories $memory] {
+    lappend others $inst
+  }
 }
 if {[llength $others] > 0} {
-  set y [expr {$core_top - $halo_y - [line_height $others] - 2.16}]
-  set width [expr {[place_line $others $core_left $y] - $core_left}]
-  place_line $others [expr {$core_right - $halo_x - $width - 0.432}] $y
+  set singles {}
+  for {set i 0} {$i < [llength $others]} {incr i 2} {
+    lappend singles [list [list [lindex $others $i]] [lrange $others [expr {$i + 1}] [expr {$i + 1}]]]
+  }
+  set y [expr {$core_top - $halo_y - 36.0}]
+  set width [expr {[place_pairs $singles $core_left $y] - $core_left}]
+  place_pairs $singles [expr {$core_right - $halo_x - $width - 0.432}] $y
 }
 
 # CHECKS
@@ -216,6 +213,6 @@ for {set i 0} {$i < [llength $boxes]} {incr i} {
   }
 }
 
-puts [format "Macro placement: hbv_fmul to (%.1f, %.1f), operand store to x %.1f and y %.1f,\
-  pair store to x %.1f and y %.1f, %d other memories" $fmul_right $fmul_top $operand_right \
-  $operand_top $pair_right $pair_top [llength $others]]
+puts [format "Macro placement: hbv_fmul to (%.1f, %.1f), operand store to x %.1f, pair store to\
+  x %.1f, %d other register files" $fmul_right $fmul_top $operand_right $pair_right \
+  [llength $others]]
