@@ -23,14 +23,14 @@ export ADDITIONAL_GDS   = $(FMUL_RESULTS)/6_final.gds
 # The platform's grid with M7 stripes over the core and over hbv_fmul, dropped to its M6 power pins
 export PDN_TCL          = $(dir $(DESIGN_CONFIG))pdn_top.tcl
 # Every macro placed by script: hbv_fmul in the lower left corner, its pins facing the core, the
-# operand store to its right and the pair store beyond
+# operand store to its right and the pair store above it
 export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))macro_top.tcl
-# The core holds hbv_fmul (445 um square), 156 register files in stacks with their channels
-# (some 85,000 um2 beside hbv_fmul's right edge) and the standard cells, about 33,000 um2 after
-# synthesis and some 55,000 um2 after repair, clock tree and hold buffers. The cells then fill
-# about 40% of the 135,000 um2 left to them, which leaves the router room for the wide buses.
-export DIE_AREA  = 0 0 700 620
-export CORE_AREA = 2.16 2.16 697.84 617.84
+# The core holds hbv_fmul (445 um square), 156 register files in lines with their channels
+# (some 95,000 um2) and the standard cells, about 33,000 um2 after synthesis and some 55,000 um2
+# after repair, clock tree and hold buffers. The cells then fill about a third of the
+# 170,000 um2 left to them, which leaves the router room for the wide buses.
+export DIE_AREA  = 0 0 720 660
+export CORE_AREA = 2.16 2.16 717.84 657.84
 # Ports on the top edge alone, over the host side's units
 export PLACE_PINS_ARGS = -exclude left:* -exclude bottom:* -exclude right:*
 endif

@@ -8,13 +8,14 @@ set core_top [expr {[$core yMax] / double($dbu)}]
 lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
 
 # SPACING (um)
-set fmul_channel 38.88  ;# hbv_fmul's right edge to the operand store: lane muxes and registers
-set pair_channel 12.96  ;# between the pin edges of two stacks, with rows for their registers
-set back_gap 0.864      ;# between the backs of two stacks
-set block_gap 17.28     ;# between the operand store and the pair store, and between tiers
+set fmul_channel 38.88  ;# hbv_fmul's pin edges to the first line: lane muxes and registers
+set pin_gap 4.32        ;# between the pin edges of two macros
+set back_gap 0.864      ;# between the backs of two macros
+set group_gap 8.64      ;# between two memories in a line
+set line_gap 17.28      ;# between two lines: registers and muxes of both
 
-# Macros snap to 0.432 um across (site and M5 pitch) and 0.048 um up (M4 pitch), so that their
-# pins lie on the tracks and a stack of register files has no gaps.
+# Macros snap to 0.432 um across (site and M5 pitch) and 2.16 um up (row and M4 pitch), so that
+# their pins lie on the tracks.
 proc snap {value step} {
   return [expr {round(ceil($value / $step - 1e-6) * $step * 1000) / 1000.0}]
 }
@@ -25,7 +26,7 @@ proc place_at {inst x y orientation} {
   global dbu
   $inst setPlacementStatus PLACED
   $inst setOrient $orientation
-  $inst setLocation [expr {round([snap $x 0.432] * $dbu)}] [expr {round([snap $y 0.048] * $dbu)}]
+  $inst setLocation [expr {round([snap $x 0.432] * $dbu)}] [expr {round([snap $y 2.16] * $dbu)}]
   $inst setPlacementStatus FIRM
 }
 
@@ -46,7 +47,13 @@ place_at $fmul [expr {$core_left + $halo_x}] [expr {$core_bottom + $halo_y}] R0
 lassign [box_of $fmul] fmul_left fmul_bottom fmul_right fmul_top
 
 # MEMORIES BY INSTANCE NAME
-# A memory is one hbv_ram_1r1w, named by the path above g_macro, with its macros in row order
+# A memory is one hbv_ram_1r1w, named by the path above g_macro, with its macros in row and
+# column order. The database keeps the netlist's escapes before brackets, and a netlist of
+# units joined together gives names such as u_orf/g_bank[0].u_mul_copy...
+proc plain_name {inst} {
+  return [string map {\\ {} / .} [$inst getName]]
+}
+
 proc macro_key {name} {
   regexp {g_row\[(\d+)\]\.g_column\[(\d+)\]} $name -> row column
   return [format "%04d %04d" $row $column]
@@ -57,8 +64,7 @@ foreach inst [$block getInsts] {
   if {![[$inst getMaster] isBlock] || $inst eq $fmul} {
     continue
   }
-  # The database keeps the netlist's escapes before brackets
-  set name [string map {\\ {}} [$inst getName]]
+  set name [plain_name $inst]
   if {![regexp {^(.*)\.g_macro\.g_row\[\d+\]\.g_column\[\d+\]\.u_macro$} $name -> memory]} {
     utl::error FLW 902 "macro placement: $name is not a register file of hbv_ram_1r1w"
   }
@@ -83,66 +89,99 @@ proc take_memory {pattern} {
   return $macros
 }
 
-# STACKS
-# A register file has every signal pin on its left edge (M4). Its macros are stacked upward,
-# and two stacks face each other across a channel: the left one turned (MY) so that its pins
-# face right. The next pair stands back to back with it. The stacks of a pair share their
-# write data, which the channel's registers drive, and the router leaves the channel on M5
-# to M7 over the macros. Returns the x past the pairs.
-proc place_pairs {pairs x y} {
-  global pair_channel back_gap
-  foreach pair $pairs {
-    lassign $pair left right
-    set top $y
-    foreach inst $left {
-      place_at $inst $x $top MY
-      lassign [box_of $inst] - - left_edge top
+# LINES
+# A line is a list of groups of macros, placed left to right from x at height y. A register
+# file has every signal pin on its left edge (M4), so the macros stand in pairs that face each
+# other across a pin gap (MY, then R0), and the pairs stand back to back. The gap is too
+# narrow for rows (tapcell keeps MACRO_ROWS_HALO_X clear beside a macro), and the router
+# leaves it upward or downward on M3, M5 and M7 into the channels between lines, where the
+# horizontal layers are free. Returns the x past the last macro.
+proc place_line {groups x y} {
+  global pin_gap back_gap group_gap
+  set first_group 1
+  foreach group $groups {
+    if {!$first_group} {
+      set x [expr {$x + $group_gap}]
     }
-    set x [expr {$left_edge + $pair_channel}]
-    set right_edge $x
-    set top $y
-    foreach inst $right {
-      place_at $inst $x $top R0
-      lassign [box_of $inst] - - right_edge top
+    set first_group 0
+    set index 0
+    foreach inst $group {
+      if {$index % 2 == 0} {
+        if {$index > 0} {
+          set x [expr {$x + $back_gap}]
+        }
+        place_at $inst $x $y MY
+        set x [expr {[lindex [box_of $inst] 2] + $pin_gap}]
+      } else {
+        place_at $inst $x $y R0
+        set x [lindex [box_of $inst] 2]
+      }
+      incr index
     }
-    set x [expr {$right_edge + $back_gap}]
   }
-  return [expr {$x - $back_gap}]
+  return $x
+}
+
+proc line_width {groups} {
+  global pin_gap back_gap group_gap
+  set width [expr {-$group_gap}]
+  foreach group $groups {
+    set count [llength $group]
+    set width [expr {$width + $group_gap + $count * 8.4 + (($count + 1) / 2) * ($pin_gap + 0.432) \
+      + (($count - 1) / 2) * ($back_gap + 0.432)}]
+  }
+  return $width
+}
+
+# Lines stacked upward from y with a channel between each two. Returns the top of the last.
+proc place_lines {lines x y} {
+  global line_gap
+  foreach line $lines {
+    place_line $line $x $y
+    set top $y
+    foreach group $line {
+      foreach inst $group {
+        set top [expr {max($top, [lindex [box_of $inst] 3])}]
+      }
+    }
+    set y [expr {$top + $line_gap}]
+  }
+  return $top
 }
 
 # OPERAND STORE
-# Right of hbv_fmul, facing its lane inputs and write-backs, in two tiers. Each bank's multiply
-# copy faces its linear copy, so that one register of the bank's write reaches both. The
-# constant table's two ports face each other, and the load buffer stands alone.
-set banks {}
+# Right of hbv_fmul, which takes its operands and gives its write-backs on its right edge. The
+# multiply copy of each bank lies under its linear copy, so that one register of the bank's
+# write, in the channel between them, reaches both. The constant table's two ports follow the
+# same split, and the load buffer ends the third line. The lines are centred on hbv_fmul's
+# right edge.
+set mul_copies {}
+set lin_copies {}
 foreach bank {0 1 2 3} {
-  lappend banks [list [take_memory "^u_orf\\.g_bank\\\[$bank\\\]\\.u_mul_copy$"] \
-    [take_memory "^u_orf\\.g_bank\\\[$bank\\\]\\.u_lin_copy$"]]
+  lappend mul_copies [take_memory "^u_orf\\.g_bank\\\[$bank\\\]\\.u_mul_copy$"]
+  lappend lin_copies [take_memory "^u_orf\\.g_bank\\\[$bank\\\]\\.u_lin_copy$"]
 }
-set constants [list [take_memory {^u_orf\.u_const\.g_port\[0\]\.}] \
-  [take_memory {^u_orf\.u_const\.g_port\[1\]\.}]]
-set load_buffer [list [take_memory {^u_orf\.u_lb\.}] {}]
+set const_mul [take_memory {^u_orf\.u_const\.g_port\[0\]\.}]
+set const_lin [take_memory {^u_orf\.u_const\.g_port\[1\]\.}]
+set load_buffer [take_memory {^u_orf\.u_lb\.}]
+set operand_lines [list [lrange $mul_copies 0 2] [lrange $lin_copies 0 2] \
+  [list [lindex $mul_copies 3] $const_mul $load_buffer] [list [lindex $lin_copies 3] $const_lin]]
 
-set lower_tier [lrange $banks 0 2]
-set upper_tier [list [lindex $banks 3] $constants $load_buffer]
+set operand_height [expr {4 * 33.6 + 3 * $line_gap}]
 set x [expr {$fmul_right + $halo_x + $fmul_channel}]
-set y [expr {$core_bottom + $halo_y}]
-set operand_right [place_pairs $lower_tier $x $y]
-foreach inst [lindex $lower_tier 0 0] {
-  lassign [box_of $inst] - - - lower_top
-}
-set operand_right [expr {max($operand_right, [place_pairs $upper_tier $x \
-  [expr {$lower_top + $block_gap}]])}]
+set y [expr {($fmul_bottom + $fmul_top - $operand_height) / 2}]
+set operand_top [place_lines $operand_lines $x $y]
+set operand_right [expr {$x + [line_width [lindex $operand_lines 0]]}]
 
 # PAIR STORE
-# Beyond the operand store, one stack for each 64-bit column, from the bottom of the core up.
-# The store may be one memory of six macro columns or one memory for each column. Either way
-# a stack takes one column's write data and gives one column's read data, and columns 0 and 1,
-# 2 and 3, 4 and 5 face each other.
+# Above hbv_fmul, two 64-bit columns to a line, right-aligned toward the corner where the linear
+# lane's inputs and the store output lie. The store may be one memory of six macro columns or
+# one memory for each column. Either way each group of a line takes one column's write data
+# and gives one column's read data.
 set columns [dict create]
 foreach memory [lsort -dictionary [lsearch -all -inline -regexp [dict keys $memories] {^u_orf\.g_pair\.}]] {
   foreach inst [dict get $memories $memory] {
-    set name [string map {\\ {}} [$inst getName]]
+    set name [plain_name $inst]
     if {![regexp {^u_orf\.g_pair\..*g_column\[(\d+)\]\.u_data\.} $name -> column]} {
       regexp {g_column\[(\d+)\]\.u_macro$} $name -> column
     }
@@ -153,33 +192,33 @@ foreach memory [lsort -dictionary [lsearch -all -inline -regexp [dict keys $memo
 if {[dict size $columns] == 0} {
   utl::error FLW 903 "macro placement: no pair store"
 }
-set column_stacks {}
+set pair_lines {}
+set line {}
 foreach column [lsort -integer [dict keys $columns]] {
-  lappend column_stacks [dict get $columns $column]
+  lappend line [dict get $columns $column]
+  if {[llength $line] == 2} {
+    lappend pair_lines $line
+    set line {}
+  }
 }
-set pair_pairs {}
-for {set i 0} {$i < [llength $column_stacks]} {incr i 2} {
-  lappend pair_pairs [list [lindex $column_stacks $i] [lindex $column_stacks [expr {$i + 1}]]]
+if {[llength $line] > 0} {
+  lappend pair_lines $line
 }
-set pair_right [place_pairs $pair_pairs [expr {$operand_right + $block_gap}] \
-  [expr {$core_bottom + $halo_y}]]
+set pair_width [line_width [lindex $pair_lines 0]]
+set x [expr {max($core_left, $fmul_right - $pair_width)}]
+set pair_top [place_lines $pair_lines $x [expr {$fmul_top + $halo_y + $fmul_channel}]]
 
 # OTHER REGISTER FILES
-# The host side's memories, in pairs of single macros under the top edge of the core, right-aligned
+# The host side's memories, in one line under the top edge of the core, right-aligned, near
+# the ports
 set others {}
 foreach memory [lsort -dictionary [dict keys $memories]] {
-  foreach inst [dict get $memories $memory] {
-    lappend others $inst
-  }
+  lappend others [dict get $memories $memory]
 }
 if {[llength $others] > 0} {
-  set singles {}
-  for {set i 0} {$i < [llength $others]} {incr i 2} {
-    lappend singles [list [list [lindex $others $i]] [lrange $others [expr {$i + 1}] [expr {$i + 1}]]]
-  }
   set y [expr {$core_top - $halo_y - 36.0}]
-  set width [expr {[place_pairs $singles $core_left $y] - $core_left}]
-  place_pairs $singles [expr {$core_right - $halo_x - $width - 0.432}] $y
+  set width [expr {[place_line $others $core_left $y] - $core_left}]
+  place_line $others [expr {$core_right - $halo_x - $width - 0.432}] $y
 }
 
 # CHECKS
@@ -213,6 +252,6 @@ for {set i 0} {$i < [llength $boxes]} {incr i} {
   }
 }
 
-puts [format "Macro placement: hbv_fmul to (%.1f, %.1f), operand store to x %.1f, pair store to\
-  x %.1f, %d other register files" $fmul_right $fmul_top $operand_right $pair_right \
-  [llength $others]]
+puts [format "Macro placement: hbv_fmul to (%.1f, %.1f), operand store to (%.1f, %.1f), pair\
+  store to y %.1f, %d other memories" $fmul_right $fmul_top $operand_right $operand_top \
+  $pair_top [llength $others]]
