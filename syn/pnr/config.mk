@@ -33,6 +33,9 @@ export DIE_AREA  = 0 0 720 660
 export CORE_AREA = 2.16 2.16 717.84 657.84
 # Ports on the top edge alone, over the host side's units
 export PLACE_PINS_ARGS = -exclude left:* -exclude bottom:* -exclude right:*
+# The lane muxes and transport registers beside the operand store spread a little wider than
+# the default, where the router found the channels between the lines full
+export PLACE_DENSITY = 0.55
 endif
 
 # FIELD UNIT ALONE: its signal wires and its grid (the platform's, up to M6) stay at or below M6, so

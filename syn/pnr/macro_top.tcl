@@ -8,11 +8,11 @@ set core_top [expr {[$core yMax] / double($dbu)}]
 lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
 
 # SPACING (um)
-set fmul_channel 38.88  ;# hbv_fmul's pin edges to the first line: lane muxes and registers
+set fmul_channel 43.2   ;# hbv_fmul's pin edges to the first line: lane muxes and registers
 set pin_gap 4.32        ;# between the pin edges of two macros
 set back_gap 0.864      ;# between the backs of two macros
 set group_gap 8.64      ;# between two memories in a line
-set line_gap 17.28      ;# between two lines: registers and muxes of both
+set line_gap 25.92      ;# between two lines: registers and muxes of both
 
 # Macros snap to 0.432 um across (site and M5 pitch) and 2.16 um up (row and M4 pitch), so that
 # their pins lie on the tracks.
