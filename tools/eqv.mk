@@ -23,25 +23,25 @@ EQV_BOXES_fmul = $(FMUL_LANES)
 EQV_ELAB_fmul = yes
 
 # TOP AT FOUR CONTEXTS
-# One job for each unit, with hbv_fmul and the other units boxed, and one for the glue alone. The
-# reset synchronizer stays open in all of them. The whole top is proved as layout took it in
-# (eqv-layout).
+# One job for each unit alone, with the parameters that the top gives it, and one for the glue
+# with every unit and hbv_fmul boxed. A unit job takes its parameters and the name of its box from
+# the glue's reference, and its netlist is written under that name, so that layout can take the
+# proved netlists as they are.
 TOP_UNITS = csr dma jobs parse xmd map g2 g1 pair sched orf
 TOP_BOXES = hbv_fmul $(addprefix hbv_,$(TOP_UNITS))
 define top_unit
-EQV_TOP_top_$(1) = hbv_top
-EQV_BOXES_top_$(1) = $(filter-out hbv_$(1),$(TOP_BOXES))
+EQV_TOP_top_$(1) = hbv_$(1)
+EQV_PARENT_top_$(1) = top_glue
 endef
 $(foreach unit,$(TOP_UNITS),$(eval $(call top_unit,$(unit))))
 EQV_TOP_top_glue = hbv_top
 EQV_BOXES_top_glue = $(TOP_BOXES)
 
-# The clears of the top come from the reset synchronizer, whose register the checker can't pair
-# while registers are free (the golden's x needs them free), so every job of the top stops at
-# the control rule. The rule is turned off there, and eqv_clears.py checks instead that each
-# clear and set pin of the netlist is reached through buffers and inverters alone from the
-# reset input, the synchronizer or a tie cell.
-$(foreach unit,$(TOP_UNITS) glue,$(eval EQV_CONTROL_RULE_top_$(unit) = off))
+# The clears of the glue come from the reset synchronizer, whose register the checker can't pair
+# while registers are free, so the job stops at the control rule. The rule is turned off there,
+# and eqv_clears.py checks instead that each clear and set pin of the netlist is reached through
+# buffers and inverters alone from the reset input, the synchronizer or a tie cell.
+EQV_CONTROL_RULE_top_glue = off
 
 EQV_FMUL_UNITS = fmul_lin fmul_leg fmul_kara fmul_mul fmul
 EQV_TOP_UNITS = $(addprefix top_,$(TOP_UNITS) glue)
@@ -63,24 +63,36 @@ EQV_BOX_ARGS = $(if $(EQV_BOXES_$*),--boxes-by-parameters $(addprefix --blackbox
 # kept, where every port is a plain vector.
 EQV_SOURCES = $(if $(EQV_ELAB_$*),$(EQV_DIR)/$*/elab.sv,-f rtl/hbv_layout.f)
 
+# A job under a parent is built with the parameters of its box there and proved under the box's
+# name (box.txt: the name, then the -G words).
+EQV_NAME = $(if $(EQV_PARENT_$*),$$(head -1 $(EQV_DIR)/$*/box.txt),$(EQV_TOP_$*))
+EQV_PARAMETERS = $(if $(EQV_PARENT_$*),$$(tail -n +2 $(EQV_DIR)/$*/box.txt))
+
 # SYNTHESIS
-# As the layout synthesis, with the stages that guide the search
-$(EQV_DIR)/%/in/net.v: $(RTL_FILES) rtl/hbv_layout.f $(PNR_SDC)
+# The synthesis for layout: its constraints (the layout's, with the margin held back) and options,
+# with the stages that guide the search
+.SECONDEXPANSION:
+$(EQV_DIR)/%/in/net.v: $(RTL_FILES) rtl/hbv_layout.f $(PNR_SDC) $(PNR_SYNTH_SDC) \
+	  $$(if $$(EQV_PARENT_$$*),$(EQV_DIR)/$$(EQV_PARENT_$$*)/in/ref.v)
 	@command -v $(GATESYN) >/dev/null || { echo "eqv: synthesis tool not found" >&2; exit 1; }
 	@rm -rf $(@D) && mkdir -p $(@D)
+	$(if $(EQV_PARENT_$*),$(PYTHON) tools/stitch.py box $(EQV_DIR)/$(EQV_PARENT_$*)/in/ref.v.boxes \
+	  $(EQV_TOP_$*) > $(EQV_DIR)/$*/box.txt)
 	$(if $(EQV_ELAB_$*),$(GATESYN) elab --top $(EQV_TOP_$*) --keep-hier -D HBV_RAM_MACROS \
 	  -o $(EQV_DIR)/$*/elab.sv -f rtl/hbv_layout.f > $(EQV_DIR)/$*/elab.log 2>&1)
-	$(GATESYN) --top $(EQV_TOP_$*) $(EQV_BOX_ARGS) $(addprefix --lib ,$(EQV_LIBS)) \
-	  -D HBV_RAM_MACROS $(addprefix --dont-use ,$(ASAP7_DONT_USE)) --sdc $(PNR_SDC) \
+	$(GATESYN) --top $(EQV_TOP_$*) $(EQV_PARAMETERS) $(EQV_BOX_ARGS) $(addprefix --lib ,$(EQV_LIBS)) \
+	  -D HBV_RAM_MACROS $(addprefix --dont-use ,$(ASAP7_DONT_USE)) --sdc $(PNR_SYNTH_SDC) --sdc-dir syn/pnr \
 	  --reset rst_ni --same-polarity --threads $(EQV_THREADS) --stages $(@D)/stages \
 	  --stat $(EQV_DIR)/$*/synth.stat -o $@ $(EQV_SOURCES) > $(EQV_DIR)/$*/synth.log 2>&1 \
 	  || { tail -20 $(EQV_DIR)/$*/synth.log; exit 1; }
+	$(if $(EQV_PARENT_$*),sed -i "s/^module $(EQV_TOP_$*)$(open)/module $(EQV_NAME)$(open)/" $@ \
+	  && grep -q "^module $(EQV_NAME)$(open)" $@)
 
 # REFERENCE
 $(EQV_DIR)/%/in/ref.v: $(EQV_DIR)/%/in/net.v
-	$(GATESYN) ref --top $(EQV_TOP_$*) $(EQV_BOX_ARGS) --lib $(ASAP7_MACRO_LIBS) -D HBV_RAM_MACROS \
-	  --findings $(EQV_DIR)/$*/ref.findings -o $@ $(EQV_SOURCES) > $(EQV_DIR)/$*/ref.log 2>&1 \
-	  || { tail -20 $(EQV_DIR)/$*/ref.log; exit 1; }
+	$(GATESYN) ref --top $(EQV_TOP_$*) $(EQV_PARAMETERS) $(EQV_BOX_ARGS) --lib $(ASAP7_MACRO_LIBS) \
+	  -D HBV_RAM_MACROS --findings $(EQV_DIR)/$*/ref.findings -o $@ $(EQV_SOURCES) \
+	  > $(EQV_DIR)/$*/ref.log 2>&1 || { tail -20 $(EQV_DIR)/$*/ref.log; exit 1; }
 
 # JOB
 # Registers are free, so that merged and inverted ones pass, and the netlist has to agree with
@@ -93,7 +105,7 @@ $(EQV_DIR)/%/job.yaml: $(EQV_DIR)/%/in/ref.v tools/eqv.mk
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
 	  echo "verilog_design1_top: '$(EQV_TOP_$*)'"; \
-	  echo "verilog_design2_top: '$(EQV_TOP_$*)'"; \
+	  echo "verilog_design2_top: '$(EQV_NAME)'"; \
 	  echo "liberty_files: [$(subst $() ,$(comma) ,$(EQV_LIBS:%='%'))]"; \
 	  echo "mode: replace"; \
 	  if grep -qE '^(x|undriven|full_case|parallel_case) ' $(@D)/ref.findings; \
@@ -110,6 +122,7 @@ $(EQV_DIR)/%/job.yaml: $(EQV_DIR)/%/in/ref.v tools/eqv.mk
 	  echo "log_file: eqcheck.log"; } > $@.new
 	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
 comma := ,
+open := (
 
 # CHECK
 # Every job writes its exit code, time and peak memory; only exit 0 is a proof.
@@ -122,65 +135,72 @@ $(EQV_DIR)/%/status: $(EQV_DIR)/%/job.yaml
 	$(if $(EQV_CONTROL_RULE_$*),@$(PYTHON) tools/eqv_clears.py $(@D)/in/net.v $(addprefix --lib ,$(EQV_LIBS)) \
 	  > $(@D)/clears.log; echo "clears $$?" >> $@; tail -1 $(@D)/clears.log)
 
-# LAYOUT NETLISTS
-# The netlists that layout took in are proved against the text, with the stages of a repeat of
-# their synthesis as hints; the repeat is compared with the netlist, and a difference only costs
-# the hints their names. The routed netlists are then proved against them, register by register.
-EQV_LAYOUT_DIR ?= $(PNR_DIR)
-EQV_LAYOUT_SDC ?= $(or $(PNR_SYNTH_SDC),$(PNR_SDC))
-EQV_LAYOUT_SDC_DIR ?= $(dir $(EQV_LAYOUT_SDC))
-EQV_FMUL_MODEL = $(EQV_LAYOUT_DIR)/hbv_fmul/results/asap7/hbv_fmul/base/hbv_fmul_WC.lib
-EQV_ROUTED_hbv_fmul ?= $(EQV_LAYOUT_DIR)/hbv_fmul/results/asap7/hbv_fmul/base/6_final.v
-EQV_ROUTED_hbv_top ?= $(EQV_LAYOUT_DIR)/hbv_top/results/asap7/hbv_top/base/6_final.v
+# NETLISTS FOR LAYOUT
+# The unit netlists that the jobs of make eqv proved, joined by stitch.py, which fails unless
+# every box is filled by exactly one proved netlist of its name, parameters and ports. A netlist
+# is replaced only when its text changes, so that a new proof of the same netlist does not start
+# layout again.
+FMUL_JOBS = fmul fmul_mul fmul_kara fmul_lin fmul_leg
+TOP_JOBS = top_glue $(addprefix top_,$(TOP_UNITS))
+STITCH = $(PYTHON) tools/stitch.py join $(addprefix --lib ,$(EQV_LIBS))
 
-EQV_TOP_layout_fmul = hbv_fmul
-EQV_TOP_layout_top = hbv_top
-EQV_BOXES_layout_top = hbv_fmul
-EQV_CONTROL_RULE_layout_top = off
-EQV_RESET_layout_top = rst_ni
-EQV_TOP_routed_fmul = hbv_fmul
-EQV_TOP_routed_top = hbv_top
-EQV_LAYOUT_UNITS = layout_top layout_fmul
-EQV_ROUTED_UNITS = routed_fmul routed_top
+$(PNR_DIR)/hbv_fmul/synth/hbv_fmul.v: $(FMUL_JOBS:%=$(EQV_DIR)/%/status) tools/stitch.py
+	@mkdir -p $(@D)
+	$(STITCH) -o $@.new $(FMUL_JOBS:%=$(EQV_DIR)/%) > $(@D)/stitch.log 2>&1 \
+	  || { cat $(@D)/stitch.log; rm -f $@.new; exit 1; }
+	@tail -1 $(@D)/stitch.log
+	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
 
-.PHONY: eqv-layout eqv-routed eqv-always
-eqv-layout: $(EQV_LAYOUT_UNITS:%=$(EQV_DIR)/%/status)
-	@$(PYTHON) tools/eqv_report.py $(EQV_LAYOUT_UNITS:%=$(EQV_DIR)/%)
-eqv-routed: $(EQV_ROUTED_UNITS:%=$(EQV_DIR)/%/status)
-	@$(PYTHON) tools/eqv_report.py $(EQV_ROUTED_UNITS:%=$(EQV_DIR)/%)
-
-# The top's netlist for layout lost the parameter of its box, so its reference names the box
-# plainly too. Its job found no relation between the registers from power-up (a state machine
-# in another code may start in a state that the text lacks), so it starts from the reset.
-$(EQV_LAYOUT_UNITS:%=$(EQV_DIR)/%/in/net.v): $(EQV_DIR)/%/in/net.v: $(RTL_FILES) rtl/hbv_layout.f
-	@test -f $(EQV_LAYOUT_DIR)/$(EQV_TOP_$*)/synth/$(EQV_TOP_$*).v \
-	  || { echo "eqv: no netlist for layout in $(EQV_LAYOUT_DIR)/$(EQV_TOP_$*)/synth" >&2; exit 1; }
-	@rm -rf $(@D) && mkdir -p $(@D)
-	cp $(EQV_LAYOUT_DIR)/$(EQV_TOP_$*)/synth/$(EQV_TOP_$*).v $@
-	$(GATESYN) --top $(EQV_TOP_$*) $(addprefix --blackbox ,$(EQV_BOXES_$*)) \
-	  $(addprefix --lib ,$(EQV_LIBS)) -D HBV_RAM_MACROS $(addprefix --dont-use ,$(ASAP7_DONT_USE)) \
-	  --sdc $(EQV_LAYOUT_SDC) --sdc-dir $(EQV_LAYOUT_SDC_DIR) --reset rst_ni --same-polarity \
-	  --threads $(EQV_THREADS) --stages $(@D)/stages --stat $(EQV_DIR)/$*/synth.stat \
-	  -o $(EQV_DIR)/$*/repeat.v -f rtl/hbv_layout.f > $(EQV_DIR)/$*/synth.log 2>&1 \
-	  || { tail -20 $(EQV_DIR)/$*/synth.log; exit 1; }
-	@layout=$(EQV_LAYOUT_DIR)/$(EQV_TOP_$*)/synth/$(EQV_TOP_$*)$(if $(EQV_BOXES_$*),.boxed).v; \
-	  if cmp -s $(EQV_DIR)/$*/repeat.v $$layout; then echo "repeat: same netlist"; \
-	  else echo "repeat: netlist differs from $$layout"; fi | tee $(EQV_DIR)/$*/repeat.txt
-
-$(EQV_LAYOUT_UNITS:%=$(EQV_DIR)/%/in/ref.v): $(EQV_DIR)/%/in/ref.v: $(EQV_DIR)/%/in/net.v
-	$(GATESYN) ref --top $(EQV_TOP_$*) $(addprefix --blackbox ,$(EQV_BOXES_$*)) \
-	  --lib $(ASAP7_MACRO_LIBS) -D HBV_RAM_MACROS --findings $(EQV_DIR)/$*/ref.findings -o $@ \
-	  -f rtl/hbv_layout.f > $(EQV_DIR)/$*/ref.log 2>&1 || { tail -20 $(EQV_DIR)/$*/ref.log; exit 1; }
+# The top leaves hbv_fmul a box, which layout fills with the macro of its own run under its plain
+# name. That macro was proved with its default parameters, so the stitch first checks that the
+# top's parameters give hbv_fmul the same elaborated text.
+$(PNR_DIR)/hbv_top/synth/hbv_top.v: $(TOP_JOBS:%=$(EQV_DIR)/%/status) $(EQV_DIR)/fmul/status tools/stitch.py
+	@mkdir -p $(@D)
+	$(PYTHON) tools/stitch.py box $(EQV_DIR)/top_glue/in/ref.v.boxes hbv_fmul > $(@D)/hbv_fmul.box
+	$(GATESYN) elab --top hbv_fmul --keep-hier -D HBV_RAM_MACROS $$(tail -n +2 $(@D)/hbv_fmul.box) \
+	  -o $(@D)/hbv_fmul.elab.sv -f rtl/hbv_layout.f > $(@D)/hbv_fmul.elab.log 2>&1
+	cmp $(@D)/hbv_fmul.elab.sv $(EQV_DIR)/fmul/elab.sv
+	$(STITCH) --macro hbv_fmul=$(EQV_DIR)/fmul/in/net.v -o $@.new $(TOP_JOBS:%=$(EQV_DIR)/%) \
+	  > $(@D)/stitch.log 2>&1 || { cat $(@D)/stitch.log; rm -f $@.new; exit 1; }
+	@tail -1 $(@D)/stitch.log
+	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
 
 # ROUTED NETLISTS
-# Golden is the netlist that layout took in. Registers keep their names through layout, so they
-# are paired. The top reads hbv_fmul by the model of its abstract, and so compares it at its pins.
-# The routed netlist holds no fill, tap or decap cells, which the job would refuse.
-$(EQV_ROUTED_UNITS:%=$(EQV_DIR)/%/job.yaml): $(EQV_DIR)/%/job.yaml: tools/eqv.mk eqv-always
+# Golden is the netlist that layout took in, which must be the stitched netlist of the unit jobs
+# above, byte for byte, so that the unit proofs and this one make one chain. Registers keep their
+# names through layout, so they are paired. The top reads hbv_fmul by the model of its abstract,
+# and so compares it at its pins. The routed netlist holds no fill, tap or decap cells, which the
+# job would refuse. A job whose inputs are missing writes exit 6 and its reason, and is listed.
+EQV_LAYOUT_DIR ?= $(PNR_DIR)
+EQV_FMUL_MODEL ?= $(EQV_LAYOUT_DIR)/hbv_fmul/results/asap7/hbv_fmul/base/hbv_fmul_WC.lib
+EQV_TOP_routed_fmul = hbv_fmul
+EQV_TOP_routed_top = hbv_top
+EQV_ROUTED_UNITS = routed_fmul routed_top
+
+# The routed job runs after the unit jobs whatever their verdicts, so that a failed stitch or job
+# still leaves the whole chain listed.
+.PHONY: eqv-routed eqv-routed-fmul eqv-routed-top eqv-always
+eqv-routed: $(EQV_UNITS:%=$(EQV_DIR)/%/status)
+	@rm -rf $(EQV_ROUTED_UNITS:%=$(EQV_DIR)/%)
+	-@$(MAKE) --no-print-directory -k $(EQV_ROUTED_UNITS:%=$(EQV_DIR)/%/status)
+	@$(PYTHON) tools/eqv_report.py $(EQV_UNITS:%=$(EQV_DIR)/%) $(EQV_ROUTED_UNITS:%=$(EQV_DIR)/%)
+eqv-routed-fmul: $(EQV_FMUL_UNITS:%=$(EQV_DIR)/%/status)
+	@rm -rf $(EQV_DIR)/routed_fmul
+	-@$(MAKE) --no-print-directory $(EQV_DIR)/routed_fmul/status
+	@$(PYTHON) tools/eqv_report.py $(EQV_FMUL_UNITS:%=$(EQV_DIR)/%) $(EQV_DIR)/routed_fmul
+eqv-routed-top: $(EQV_TOP_UNITS:%=$(EQV_DIR)/%/status)
+	@rm -rf $(EQV_DIR)/routed_top
+	-@$(MAKE) --no-print-directory $(EQV_DIR)/routed_top/status
+	@$(PYTHON) tools/eqv_report.py $(EQV_TOP_UNITS:%=$(EQV_DIR)/%) $(EQV_DIR)/routed_top
+
+$(EQV_ROUTED_UNITS:%=$(EQV_DIR)/%/job.yaml): $(EQV_DIR)/%/job.yaml: tools/eqv.mk eqv-always \
+	  $(PNR_DIR)/$$(EQV_TOP_$$*)/synth/$$(EQV_TOP_$$*).v
 	@rm -rf $(@D) && mkdir -p $(@D)/in
-	@design=$(EQV_TOP_$*); routed=$(EQV_ROUTED_$(EQV_TOP_$*)); \
-	  test -f $$routed || { echo "eqv: no routed netlist $$routed" >&2; exit 1; }; \
-	  cp $(EQV_LAYOUT_DIR)/$$design/synth/$$design.v $(@D)/in/golden.v && cp $$routed $(@D)/in/net.v
+	@design=$(EQV_TOP_$*); base=$(EQV_LAYOUT_DIR)/$$design/results/asap7/$$design/base; \
+	  if [ ! -f $$base/6_final.v ]; then echo "no routed netlist $$base/6_final.v" > $(@D)/reason; \
+	  elif ! cmp -s $$base/1_2_yosys.v $(PNR_DIR)/$$design/synth/$$design.v; then \
+	    echo "layout took in $$base/1_2_yosys.v, not the stitched netlist" > $(@D)/reason; \
+	  else cp $$base/1_2_yosys.v $(@D)/in/golden.v && cp $$base/6_final.v $(@D)/in/net.v; fi
 	@{ echo "input_paths: ['in/golden.v', 'in/net.v']"; \
 	  echo "verilog_design1_top: '$(EQV_TOP_$*)'"; \
 	  echo "verilog_design2_top: '$(EQV_TOP_$*)'"; \
@@ -194,5 +214,11 @@ $(EQV_ROUTED_UNITS:%=$(EQV_DIR)/%/job.yaml): $(EQV_DIR)/%/job.yaml: tools/eqv.mk
 	  echo "report_json: report.json"; \
 	  echo "log_file: eqcheck.log"; } > $@
 
-.SECONDARY: $(foreach unit,$(EQV_UNITS) $(EQV_LAYOUT_UNITS),$(addprefix $(EQV_DIR)/$(unit)/,in/net.v in/ref.v job.yaml)) \
+$(EQV_ROUTED_UNITS:%=$(EQV_DIR)/%/status): $(EQV_DIR)/%/status: $(EQV_DIR)/%/job.yaml
+	@if [ -f $(@D)/reason ]; then echo "exit 6" > $@; echo "eqv: $*: $$(cat $(@D)/reason)"; exit 0; fi
+	@echo "eqv: $* ($(EQV_TOP_$*), routed against the stitched netlist)"
+	@cd $(@D) && /usr/bin/time -f '%e %M' -o time.txt $(EQCHECK) --config job.yaml > run.log 2>&1; \
+	  echo "exit $$? $$(cat time.txt | tail -1)" > status; tail -1 run.log
+
+.SECONDARY: $(foreach unit,$(EQV_UNITS),$(addprefix $(EQV_DIR)/$(unit)/,in/net.v in/ref.v job.yaml)) \
 	$(EQV_ROUTED_UNITS:%=$(EQV_DIR)/%/job.yaml)

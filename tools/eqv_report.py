@@ -5,7 +5,8 @@ import sys
 from pathlib import Path
 
 VERDICTS = {0: "proved", 1: "not equivalent", 2: "no answer", 3: "netlist refused",
-            4: "job refused", 5: "tool could not run"}
+            4: "job refused", 5: "tool could not run",
+            6: "inputs missing"}
 
 
 def read_unit(folder):
@@ -18,6 +19,9 @@ def read_unit(folder):
         return None, "unread status: " + " ".join(words), "-", "-", "-"
     code = int(words[1])
     verdict = VERDICTS.get(code, f"exit {code}")
+    reason = folder / "reason"
+    if reason.is_file():
+        verdict += ": " + reason.read_text().strip()
     for line in lines[1:]:
         extra = line.split()
         if len(extra) != 2 or extra[0] != "clears" or not extra[1].isdigit():

@@ -1,5 +1,5 @@
 # Gate-level runs in Poppy from unknown state, with the kit's cell models without timing: the
-# four-context netlists of layout synthesis, and the flat netlist of the default build.
+# stitched four-context netlists that layout takes in, and the flat netlist of the default build.
 POPPY ?= poppy
 GL_THREADS ?= 2
 GL_CELLS = $(filter-out %/dff.v,$(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*.v))
@@ -12,6 +12,8 @@ gl_sim = $(POPPY) sim -nospecify --timescale 1ns/10ps --seed 1 --threads $(GL_TH
 .PHONY: gl-reset gl-hash gl-reset-default gl-hash-default
 
 # FOUR-CONTEXT NETLISTS
+# The stitched netlists of eqv.mk exist only when every unit job of make eqv has proved its unit.
+
 # Every control output known in reset and after it
 gl-reset: $(GL_NETLISTS)
 	@command -v $(POPPY) >/dev/null || { echo "gl-reset: simulator not found" >&2; exit 1; }

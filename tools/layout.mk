@@ -1,5 +1,5 @@
-# Layout by laypnr through the stock flow, from gatesyn netlists: hbv_fmul alone, then hbv_top
-# of the four-context build with hbv_fmul as a macro.
+# Layout by laypnr through the stock flow, from the stitched gatesyn netlists of the unit jobs of
+# make eqv: hbv_fmul alone, then hbv_top of the four-context build with hbv_fmul as a macro.
 LAYPNR ?= /usr/local/bin/laypnr
 PNR_THREADS ?= 4
 PNR_CONFIG = $(abspath syn/pnr/config.mk)
@@ -18,30 +18,8 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$
 pnr: pnr-fmul pnr-top
 	$(PYTHON) tools/pnr_report.py $(PNR_DIR)/hbv_fmul $(PNR_DIR)/hbv_top
 
-# SYNTHESIS FOR LAYOUT
-# The layout constraints at the slow corner. The top leaves hbv_fmul a black box, whose outputs
-# synthesis takes as late as 0.4 of the period and whose inputs as due at 0.6; layout times it by
-# the abstract of its own run. The box is written with its configuration parameter, which the
-# macro's model lacks, so the parameter is taken off its instance.
-$(PNR_DIR)/hbv_fmul/synth/hbv_fmul.v: $(RTL_FILES) rtl/hbv_layout.f $(PNR_SDC) $(PNR_SYNTH_SDC)
-	@command -v $(GATESYN) >/dev/null || { echo "pnr: synthesis tool not found" >&2; exit 1; }
-	@mkdir -p $(@D)
-	$(GATESYN) --top hbv_fmul $(addprefix --lib ,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) \
-	  -D HBV_RAM_MACROS $(addprefix --dont-use ,$(ASAP7_DONT_USE)) --sdc $(PNR_SYNTH_SDC) --sdc-dir syn/pnr \
-	  --reset rst_ni --same-polarity --threads $(PNR_THREADS) --stat $(@D)/hbv_fmul.stat \
-	  -o $@ -f rtl/hbv_layout.f > $(@D)/hbv_fmul.log 2>&1 || { tail -20 $(@D)/hbv_fmul.log; exit 1; }
-
-$(PNR_DIR)/hbv_top/synth/hbv_top.v: $(RTL_FILES) rtl/hbv_layout.f $(PNR_SDC) $(PNR_SYNTH_SDC)
-	@command -v $(GATESYN) >/dev/null || { echo "pnr: synthesis tool not found" >&2; exit 1; }
-	@mkdir -p $(@D)
-	$(GATESYN) --top hbv_top --blackbox hbv_fmul \
-	  $(addprefix --lib ,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) \
-	  -D HBV_RAM_MACROS $(addprefix --dont-use ,$(ASAP7_DONT_USE)) --sdc $(PNR_SYNTH_SDC) --sdc-dir syn/pnr \
-	  --reset rst_ni --same-polarity --threads $(PNR_THREADS) --stat $(@D)/hbv_top.stat \
-	  -o $(@D)/hbv_top.boxed.v -f rtl/hbv_layout.f > $(@D)/hbv_top.log 2>&1 \
-	  || { tail -20 $(@D)/hbv_top.log; exit 1; }
-	sed 's/^  hbv_fmul #(.Cfg([^)]*)) u_fmul (/  hbv_fmul u_fmul (/' $(@D)/hbv_top.boxed.v > $@
-	grep -q '^  hbv_fmul u_fmul ($$' $@
+# NETLISTS FOR LAYOUT
+# The stitched netlists of the unit jobs of make eqv (eqv.mk)
 
 # LAYOUT
 # Each run goes to GDS and writes its abstract. The flow log of each run is kept beside it.
