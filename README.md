@@ -44,10 +44,10 @@ make lint test elab coverage formal mutants
 | `make formal` | the proofs of `dv/formal` and the same properties as concurrent SVA in simulator runs |
 | `make mutants` | the equivalence proofs of the surviving mutants, then all 30 mutant rows (deliberate test bugs, applied to copies) |
 | `make synth`, `make synth-<unit>` | synthesis of the whole default build, or of one unit, at the ASAP7 slow corner, 2.5 ns, with its report |
-| `make pnr` | synthesis and layout of hbv_fmul alone and of the four-context build around it, with the report of each |
+| `make pnr` | layout of hbv_fmul alone and of the four-context build around it, each from the proved unit netlists of `make eqv` joined into one, with the report of each |
 | `make gl-reset-default`, `make gl-hash-default` | the synthesized default-build netlist of `make synth` leaving reset from unknown state, and one HASH_G2 on it |
-| `make gl-reset`, `make gl-hash` | the same on the four-context netlists of synthesis for layout |
-| `make eqv`, `make eqv-layout`, `make eqv-routed` | equivalence with the RTL of the two layout builds synthesized unit by unit, of the netlists that layout took in, and of each routed netlist against the netlist its run took in |
+| `make gl-reset`, `make gl-hash` | the same on the four-context netlists that layout takes in |
+| `make eqv`, `make eqv-routed` | equivalence with the RTL of the units of the two layout builds, synthesized as layout takes them; then, for each build, the unit proofs, the joined netlist and the routed netlist against it, one chain (`make eqv-routed-fmul`, `make eqv-routed-top` for one build) |
 | `make perf` | 256 HASH_G2 jobs, 16 in flight, memory ready half of the time |
 | `make perf-robust` | the 256 good jobs alone, then with a malformed job after every good one, in one run |
 | `make figure-verify-fast` | VERIFY_FAST with 64 AFFINE_TRUSTED keys on an idle engine |
@@ -123,14 +123,14 @@ figures (a) were not measured again.
 | Parser rejection of a bad flag, range or length byte | at most 30 cycles after the word | 1,000 cycles | `make test-parse` |
 | Whole default build, synthesis, built with 150 ps held back, slack against 2.5 ns (c) | 759,878 cells, 135,050 registers, 172,627.5 um², 222 fakeregfile_128x64 macros, slack 172 ps (latest paths in hbv_fmul's leaf products) | 2.5 ns | `make synth` |
 | Units alone, synthesis, slack at 2.5 ns with 150 ps held back | csr 244, dma 234, fmul 160, g1 349, g2 244, jobs 184 (b), map 697, orf 195, pair 247, pair_pages 264, parse 152, sched 167 (c), xmd 166 ps | at least 150 ps | `make synth-<unit>` |
-| hbv_fmul laid out alone, routing and power grid at or below M6: cells, area, utilisation | 540,725 cells without fill, 72,679.5 um², 51.1% | none | `make pnr` |
-| Same layout: worst setup / hold slack at the slow (WC) and fast (BC) corner, router DRC, unrouted nets | WC +222.3 / +34.0 ps, BC +1,157.1 / +5.7 ps, 0 DRC, 0 unrouted | no negative slack, 0, 0 | `make pnr` |
-| hbv_top at four contexts with hbv_fmul as a macro | not met: stopped in global routing; after the clock tree 638,254 cells, 259,005 um² with macros, 58.9%, WC setup −2,375 ps and hold −405 ps, BC, DRC and unrouted nets not reached (see known issues) | no negative slack, 0, 0 | `make pnr` |
-| Equivalence with the RTL of the two layout builds, synthesized unit by unit with the layout options | 17 of 17 jobs proved: hbv_fmul in five parts (two lanes, the multiply lane with its three products apart, the product alone, the wrapper) and hbv_top in its eleven units and its glue; 2 to 415 s and at most 2.9 GB each | every job proved | `make eqv` |
-| Routed hbv_fmul against the netlist that layout took in | proved register by register (64,844 registers, 131,048 points) for the layout that met every figure (540,725 cells) in 33 s, and for an earlier layout of the same netlist | proved | `make eqv-routed` |
-| Netlists that layout took in, against the RTL | no answer: hbv_top (213,942 cells) within 2,400 s, from power-up or from the reset, and hbv_fmul (431,482 cells) within 900 s | proved | `make eqv-layout` |
+| hbv_fmul laid out alone from its joined unit netlists, routing and power grid at or below M6: cells, area, utilisation | 721,676 cells without fill, 97,680.4 um², 50.2%, a macro 445.1 um square | none | `make pnr-fmul` |
+| Same layout: worst setup / hold slack at the slow (WC) and fast (BC) corner, router DRC, unrouted nets | WC +177.5 / +54.1 ps, BC +1,141.1 / +8.6 ps, 0 DRC, 0 unrouted | no negative slack, 0, 0 | `make pnr-fmul` |
+| hbv_top at four contexts with hbv_fmul as a macro, both from one flat synthesis each (tree 79c1135, before the joined netlists) | not met: stopped in global routing; after the clock tree 638,254 cells, 259,005 um² with macros, 58.9%, WC setup −2,375 ps and hold −405 ps, BC, DRC and unrouted nets not reached (see known issues) | no negative slack, 0, 0 | `make pnr` |
+| Equivalence with the RTL of the units of the two layout builds, synthesized as layout takes them | 17 of 17 jobs proved: hbv_fmul in five parts (two lanes, the multiply lane with its three products apart, the product alone, the wrapper) and hbv_top in its eleven units, each alone, and its glue; 2 to 185 s and at most 2.3 GB each | every job proved | `make eqv` |
+| Routed hbv_fmul against the joined netlist that layout took in, after the unit proofs | proved register by register (69,237 registers paired, 148,166 points) in 33 s, which closes the chain from the RTL to the routed netlist | proved | `make eqv-routed-fmul` |
+| Routed hbv_top against its joined netlist | not run: hbv_top has not been routed from its joined netlist | proved | `make eqv-routed-top` |
 | Default-build netlist of `make synth` (c) from unknown state: control outputs known in and after reset; one HASH_G2 against the model | pass, pass (73,405 cycles) | pass | `make gl-reset-default`, `make gl-hash-default` |
-| Four-context netlists of synthesis for layout (c), the same two runs | pass, pass (73,405 cycles) | pass | `make gl-reset`, `make gl-hash` |
+| Four-context netlists that layout takes in (the joined unit netlists), the same two runs | pass, pass (73,405 cycles) | pass | `make gl-reset`, `make gl-hash` |
 | Line / branch coverage of `rtl/` over the runs of `make test` | 99.9% (1,739 of 1,740 lines) / 100% (1,201 of 1,201 branches); 912 excluded lines, most of them the microcode listings, whose words the ROM cover points count | at least 90% / 90% | `make coverage` |
 | Cover points of the test plan | 1,689 hit; 16 listed: 14 status and command pairs that cannot occur and 2 G1 words reached only by a key count of 0, which admission refuses | every point hit or listed with its reason | `make coverage` |
 | Formal: proofs and simulator runs of the same properties | 14 proof tasks and 11 simulator runs pass; full proofs of the FIFO, the RAM wrapper and the page allocator's grant order, the rest bounded at 7 to 11 cycles (sizes and depths in the formal notes of `dv/formal`) | every proof passes | `make formal` |
@@ -197,8 +197,9 @@ to `make test` (about 140 s of CPU) and one scheduler run.
 | Issue | Reason |
 |---|---|
 | `make pnr` is unmet for the block around hbv_fmul (two attempts) | The second four-context hbv_top run, with hbv_fmul as a macro, passed the power grid step (M7 stripes over hbv_fmul, dropped to its M6 power pins) and was stopped in global routing. The flow's macro placer packed the 156 register files beside hbv_fmul's pin edge and the logic went to the far corner. Best figures: WC setup −2,375 ps and hold −405 ps after the clock tree (−1,687 ps after its setup repair), 5.8 million tracks of overflow in the first global routes; BC, DRC and unrouted nets were not reached. The failing paths run from hbv_fmul's outputs and the scheduler into the register files' address and data pins (through `store_o[385]`, fan-out 85, −1,242 ps) and into `lin_req_i` (−2,256 ps). A next run should keep the register files away from hbv_fmul's pins and give the top a larger core |
-| No routed netlist is proved equal to its RTL | the routed hbv_fmul is proved equal to the flat netlist that layout took in, but that netlist gave no answer against the RTL within 900 s, and the unit proofs cover a netlist built with the lanes apart. The netlist of hbv_top that layout took in gave no answer within 2,400 s, and hbv_top has not been routed. Every unit of both builds is proved when synthesized with the others boxed (see `tools/README.rst`) |
-| The equivalence jobs of hbv_top's units run without the check of their clock, clear and reset nets | the check could not pair the reset synchronizer's register. A script checks instead that every clear and set pin of the synthesized netlist is driven only through buffers and inverters from the reset input, the synchronizer or a tie cell; it does not look at what layout adds |
+| The routed hbv_top is not proved equal to its RTL | hbv_top has not been routed from its joined netlist. Its eleven units and its glue are proved and joined, so its chain lacks only the routed netlist. The chain of hbv_fmul is closed, but the golden of its wrapper (3 cells) is the synthesis tool's elaboration rather than the RTL, because the wrapper passes type parameters to its lanes, which a netlist cannot pass on to a black box |
+| The equivalence job of hbv_top's glue runs without the check of its clock, clear and reset nets | the check could not pair the reset synchronizer's register. A script checks instead that every clear and set pin of the glue's netlist is driven only through buffers and inverters from the reset input, the synchronizer or a tie cell; it does not look at what layout adds. The jobs of the units, each alone, run with the check |
+| Synthesis for layout unit by unit makes hbv_fmul larger | the joined netlist has 625,068 cells and 73,403 registers against 431,482 and 64,844 of one flat synthesis, because each Karatsuba product is built for free inputs (the halves of `u_m` and `u_mp` that their constant input leaves unused are no longer trimmed) and no logic is shared across the lanes. Layout removes 36,467 unread instances, and the routed block takes 97,680 um² against 72,680 um² before |
 | Synthesis for layout holds 150 ps of the period back | at the full period synthesis judged 2.5 ns out of reach for hbv_fmul alone (807 ps short by its estimate) and built for a longer period, which layout could not repair. The layout's constraint file is the same for both runs, and synthesis reads it with the margin added (`syn/pnr/synth_margin.sdc`) |
 | Whole-chip synthesis meets 2.5 ns only when built with the margin held back | built at the full period, an earlier flat run judged the clock out of reach and missed by 673 ps. Built with 150 ps held back, as the unit runs are, it meets 2.5 ns with 172 ps to spare by the layout estimate; hbv_fmul laid out alone meets it with 222 ps to spare |
 | The whole-chip report files hbv_g1 and hbv_pair paths under `top` | they sit in generate blocks, so their instance names start with `g_g1` and `g_pair`; their slack is in the `top` row (33 ps, ideal clocks before repair) |
@@ -216,7 +217,7 @@ to `make test` (about 140 s of CPU) and one scheduler run.
 The feature set is complete and no data corruption or hang is known, but the
 block is not released as 1.0. The layout of the four-context build around
 hbv_fmul misses timing and was stopped before routing, so `make pnr` is unmet,
-and no routed netlist is proved equal to its RTL. The register map has no
+and the routed hbv_top is not proved equal to its RTL. The register map has no
 version field (ID reads "HBLS" and BUILD gives the context count and the two
 features).
 
