@@ -1,13 +1,6 @@
 #!/usr/bin/env python3
-"""Joins the gatesyn netlists of the eqcheck unit jobs into one netlist for layout.
-
-  stitch.py box BOXES MODULE         the box that BOXES names for MODULE, and its -G words
-  stitch.py join -o OUT [--lib L] [--macro MODULE=NETLIST] JOB..
-
-join takes the net.v of each job folder as proved there. Every black box of a parent must be
-filled by exactly one job whose top is that box, whose parameters are those of the box and whose
-ports match it; a box may instead stand for a macro whose ports are those of the top of NETLIST,
-and is then renamed to MODULE. A job counts only if its status says exit 0 (and clears 0)."""
+"""Joins the gatesyn netlists that the eqcheck unit jobs proved into one netlist for layout,
+or names the box of one module in a reference's box file."""
 import argparse
 import gzip
 import re
@@ -227,6 +220,9 @@ def main():
             if len(found) != 1:
                 raise StitchError(f"{len(found)} boxes of {arguments.module} in {arguments.boxes}")
             box, parameters = found[0]
+            # The make rules pass these words through the shell unquoted
+            if any(char.isspace() for value in parameters.values() for char in value):
+                raise StitchError(f"a parameter of {box} holds a space")
             print(box)
             for key, value in parameters.items():
                 print("-G")
