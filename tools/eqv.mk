@@ -215,10 +215,10 @@ $(EQV_ROUTED_UNITS:%=$(EQV_DIR)/%/job.yaml): $(EQV_DIR)/%/job.yaml: tools/eqv.mk
 	  echo "log_file: eqcheck.log"; } > $@
 
 $(EQV_ROUTED_UNITS:%=$(EQV_DIR)/%/status): $(EQV_DIR)/%/status: $(EQV_DIR)/%/job.yaml
-	@if [ -f $(@D)/reason ]; then echo "exit 6" > $@; echo "eqv: $*: $$(cat $(@D)/reason)"; exit 0; fi
-	@echo "eqv: $* ($(EQV_TOP_$*), routed against the stitched netlist)"
-	@cd $(@D) && /usr/bin/time -f '%e %M' -o time.txt $(EQCHECK) --config job.yaml > run.log 2>&1; \
-	  echo "exit $$? $$(cat time.txt | tail -1)" > status; tail -1 run.log
+	@if [ -f $(@D)/reason ]; then echo "exit 6" > $@; echo "eqv: $*: $$(cat $(@D)/reason)"; \
+	else echo "eqv: $* ($(EQV_TOP_$*), routed against the stitched netlist)"; \
+	  cd $(@D) && /usr/bin/time -f '%e %M' -o time.txt $(EQCHECK) --config job.yaml > run.log 2>&1; \
+	  echo "exit $$? $$(cat time.txt | tail -1)" > status; tail -1 run.log; fi
 
 .SECONDARY: $(foreach unit,$(EQV_UNITS),$(addprefix $(EQV_DIR)/$(unit)/,in/net.v in/ref.v job.yaml)) \
 	$(EQV_ROUTED_UNITS:%=$(EQV_DIR)/%/job.yaml)
