@@ -81,6 +81,7 @@ module hbv_csr #(
     output const_wr_t const_wr_o,
 
     output logic [hbv_pkg::DST_SLOTS*8-1:0] dst_len_o,
+    input  logic                            dst_rd_en_i,
     input  logic [ hbv_pkg::DST_SLOT_W-1:0] dst_rd_slot_i,
     input  logic [                     5:0] dst_rd_word_i,
     output logic [                    31:0] dst_rd_data_o,
@@ -389,6 +390,7 @@ module hbv_csr #(
       .busy_o           (dst_busy),
       .dst_valid_o      (dst_valid_o),
       .dst_len_o        (dst_len_o),
+      .dst_rd_en_i      (dst_rd_en_i),
       .dst_rd_slot_i    (dst_rd_slot_i),
       .dst_rd_word_i    (dst_rd_word_i),
       .dst_rd_data_o    (dst_rd_data_o)
@@ -573,7 +575,9 @@ module hbv_csr #(
     read_data = '0;
     case (read_addr)
       RegId: read_data = IdValue;
-      RegBuild: read_data = {22'd0, Cfg.has_g1, Cfg.has_pairing, 8'(Cfg.num_contexts)};
+      RegBuild:
+      read_data = {8'(VERSION_MAJOR), 8'(VERSION_MINOR), 6'd0, Cfg.has_g1, Cfg.has_pairing,
+                   8'(Cfg.num_contexts)};
       RegCtrl: read_data = {30'd0, drain_o, enable_q};
       RegStatus: read_data = {27'd0, bus_idle_i, lock_q, cq_stopped, sq_stopped, status_idle};
       RegSqBaseLo: read_data = {sq_base_q[31:6], 6'd0};
