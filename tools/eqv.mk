@@ -125,13 +125,23 @@ comma := ,
 open := (
 
 # CHECK
-# Every job writes its exit code, time and peak memory; only exit 0 is a proof.
-$(EQV_DIR)/%/status: $(EQV_DIR)/%/job.yaml
+# Every job writes its exit code, time and peak memory; only exit 0 is a proof. The status also
+# holds a hash of the job file, netlist and reference, which the stitch checks against the
+# netlist it joins. A proof is taken over without a new run only where these inputs are the
+# same as in the last proof, because synthesis gives the same netlist from the same text and a
+# change anywhere in the RTL builds every unit again.
+EQV_INPUTS = job.yaml in/net.v in/ref.v in/ref.v.boxes
+$(EQV_DIR)/%/status: $(EQV_DIR)/%/job.yaml $(EQV_DIR)/%/in/net.v $(EQV_DIR)/%/in/ref.v
 	@command -v $(EQCHECK) >/dev/null || { echo "exit 5 tool not found" > $@; exit 0; }
-	@echo "eqv: $* ($(EQV_TOP_$*)$(if $(EQV_BOXES_$*), without $(EQV_BOXES_$*)))"
-	@cd $(@D) && rm -rf report.json eqcheck.log eqcheck.work.* && \
-	  /usr/bin/time -f '%e %M' -o time.txt $(EQCHECK) --config job.yaml > run.log 2>&1; \
-	  echo "exit $$? $$(cat time.txt | tail -1)" > status; tail -1 run.log
+	@cd $(@D) && inputs=$$(cat $(EQV_INPUTS) | sha256sum | cut -c1-64); \
+	  if [ -f status ] && head -1 status | grep -q '^exit 0 ' && sed -n 2p status | grep -qx "inputs $$inputs"; \
+	  then head -2 status > status.new && mv status.new status; \
+	    echo "eqv: $* (the inputs of its last proof)"; \
+	  else echo "eqv: $* ($(EQV_TOP_$*)$(if $(EQV_BOXES_$*), without $(EQV_BOXES_$*)))"; \
+	    rm -rf status report.json eqcheck.log eqcheck.work.*; \
+	    /usr/bin/time -f '%e %M' -o time.txt $(EQCHECK) --config job.yaml > run.log 2>&1; \
+	    echo "exit $$? $$(cat time.txt | tail -1)" > status; echo "inputs $$inputs" >> status; \
+	    tail -1 run.log; fi
 	$(if $(EQV_CONTROL_RULE_$*),@$(PYTHON) tools/eqv_clears.py $(@D)/in/net.v $(addprefix --lib ,$(EQV_LIBS)) \
 	  > $(@D)/clears.log; echo "clears $$?" >> $@; tail -1 $(@D)/clears.log)
 

@@ -24,6 +24,8 @@ def read_unit(folder):
         verdict += ": " + reason.read_text().strip()
     for line in lines[1:]:
         extra = line.split()
+        if len(extra) == 2 and extra[0] == "inputs":
+            continue
         if len(extra) != 2 or extra[0] != "clears" or not extra[1].isdigit():
             return None, verdict + ", unread status line: " + line, "-", "-", "-"
         if extra[1] != "0":

@@ -3,6 +3,7 @@
 or names the box of one module in a reference's box file."""
 import argparse
 import gzip
+import hashlib
 import re
 import sys
 from pathlib import Path
@@ -14,6 +15,8 @@ DECLARATION = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+)?(\[\s*-?\d+\s*
 STATEMENT_START = re.compile(r"^\s*(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$.\[\]]*)\s*\(")
 KEYWORDS = {"module", "endmodule", "input", "output", "inout", "wire", "reg", "assign", "supply0",
             "supply1", "tri", "parameter", "localparam"}
+# What the status of a job vouches for, in the order of eqv.mk
+INPUTS = ("job.yaml", "in/net.v", "in/ref.v", "in/ref.v.boxes")
 CELL = re.compile(rb"^\s*cell\s*\(\s*\"?([^\s\")]+)\"?\s*\)", re.M)
 
 
@@ -133,12 +136,17 @@ class Job:
         status = self.folder / "status"
         if not status.is_file():
             raise StitchError(f"{self.name}: not proved (no status)")
-        lines = status.read_text().split("\n")
-        words = lines[0].split()
+        lines = [line for line in status.read_text().split("\n") if line.strip()]
+        words = lines[0].split() if lines else []
         if words[:2] != ["exit", "0"]:
-            raise StitchError(f"{self.name}: not proved ({lines[0].strip()})")
-        for line in lines[1:]:
-            if line.strip() and line.split() != ["clears", "0"]:
+            raise StitchError(f"{self.name}: not proved ({' '.join(words)})")
+        digest = hashlib.sha256()
+        for name in INPUTS:
+            digest.update((self.folder / name).read_bytes())
+        if len(lines) < 2 or lines[1].split() != ["inputs", digest.hexdigest()]:
+            raise StitchError(f"{self.name}: the proof was of other inputs than {', '.join(INPUTS)}")
+        for line in lines[2:]:
+            if line.split() != ["clears", "0"]:
                 raise StitchError(f"{self.name}: not proved ({line.strip()})")
 
 
