@@ -61,6 +61,7 @@ module tb_hbv_csr;
   logic                            const_wr_valid;
   hbv_const_wr_t                   const_wr;
   logic          [DST_SLOTS*8-1:0] dst_len;
+  logic                            dst_rd_en;
   logic          [ DST_SLOT_W-1:0] dst_rd_slot;
   logic          [            5:0] dst_rd_word;
   logic          [           31:0] dst_rd_data;
@@ -156,6 +157,7 @@ module tb_hbv_csr;
       .const_wr_valid_o(const_wr_valid),
       .const_wr_o      (const_wr),
       .dst_len_o       (dst_len),
+      .dst_rd_en_i     (dst_rd_en),
       .dst_rd_slot_i   (dst_rd_slot),
       .dst_rd_word_i   (dst_rd_word),
       .dst_rd_data_o   (dst_rd_data),
@@ -566,6 +568,7 @@ module tb_hbv_csr;
 
   task automatic test_registers();
     int unsigned e = errors;
+    logic [31:0] build_value;
     logic [11:0] read_only[8] = '{
         ID,
         BUILD,
@@ -577,7 +580,11 @@ module tb_hbv_csr;
         PERF_CYCLES
     };
     expect_reg(ID, 32'h4842_4c53, "ID");
-    expect_reg(BUILD, 32'h0000_0310, "BUILD");
+    expect_reg(BUILD, 32'h0100_0310, "BUILD");
+    reg_read(BUILD, build_value);
+    if (build_value[31:24] != 8'd1 || build_value[23:16] != 8'd0)
+      error($sformatf("BUILD gives version %0d.%0d, expected 1.0", build_value[31:24],
+                      build_value[23:16]));
     expect_reg(STATUS, 32'h11, "STATUS after reset");
     expect_reg(IRQ_COALESCE, 32'h1, "IRQ_COALESCE after reset");
     expect_reg(CTRL, 32'h0, "CTRL after reset");
@@ -700,9 +707,11 @@ module tb_hbv_csr;
     if (dst_len[3*8+:8] != 8'd43) error("DST length");
     for (int unsigned w = 0; w < 11; w++) begin
       @(negedge clk);
+      dst_rd_en   = 1'b1;
       dst_rd_slot = 3'd3;
       dst_rd_word = 6'(w);
       @(negedge clk);
+      dst_rd_en = 1'b0;
       if (dst_rd_data != {bytes[4*w+3], bytes[4*w+2], bytes[4*w+1], bytes[4*w]}) begin
         error($sformatf("DST word %0d reads %h", w, dst_rd_data));
       end
@@ -712,10 +721,14 @@ module tb_hbv_csr;
     reg_write(DST_COMMIT, 32'd7);
     expect_reg(DST_VALID, 32'h88, "second commit");
     @(negedge clk);
+    dst_rd_en   = 1'b1;
     dst_rd_slot = 3'd7;
     dst_rd_word = 6'd0;
     @(negedge clk);
-    if (dst_rd_data != 32'h0403_0201) error("DST slot 7");
+    dst_rd_en   = 1'b0;
+    dst_rd_word = 6'd1;
+    @(negedge clk);
+    if (dst_rd_data != 32'h0403_0201) error("DST slot 7, or a read without its enable");
     if (dst_len[7*8+:8] != 8'd4 || dst_len[3*8+:8] != 8'd43) error("DST lengths");
     clear_events();
     report("DST staging, commit and refusals", e);
@@ -1029,6 +1042,7 @@ module tb_hbv_csr;
     log_info    = '0;
     perf_mul    = 1'b0;
     perf_lin    = 1'b0;
+    dst_rd_en   = 1'b0;
     dst_rd_slot = '0;
     dst_rd_word = '0;
     for (int unsigned i = 0; i < RING_ENTRIES; i++) cpl_count[i] = 0;
