@@ -26,11 +26,11 @@ export PDN_TCL          = $(dir $(DESIGN_CONFIG))pdn_top.tcl
 # operand store to its right and the pair store above it
 export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))macro_top.tcl
 # The core holds hbv_fmul (445 um square), 156 register files in lines with their channels
-# (some 95,000 um2) and the standard cells, about 33,000 um2 after synthesis and some 55,000 um2
+# (some 95,000 um2) and the standard cells, about 34,000 um2 after synthesis and some 60,000 um2
 # after repair, clock tree and hold buffers. The cells then fill about a third of the
-# 170,000 um2 left to them, which leaves the router room for the wide buses.
-export DIE_AREA  = 0 0 720 660
-export CORE_AREA = 2.16 2.16 717.84 657.84
+# 180,000 um2 left to them, which leaves the router room for the wide buses.
+export DIE_AREA  = 0 0 740 660
+export CORE_AREA = 2.16 2.16 737.84 657.84
 # Ports on the top edge alone, over the host side's units
 export PLACE_PINS_ARGS = -exclude left:* -exclude bottom:* -exclude right:*
 # The lane muxes and transport registers beside the operand store spread a little wider than

@@ -8,7 +8,8 @@ set core_top [expr {[$core yMax] / double($dbu)}]
 lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
 
 # SPACING (um)
-set fmul_channel 43.2   ;# hbv_fmul's pin edges to the first line: lane muxes and registers
+set right_channel 64.8  ;# hbv_fmul's right edge to the operand store: lane muxes and registers
+set top_channel 43.2    ;# hbv_fmul's top edge to the pair store
 set pin_gap 4.32        ;# between the pin edges of two macros
 set back_gap 0.864      ;# between the backs of two macros
 set group_gap 8.64      ;# between two memories in a line
@@ -168,7 +169,7 @@ set operand_lines [list [lrange $mul_copies 0 2] [lrange $lin_copies 0 2] \
   [list [lindex $mul_copies 3] $const_mul $load_buffer] [list [lindex $lin_copies 3] $const_lin]]
 
 set operand_height [expr {4 * 33.6 + 3 * $line_gap}]
-set x [expr {$fmul_right + $halo_x + $fmul_channel}]
+set x [expr {$fmul_right + $halo_x + $right_channel}]
 set y [expr {($fmul_bottom + $fmul_top - $operand_height) / 2}]
 set operand_top [place_lines $operand_lines $x $y]
 set operand_right [expr {$x + [line_width [lindex $operand_lines 0]]}]
@@ -206,7 +207,7 @@ if {[llength $line] > 0} {
 }
 set pair_width [line_width [lindex $pair_lines 0]]
 set x [expr {max($core_left, $fmul_right - $pair_width)}]
-set pair_top [place_lines $pair_lines $x [expr {$fmul_top + $halo_y + $fmul_channel}]]
+set pair_top [place_lines $pair_lines $x [expr {$fmul_top + $halo_y + $top_channel}]]
 
 # OTHER REGISTER FILES
 # The host side's memories, in one line under the top edge of the core, right-aligned, near
