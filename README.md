@@ -43,6 +43,7 @@ make lint test elab coverage formal mutants
 | `make elab` | the synthesis tool reads every build and refuses latches, loops, undriven and multiply driven nets |
 | `make coverage` | merges the coverage files of the last `make test` and reports lines, branches and cover points (no simulation of its own) |
 | `make formal` | the proofs of `dv/formal` and the same properties as concurrent SVA in simulator runs |
+| `make formal-deep` | the scheduler proof that is too long for CI (outside `make formal`) |
 | `make mutants` | the equivalence proofs of the surviving mutants, then all 30 mutant rows (deliberate test bugs, applied to copies) |
 | `make synth`, `make synth-<unit>` | synthesis of the whole default build, or of one unit, at the ASAP7 slow corner, 2.5 ns, with its report |
 | `make pnr` | layout of hbv_fmul alone and of the four-context build around it, each from the proved unit netlists of `make eqv` joined into one, with the report of each |
@@ -105,10 +106,10 @@ figures (a) were not measured again.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| 256 HASH_G2 of 32 bytes, 16 in flight, memory ready 50% random: multiplier issue slots used (a) | 83.7% | at least 80% | `make perf` |
-| Same run: cycles per completion (a) | 9,382 | at most 14,000 | `make perf` |
-| Same run: linear-lane issue slots used (a) | 41.9% | none | `make perf` |
-| VERIFY_FAST with 64 AFFINE_TRUSTED keys, idle engine, doorbell to completion write (a) | 272,823 cycles (the same in the four-context build) | at most 300,000 | `make figure-verify-fast`, `make test-top-layout-verify-fast` |
+| 256 HASH_G2 of 32 bytes, 16 in flight, memory ready 50% random: multiplier issue slots used | 83.7% | at least 80% | `make perf` |
+| Same run: cycles per completion | 9,381 | at most 14,000 | `make perf` |
+| Same run: linear-lane issue slots used | 41.9% | none | `make perf` |
+| VERIFY_FAST with 64 AFFINE_TRUSTED keys, idle engine, doorbell to completion write | 273,642 cycles; the four-context build was not run again on this tree (272,823 before the transport registers) | at most 300,000 | `make figure-verify-fast`, `make test-top-layout-verify-fast` |
 | BAD_FLAGS, X_OUT_OF_RANGE in CHECK_G1 / CHECK_G2, deciding byte to completion write, idle and behind 15 HASH_G2 (a) | 11 to 13 cycles | 1,000 | `make test-top-check-g1`, `make test-top-check-g2` |
 | NOT_ON_CURVE in CHECK_G1 / CHECK_G2, idle and behind 15 HASH_G2 (a) | 579 to 733 cycles | 60,000 | `make test-top-check-g1`, `make test-top-check-g2` |
 | NOT_ON_CURVE in VERIFY_FAST / VERIFY_AGG: signature, last compressed key (128th of VERIFY_FAST, 127th of VERIFY_AGG), last trusted affine key, idle and busy (a) | 523 to 2,239 cycles | 60,000 | `make test-top-verify-rejections` |
@@ -120,7 +121,7 @@ figures (a) were not measured again.
 | 128-pair Miller loop, sequencer steps per bit | 8,435 | none | `make test-pair` |
 | G1 routines on the ideal field engine: screen of 128 trusted keys, decompression, subgroup check, aggregate of 128 trusted keys | 9,099 / 2,459 / 13,220 / 36,458 cycles | none | `make test-g1` |
 | 128 Legendre symbols | 14,350 cycles | 30,000 | `make test-fmul` |
-| Product to dependent product | 25 cycles (Fp), 27 (Fp2 multiply) | 28 cycles | `make test-sched` |
+| Product to dependent product | 25 cycles (Fp), 27 (Fp2 multiply) | 28 cycles plus the two transport registers on that path (30) | `make test-sched` |
 | Parser rejection of a bad flag, range or length byte | at most 30 cycles after the word | 1,000 cycles | `make test-parse` |
 | Whole default build, synthesis, built with 150 ps held back, slack against 2.5 ns (c) | 759,878 cells, 135,050 registers, 172,627.5 um², 222 fakeregfile_128x64 macros, slack 172 ps (latest paths in hbv_fmul's leaf products) | 2.5 ns | `make synth` |
 | Units alone, synthesis, slack at 2.5 ns with 150 ps held back | csr 244, dma 234, fmul 160, g1 349, g2 244, jobs 184 (b), map 697, orf 195, pair 247, pair_pages 264, parse 152, sched 167 (c), xmd 166 ps | at least 150 ps | `make synth-<unit>` |
@@ -134,7 +135,7 @@ figures (a) were not measured again.
 | Four-context netlists that layout takes in (the joined unit netlists), the same two runs | pass, pass (73,405 cycles) | pass | `make gl-reset`, `make gl-hash` |
 | Line / branch coverage of `rtl/` over the runs of `make test` | 99.9% (1,739 of 1,740 lines) / 100% (1,201 of 1,201 branches); 912 excluded lines, most of them the microcode listings, whose words the ROM cover points count | at least 90% / 90% | `make coverage` |
 | Cover points of the test plan | 1,689 hit; 16 listed: 14 status and command pairs that cannot occur and 2 G1 words reached only by a key count of 0, which admission refuses | every point hit or listed with its reason | `make coverage` |
-| Formal: proofs and simulator runs of the same properties | 14 proof tasks and 11 simulator runs pass; full proofs of the FIFO, the RAM wrapper and the page allocator's grant order, the rest bounded at 7 to 11 cycles (sizes and depths in the formal notes of `dv/formal`) | every proof passes | `make formal` |
+| Formal: proofs and simulator runs of the same properties | 18 proof tasks and 11 simulator runs pass in `make formal`, in 5 min 23 s on two cores; full proofs of the FIFO, the RAM wrapper, the page allocator's grant order, the memory master's outstanding limits and 4 KiB rule (limits set to 2 reads and 2 writes) and the scheduler arbiter's aging bound (16 requesters at age limit 4, 4 at age limit 8), the rest bounded at 7 to 13 cycles. `make formal-deep` adds the scheduler's multiply dependencies at a 6-cycle multiply lane, bounded at 16 cycles (21 min). Sizes, depths and times in the formal notes of `dv/formal` | every proof passes | `make formal`, `make formal-deep` |
 | Mutants (two-core CI run of b94eed7) | 30 rows, 26 killed by their tests, 4 survivors each proved equivalent (M13, M32, M33 by SymbiYosys k-induction at depth 4, M22 by eqy), none waived | every row killed, or proved equivalent, or waived (at most two) | `make mutants` |
 
 (b) measured before the job table and the scheduler were split.
@@ -162,7 +163,10 @@ top-level run.
 
 `make formal` runs the SymbiYosys proofs of `dv/formal` at small sizes and the
 same properties as concurrent SVA, bound into the unit testbenches and run in
-the simulator. Its notes give each proof's size and depth.
+the simulator. Where a limit of the product lies beyond the reach of a proof,
+the unit takes it as a parameter that defaults to the product's value and the
+proof sets it small. `make formal-deep` runs the scheduler proof that is too
+long for CI. The notes give each proof's size, depth and time.
 
 `make mutants` runs the equivalence proofs of the four surviving mutants, then
 applies each of the 30 rows of `dv/mutants/mutants.tsv` to a copy of the tree
@@ -191,7 +195,10 @@ their time in the testbench's watchdog, which stood at 140 times the length of
 the run and, with the testbench now compiled without optimization, took 10 to
 12 minutes of a core to fire. The unit watchdogs now stand at five to ten times
 their runs. Since that run, the scheduler fix also added the whole abort test
-to `make test` (about 140 s of CPU) and one scheduler run.
+to `make test` (about 140 s of CPU) and one scheduler run. The page holder abort test
+(`test-top-abort-pool`) and the pairing abort test (`test-top-abort-pairing`) then added 1.2
+million and 0.9 million simulated cycles, 268 s and 205 s of CPU measured while the machine was
+loaded, and the identification test (`test-top-build`) under a second.
 
 ## Known issues
 
@@ -204,11 +211,11 @@ to `make test` (about 140 s of CPU) and one scheduler run.
 | Synthesis for layout holds 150 ps of the period back | at the full period synthesis judged 2.5 ns out of reach for hbv_fmul alone (807 ps short by its estimate) and built for a longer period, which layout could not repair. The layout's constraint file is the same for both runs, and synthesis reads it with the margin added (`syn/pnr/synth_margin.sdc`) |
 | Whole-chip synthesis meets 2.5 ns only when built with the margin held back | built at the full period, an earlier flat run judged the clock out of reach and missed by 673 ps. Built with 150 ps held back, as the unit runs are, it meets 2.5 ns with 172 ps to spare by the layout estimate; hbv_fmul laid out alone meets it with 222 ps to spare |
 | The whole-chip report files hbv_g1 and hbv_pair paths under `top` | they sit in generate blocks, so their instance names start with `g_g1` and `g_pair`; their slack is in the `top` row (33 ps, ideal clocks before repair) |
-| Formal depths | every proof but the FIFO, the RAM wrapper and the page allocator's grant order is bounded at 7 to 11 cycles. The memory master's 8-read and 4-write limits, the scheduler's progress bound and multiply-lane dependencies (25 cycles) lie beyond those depths and are checked only by the simulator runs. The job table's ordering and abort checks follow CHECK_G1, CHECK_G2 and HASH_G2 jobs only |
+| Formal depths and sizes | the memory master's outstanding limits are proved at 2 reads and 2 writes, not at the product's 8 and 4, and its routing of read data and write responses is bounded at 11 cycles. The scheduler's progress bound (25 cycles in the proofs) is beyond every proof depth, and its multiply dependencies are proved only at a 6-cycle multiply lane, bounded at 16 cycles (`make formal-deep`, outside CI). The lane arbiter's aging bound is proved at 16 requesters or at age limit 8, not both. The job table's proof reaches VERIFY jobs only through their aborts, failures and first phases, because their commit at the last barrier lies beyond 11 cycles. At the product's sizes these are checked by the simulator runs only (formal notes of `dv/formal`, Limits) |
 | A verify job checks compressed keys one after another | about 38,000 cycles per compressed key and 180,000 per VERIFY_AGG pair at the top level; no target is set for it, but a 128-key VERIFY_FAST with compressed keys takes about 5.2 million cycles |
 | The job-table unit test has no run with its arrays in macros | none of its arrays is above 4,096 bits in that test's configuration, so such a run would be the run in flops. `make test-jobs-macros` exists outside `make test` |
 | Microcode tables and the simulator's constant evaluation | Verilator 5.052 gives stale words when a helper function of a constant function assigns to its own argument, so the helpers of the sequencer package change a copy. Each unit compares its whole table with run-time calls of its listing at time zero (`a_table_word`) |
-| Top-level tests that infer what the ports cannot show | the context-reuse test infers the new job's context from the other 15 being busy; the stale-pair test relies on the message being read only in the hash phase; the pool test's two 16-page jobs end BUS_ERROR on their first message and their grants are inferred from that read; for a rewrite other than to infinity the test accepts the status of either reading, as the specification allows |
+| Top-level tests that infer what the ports cannot show | the context-reuse test infers the new job's context from the other 15 being busy; the stale-pair test relies on the message being read only in the hash phase; the pool test's two 16-page jobs end BUS_ERROR on their first message and their grants are inferred from that read; for a rewrite other than to infinity the test accepts the status of either reading, as the specification allows; the page holder abort test takes a holder's request from the second reading of its last key and its grant from its first message read, and knows that the waiting job's page was the holder's only because the holder held all 16; the pairing abort test places its aborts by the completion timed for the same position in an earlier round, which a later round misses by up to about 1,000 cycles, so it cannot name the cycle of a job's last STORE |
 | CI misses the half-hour aim on two cores | the two-core run took 98 min, inside the 120-minute limit with 22 min to spare. `make test` alone takes 54 min there, most of it the top-level testbench: one build of about 1,400 s of CPU at -Os and 20 runs of 15 to 400 s each. The eight-core time of the present tree was not measured |
 
 ## Release
