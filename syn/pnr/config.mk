@@ -36,6 +36,12 @@ export PLACE_PINS_ARGS = -exclude left:* -exclude bottom:* -exclude right:*
 # The lane muxes and transport registers beside the operand store spread a little wider than
 # the default, where the router found the channels between the lines full
 export PLACE_DENSITY = 0.55
+# A second hold and setup pass after the clock tree, with a larger budget of buffers
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))cts_top.tcl
+# No repair on global routes. On trials of the transport registers it added 85,000 to 95,000
+# buffers (long wires and nets over the macros), and the incremental route that follows then
+# stopped on congestion beside hbv_fmul's right edge.
+export SKIP_INCREMENTAL_REPAIR = 1
 endif
 
 # FIELD UNIT ALONE: its signal wires and its grid (the platform's, up to M6) stay at or below M6, so
