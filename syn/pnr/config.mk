@@ -25,12 +25,14 @@ export PDN_TCL          = $(dir $(DESIGN_CONFIG))pdn_top.tcl
 # Every macro placed by script: hbv_fmul in the lower left corner, its pins facing the core, the
 # operand store to its right and the pair store above it
 export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))macro_top.tcl
-# The core holds hbv_fmul (445 um square), 156 register files in lines with their channels
-# (some 95,000 um2) and the standard cells, about 34,000 um2 after synthesis and some 60,000 um2
-# after repair, clock tree and hold buffers. The cells then fill about a third of the
-# 180,000 um2 left to them, which leaves the router room for the wide buses.
-export DIE_AREA  = 0 0 740 660
-export CORE_AREA = 2.16 2.16 737.84 657.84
+# The core holds hbv_fmul (445 um square), 156 register files in lines with their gaps and
+# channels (some 110,000 um2) and the standard cells, about 34,000 um2 after synthesis and some
+# 70,000 um2 after repair, clock tree and hold buffers. The cells then fill about a third of the
+# 190,000 um2 left to them, which leaves the router room for the wide buses.
+export DIE_AREA  = 0 0 760 668
+export CORE_AREA = 2.16 2.16 757.84 665.84
+# Rows stop 3.24 um from a macro, so that the pin gaps of the register files keep no rows
+export MACRO_ROWS_HALO_X = 3.24
 # Ports on the top edge alone, over the host side's units
 export PLACE_PINS_ARGS = -exclude left:* -exclude bottom:* -exclude right:*
 # The lane muxes and transport registers beside the operand store spread a little wider than
@@ -68,6 +70,11 @@ export PLACE_DENSITY    ?= 0.60
 # Repair after the clock tree and on global routes keeps 15 ps of hold in hand: with none, hbv_fmul
 # missed hold at BC by 2.5 ps after detailed routing and extraction
 export HOLD_SLACK_MARGIN = 15
+# The top keeps 40 ps, as it has no repair on global routes: with 15 ps it missed hold at BC by up
+# to 21.4 ps on the global routes
+ifeq ($(DESIGN_NAME),hbv_top)
+export HOLD_SLACK_MARGIN = 40
+endif
 
 # SIGN-OFF FIGURES
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff.tcl

@@ -10,10 +10,10 @@ lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
 # SPACING (um)
 set right_channel 64.8  ;# hbv_fmul's right edge to the operand store: lane muxes and registers
 set top_channel 43.2    ;# hbv_fmul's top edge to the pair store
-set pin_gap 4.32        ;# between the pin edges of two macros
+set pin_gap 6.48        ;# between the pin edges of two macros
 set back_gap 0.864      ;# between the backs of two macros
 set group_gap 8.64      ;# between two memories in a line
-set line_gap 25.92      ;# between two lines: registers and muxes of both
+set line_gap 30.24      ;# between two lines: registers and muxes of both
 
 # Macros snap to 0.432 um across (site and M5 pitch) and 2.16 um up (row and M4 pitch), so that
 # their pins lie on the tracks.
