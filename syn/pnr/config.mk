@@ -27,7 +27,7 @@ export PDN_TCL          = $(dir $(DESIGN_CONFIG))pdn_top.tcl
 export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))macro_top.tcl
 # The core holds hbv_fmul (445 um square), 156 register files in lines with their gaps and
 # channels (some 110,000 um2) and the standard cells, about 34,000 um2 after synthesis and some
-# 70,000 um2 after repair, clock tree and hold buffers. The cells then fill about a third of the
+# 60,000 um2 after repair, clock tree and hold buffers. The cells then fill about a third of the
 # 190,000 um2 left to them, which leaves the router room for the wide buses.
 export DIE_AREA  = 0 0 760 668
 export CORE_AREA = 2.16 2.16 757.84 665.84
