@@ -123,15 +123,15 @@ were measured again with the transport registers.
 | 128 Legendre symbols | 14,350 cycles | 30,000 | `make test-fmul` |
 | Product to dependent product | 25 cycles (Fp), 27 (Fp2 multiply) | 28 cycles plus the two transport registers on that path (30) | `make test-sched` |
 | Parser rejection of a bad flag, range or length byte | at most 30 cycles after the word | 1,000 cycles | `make test-parse` |
-| Whole default build, synthesis, built with 150 ps held back, slack against 2.5 ns (c) | 759,878 cells, 135,050 registers, 172,627.5 um², 222 fakeregfile_128x64 macros, slack 172 ps (latest paths in hbv_fmul's leaf products) | 2.5 ns | `make synth` |
-| Units alone, synthesis, slack at 2.5 ns with 150 ps held back | csr 244, dma 234, fmul 160, g1 349, g2 244, jobs 184 (b), map 697, orf 195, pair 247, pair_pages 264, parse 152, sched 167 (c), xmd 166 ps | at least 150 ps | `make synth-<unit>` |
+| Whole default build, synthesis, built with 150 ps held back, slack against 2.5 ns | 782,982 cells, 139,960 registers, 175,681.4 um², 222 fakeregfile_128x64 macros, slack 167 ps (latest path in hbv_fmul's multiply lane, `product_q` to `level2_q`) | 2.5 ns | `make synth` |
+| Units alone, synthesis, slack at 2.5 ns with 150 ps held back | csr 247, dma 231, fmul 160 (c), g1 349 (c), g2 244 (c), jobs 184 (b), map 697 (c), orf 156, pair 247 (c), pair_pages 264 (c), parse 152 (c), sched 178, xmd 166 ps | at least 150 ps | `make synth-<unit>` |
 | hbv_fmul laid out alone from its joined unit netlists, routing and power grid at or below M6: cells, area, utilisation | 721,676 cells without fill, 97,680.4 um², 50.2%, a macro 445.1 um square | none | `make pnr-fmul` |
 | Same layout: worst setup / hold slack at the slow (WC) and fast (BC) corner, router DRC, unrouted nets | WC +177.5 / +54.1 ps, BC +1,141.1 / +8.6 ps, 0 DRC, 0 unrouted | no negative slack, 0, 0 | `make pnr-fmul` |
 | hbv_top at four contexts with hbv_fmul as a macro, both from one flat synthesis each (tree 79c1135, before the joined netlists) | not met: stopped in global routing; after the clock tree 638,254 cells, 259,005 um² with macros, 58.9%, WC setup −2,375 ps and hold −405 ps, BC, DRC and unrouted nets not reached (see known issues) | no negative slack, 0, 0 | `make pnr` |
 | Equivalence with the RTL of the units of the two layout builds, synthesized as layout takes them | 17 of 17 jobs proved: hbv_fmul in five parts (two lanes, the multiply lane with its three products apart, the product alone, the wrapper) and hbv_top in its eleven units, each alone, and its glue; 2 to 185 s and at most 2.3 GB each | every job proved | `make eqv` |
 | Routed hbv_fmul against the joined netlist that layout took in, after the unit proofs | proved register by register (69,237 registers paired, 148,166 points) in 33 s, which closes the chain from the RTL to the routed netlist | proved | `make eqv-routed-fmul` |
 | Routed hbv_top against its joined netlist | not run: hbv_top has not been routed from its joined netlist | proved | `make eqv-routed-top` |
-| Default-build netlist of `make synth` (c) from unknown state: control outputs known in and after reset; one HASH_G2 against the model | pass, pass (73,405 cycles) | pass | `make gl-reset-default`, `make gl-hash-default` |
+| Default-build netlist of `make synth` from unknown state: control outputs known in and after reset; one HASH_G2 against the model | pass, pass (73,432 cycles) | pass | `make gl-reset-default`, `make gl-hash-default` |
 | Four-context netlists that layout takes in (the joined unit netlists), the same two runs | pass, pass (73,405 cycles) | pass | `make gl-reset`, `make gl-hash` |
 | Line / branch coverage of `rtl/` over the runs of `make test` | 99.9% (1,739 of 1,740 lines) / 100% (1,201 of 1,201 branches); 912 excluded lines, most of them the microcode listings, whose words the ROM cover points count | at least 90% / 90% | `make coverage` |
 | Cover points of the test plan | 1,689 hit; 16 listed: 14 status and command pairs that cannot occur and 2 G1 words reached only by a key count of 0, which admission refuses | every point hit or listed with its reason | `make coverage` |
@@ -139,7 +139,7 @@ were measured again with the transport registers.
 | Mutants (two-core CI run of b94eed7) | 30 rows, 26 killed by their tests, 4 survivors each proved equivalent (M13, M32, M33 by SymbiYosys k-induction at depth 4, M22 by eqy), none waived | every row killed, or proved equivalent, or waived (at most two) | `make mutants` |
 
 (b) measured before the job table and the scheduler were split.
-(c) measured on the RTL before the scheduler's changes for a flush during a linear operation (design review, faults found in simulation, T1 and T2) and before the read enable of the DST slots and the version field of BUILD; no other unit changed since.
+(c) measured on an earlier tree; the unit's RTL has not changed since, but for constants of the package that it does not use.
 
 The G1 and pairing figures of the ideal field engine (`make test-g1`,
 `make test-pair`) count sequencer steps and a random-latency model of the
