@@ -982,6 +982,75 @@ def abort_verify_cases(cases):
         cases.close(case, Status.INVALID if invalid else Status.OK)
 
 
+# PAGE HOLDER ABORTED IN ITS PER-PAIR WORK
+
+# Abort points of the holders: the record whose key or message is the anchor, the reading of that
+# beat counted from the holder's grant, and a delay in cycles after it. Record 0 is pair 1, in the
+# context's private slot, so the holder stores into its first pool page from record 1 on. A
+# record's key is read a few cycles after the record and its P follows, and the message of record k
+# is read about 73,560 cycles before record k + 1, whose read follows the STORE of Q. The first two
+# points aim at the P of pair 2 and the last at its Q, and need retuning when the microcode changes.
+HOLDER_RECORDS = 122  # takes all 16 pool pages
+ABORT_POOL = (
+    ("key", 1, 1, 40),
+    ("key", 1, 1, 140),
+    ("msg", 1, 1, 73_450),
+)
+
+
+def abort_pool_cases(cases):
+    """For each abort point, a VERIFY_AGG of 122 records that takes the whole pool and a VERIFY_AGG
+    of two records that waits for one page behind it. Every second waiting job has a second message
+    that differs from the signed one in its last byte."""
+    affine = txn.KFMT_AFFINE_TRUSTED
+    for k, (anchor, record, reading, delay) in enumerate(ABORT_POOL):
+        case = cases.verify_agg(f"holder_{k}", HOLDER_RECORDS, kfmt=affine, sig_override=cases.valid_signature())
+        key_addr, msg_addr, _ = txn.unpack_pair_record(
+            case.memory.read(case.desc.key_addr + txn.PAIR_RECORD_BYTES * record, txn.PAIR_RECORD_BYTES))
+        ABORT_AT[case.name] = (msg_addr if anchor == "msg" else key_addr, reading, delay)
+        cases.close(case, Status.INVALID)
+        case = cases.verify_agg(f"next_{k}", 2, kfmt=affine)
+        if k % 2:
+            addr = case.base + cs.PAIR_MSG_OFFSET + cs.PAIR_MSG_STRIDE + 31
+            case.memory.write(addr, bytes([case.memory.read(addr, 1)[0] ^ 1]))
+        cases.close(case, Status.INVALID if k % 2 else Status.OK)
+
+
+# ABORTS IN THE PAIRING OF VERIFY_FAST
+
+# Leads in cycles before the completion timed for the job's position, counted from its own message
+# read. The band jobs share one tag and one ABORT, written that lead before the earliest timed
+# completion of the band.
+ABORT_BAND_LEAD = 40
+ABORT_BAND_TAG = 0xB0
+ABORT_PAIRING_LEAD = (60_000, 20_000)
+
+
+def abort_pairing_cases(cases):
+    """Rounds of four VERIFY_FAST jobs of one trusted key, every second one with a signature that
+    does not verify: a timing round, a band round under one tag, and a round of two jobs aborted in
+    their Miller loop and final exponentiation beside two that run to completion."""
+    affine = txn.KFMT_AFFINE_TRUSTED
+
+    def job(name, k, expected=None):
+        invalid = k % 2 == 1
+        case = cases.verify_fast(name, [cases.secret()], kfmt=affine, sig_secret_delta=int(invalid))
+        return case, Status.INVALID if invalid else Status.OK
+
+    for k in range(4):
+        cases.close(*job(f"timing_{k}", k))
+    for k in range(4):
+        case, expected = job(f"band_{k}", k)
+        case.desc.tag = ABORT_BAND_TAG
+        ABORT_AT[case.name] = (case.desc.msg_addr, 1, ABORT_BAND_LEAD)
+        cases.close(case, expected)
+    for k, lead in enumerate(ABORT_PAIRING_LEAD):
+        case, expected = job(f"pairing_{k}", k)
+        ABORT_AT[case.name] = (case.desc.msg_addr, 1, lead)
+        cases.close(case, expected)
+    cases.close(*job("after_ok", 2))
+    cases.close(*job("after_invalid", 3))
+
 def add_abort_points(path):
     """An abort_after line ahead of each spread case's end."""
     lines = []
@@ -1050,6 +1119,8 @@ def main(argv=None):
         ("top_pool.cases", cs.CaseList(args.seed + 17), pool_cases),
         ("top_rewrite.cases", cs.CaseList(args.seed + 18), rewrite_cases),
         ("top_abort_verify.cases", cs.CaseList(args.seed + 19), abort_verify_cases),
+        ("top_abort_pool.cases", cs.CaseList(args.seed + 20), abort_pool_cases),
+        ("top_abort_pairing.cases", cs.CaseList(args.seed + 21), abort_pairing_cases),
     ]
     for name, cases, fill in lists:
         if args.only and name not in args.only:
