@@ -27,7 +27,7 @@ module hbv_sched_formal
       has_pairing: 1'b1,
       has_g1: 1'b1
   };
-  localparam int unsigned WbRegs = 0;  // registers between a lane's output and the write-back
+  localparam int unsigned WbRegs = XPORT_WR;  // registers between a lane's output and the write-back
   localparam int unsigned MulDepth = ORF_RD_LAT + 1 + MulLat + WbRegs;
   localparam int unsigned LinDepth = ORF_RD_LAT + 1 + LinLat + WbRegs;
 
@@ -52,7 +52,8 @@ module hbv_sched_formal
   always @(posedge clk_i) started_q <= 1'b1;
 
   // LANES
-  // A slot writes back MulLat or LinLat cycles after its operands are read, and a slot whose
+  // A slot writes back MulLat + WbRegs or LinLat + WbRegs cycles after its operands reach the
+  // lane, and a slot whose
   // sources share a read port is read one cycle later.
   hbv_wb_t [MulDepth-1:0] mul_pipe_q;
   logic    [MulDepth-1:0] mul_pipe_valid_q;
