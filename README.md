@@ -128,11 +128,11 @@ figures (a) were not measured again.
 | hbv_fmul laid out alone from its joined unit netlists, routing and power grid at or below M6: cells, area, utilisation | 721,676 cells without fill, 97,680.4 um², 50.2%, a macro 445.1 um square | none | `make pnr-fmul` |
 | Same layout: worst setup / hold slack at the slow (WC) and fast (BC) corner, router DRC, unrouted nets | WC +177.5 / +54.1 ps, BC +1,141.1 / +8.6 ps, 0 DRC, 0 unrouted | no negative slack, 0, 0 | `make pnr-fmul` |
 | hbv_top at four contexts with hbv_fmul as a macro, both from one flat synthesis each (tree 79c1135, before the joined netlists) | not met: stopped in global routing; after the clock tree 638,254 cells, 259,005 um² with macros, 58.9%, WC setup −2,375 ps and hold −405 ps, BC, DRC and unrouted nets not reached (see known issues) | no negative slack, 0, 0 | `make pnr` |
-| Equivalence with the RTL of the units of the two layout builds, synthesized as layout takes them | 17 of 17 jobs proved: hbv_fmul in five parts (two lanes, the multiply lane with its three products apart, the product alone, the wrapper) and hbv_top in its eleven units, each alone, and its glue; 2 to 185 s and at most 2.3 GB each | every job proved | `make eqv` |
+| Equivalence with the RTL of the units of the two layout builds, synthesized as layout takes them | 17 of 17 jobs proved: hbv_fmul in five parts (two lanes, the multiply lane with its three products apart, the product alone, the wrapper) and hbv_top in its eleven units, each alone, and its glue; 2 to 266 s and at most 2.4 GB each | every job proved | `make eqv` |
 | Routed hbv_fmul against the joined netlist that layout took in, after the unit proofs | proved register by register (69,237 registers paired, 148,166 points) in 33 s, which closes the chain from the RTL to the routed netlist | proved | `make eqv-routed-fmul` |
 | Routed hbv_top against its joined netlist | not run: hbv_top has not been routed from its joined netlist | proved | `make eqv-routed-top` |
 | Default-build netlist of `make synth` (c) from unknown state: control outputs known in and after reset; one HASH_G2 against the model | pass, pass (73,405 cycles) | pass | `make gl-reset-default`, `make gl-hash-default` |
-| Four-context netlists that layout takes in (the joined unit netlists), the same two runs | pass, pass (73,405 cycles) | pass | `make gl-reset`, `make gl-hash` |
+| Four-context netlists that layout takes in (the joined unit netlists), the same two runs | pass, pass (73,432 cycles; 73,405 before the transport registers) | pass | `make gl-reset`, `make gl-hash` |
 | Line / branch coverage of `rtl/` over the runs of `make test` | 99.9% (1,739 of 1,740 lines) / 100% (1,201 of 1,201 branches); 912 excluded lines, most of them the microcode listings, whose words the ROM cover points count | at least 90% / 90% | `make coverage` |
 | Cover points of the test plan | 1,689 hit; 16 listed: 14 status and command pairs that cannot occur and 2 G1 words reached only by a key count of 0, which admission refuses | every point hit or listed with its reason | `make coverage` |
 | Formal: proofs and simulator runs of the same properties | 18 proof tasks and 11 simulator runs pass in `make formal`, in 5 min 23 s on two cores; full proofs of the FIFO, the RAM wrapper, the page allocator's grant order, the memory master's outstanding limits and 4 KiB rule (limits set to 2 reads and 2 writes) and the scheduler arbiter's aging bound (16 requesters at age limit 4, 4 at age limit 8), the rest bounded at 7 to 13 cycles. `make formal-deep` adds the scheduler's multiply dependencies at a 6-cycle multiply lane, bounded at 16 cycles (21 min). Sizes, depths and times in the formal notes of `dv/formal` | every proof passes | `make formal`, `make formal-deep` |
