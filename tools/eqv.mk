@@ -1,6 +1,6 @@
-# Equivalence of the layout builds by eqcheck, one job per unit. Each unit is synthesized with
-# the options of the layout synthesis, with the other units of its parent as black boxes, and
-# proved against the reference that gatesyn writes of the same text with the same boxes.
+# Equivalence of the layout builds by eqcheck, one job per unit. Each unit is synthesized as
+# layout takes it, with the units below it as black boxes, and proved against the reference that
+# gatesyn writes of the same text with the same boxes. Layout takes the proved netlists, joined.
 EQCHECK ?= eqcheck
 EQV_DIR = $(abspath $(BUILD)/eqv)
 EQV_THREADS ?= 2
