@@ -127,12 +127,12 @@ were measured again with the transport registers.
 | Units alone, synthesis, slack at 2.5 ns with 150 ps held back | csr 247, dma 231, fmul 160 (c), g1 349 (c), g2 244 (c), jobs 184 (b), map 697 (c), orf 156, pair 247 (c), pair_pages 264 (c), parse 152 (c), sched 178, xmd 166 ps | at least 150 ps | `make synth-<unit>` |
 | hbv_fmul laid out alone from its joined unit netlists, routing and power grid at or below M6: cells, area, utilisation | 721,676 cells without fill, 97,680.4 um², 50.2%, a macro 445.1 um square | none | `make pnr-fmul` |
 | Same layout: worst setup / hold slack at the slow (WC) and fast (BC) corner, router DRC, unrouted nets | WC +177.5 / +54.1 ps, BC +1,141.1 / +8.6 ps, 0 DRC, 0 unrouted | no negative slack, 0, 0 | `make pnr-fmul` |
-| hbv_top at four contexts with hbv_fmul as a macro, both from one flat synthesis each (tree 79c1135, before the joined netlists) | not met: stopped in global routing; after the clock tree 638,254 cells, 259,005 um² with macros, 58.9%, WC setup −2,375 ps and hold −405 ps, BC, DRC and unrouted nets not reached (see known issues) | no negative slack, 0, 0 | `make pnr` |
-| Equivalence with the RTL of the units of the two layout builds, synthesized as layout takes them | 17 of 17 jobs proved: hbv_fmul in five parts (two lanes, the multiply lane with its three products apart, the product alone, the wrapper) and hbv_top in its eleven units, each alone, and its glue; 2 to 185 s and at most 2.3 GB each | every job proved | `make eqv` |
+| hbv_top at four contexts with the transport registers, hbv_fmul as a macro, from the joined unit netlists, every macro placed by script | not met after two attempts: detailed routing of the second stopped with 25,319 violations and unrouted nets. On the global routes of the second: 530,167 instances, 300,290 um² with macros, 60%; WC setup +91.5 ps, WC hold +48.9 ps, BC hold +6.8 ps (BC setup not reported apart); 2,376 tracks of overflow (see known issues) | no negative slack, 0, 0 | `make pnr` |
+| Equivalence with the RTL of the units of the two layout builds, synthesized as layout takes them | 17 of 17 jobs proved: hbv_fmul in five parts (two lanes, the multiply lane with its three products apart, the product alone, the wrapper) and hbv_top in its eleven units, each alone, and its glue; 2 to 266 s and at most 2.4 GB each | every job proved | `make eqv` |
 | Routed hbv_fmul against the joined netlist that layout took in, after the unit proofs | proved register by register (69,237 registers paired, 148,166 points) in 33 s, which closes the chain from the RTL to the routed netlist | proved | `make eqv-routed-fmul` |
 | Routed hbv_top against its joined netlist | not run: hbv_top has not been routed from its joined netlist | proved | `make eqv-routed-top` |
 | Default-build netlist of `make synth` from unknown state: control outputs known in and after reset; one HASH_G2 against the model | pass, pass (73,432 cycles) | pass | `make gl-reset-default`, `make gl-hash-default` |
-| Four-context netlists that layout takes in (the joined unit netlists), the same two runs | pass, pass (73,405 cycles) | pass | `make gl-reset`, `make gl-hash` |
+| Four-context netlists that layout takes in (the joined unit netlists), the same two runs | pass, pass (73,432 cycles; 73,405 before the transport registers) | pass | `make gl-reset`, `make gl-hash` |
 | Line / branch coverage of `rtl/` over the runs of `make test` | 99.9% (1,739 of 1,740 lines) / 100% (1,201 of 1,201 branches); 912 excluded lines, most of them the microcode listings, whose words the ROM cover points count | at least 90% / 90% | `make coverage` |
 | Cover points of the test plan | 1,689 hit; 16 listed: 14 status and command pairs that cannot occur and 2 G1 words reached only by a key count of 0, which admission refuses | every point hit or listed with its reason | `make coverage` |
 | Formal: proofs and simulator runs of the same properties | 18 proof tasks and 11 simulator runs pass in `make formal`, in 5 min 23 s on two cores; full proofs of the FIFO, the RAM wrapper, the page allocator's grant order, the memory master's outstanding limits and 4 KiB rule (limits set to 2 reads and 2 writes) and the scheduler arbiter's aging bound (16 requesters at age limit 4, 4 at age limit 8), the rest bounded at 7 to 13 cycles. `make formal-deep` adds the scheduler's multiply dependencies at a 6-cycle multiply lane, bounded at 16 cycles (21 min). Sizes, depths and times in the formal notes of `dv/formal` | every proof passes | `make formal`, `make formal-deep` |
@@ -204,7 +204,7 @@ loaded, and the identification test (`test-top-build`) under a second.
 
 | Issue | Reason |
 |---|---|
-| `make pnr` is unmet for the block around hbv_fmul (two attempts) | The second four-context hbv_top run, with hbv_fmul as a macro, passed the power grid step (M7 stripes over hbv_fmul, dropped to its M6 power pins) and was stopped in global routing. The flow's macro placer packed the 156 register files beside hbv_fmul's pin edge and the logic went to the far corner. Best figures: WC setup −2,375 ps and hold −405 ps after the clock tree (−1,687 ps after its setup repair), 5.8 million tracks of overflow in the first global routes; BC, DRC and unrouted nets were not reached. The failing paths run from hbv_fmul's outputs and the scheduler into the register files' address and data pins (through `store_o[385]`, fan-out 85, −1,242 ps) and into `lin_req_i` (−2,256 ps). A next run should keep the register files away from hbv_fmul's pins and give the top a larger core |
+| `make pnr` is unmet for the block around hbv_fmul (two attempts with the transport registers and the scripted floorplan) | Both four-context runs placed every macro by script: the operand store in four lines right of hbv_fmul, the pair store in three lines above it, the host-side files at the top right. The second (die 760 by 668 um, 40 ps of hold in hand) met every timing check on the global routes: WC setup +91.5 ps (`u_xmd/g_stream[2].u_stream.sha_q[33]` to `b0_q[63]`), WC hold +48.9 ps (`rst_ni` to the reset synchronizer), BC hold +6.8 ps (`u_parse/lb_wr_q[100]` to a load-buffer macro). Detailed routing stopped itself after 7 rounds with 25,319 violations and unrouted nets; 25,027 of them lie at the pins of register files placed unturned, whose pins fell on the M5 tracks, where the router's via reached the macros' own M4 power strips. A test of three macros routed clean with the files moved 0.032 um off that grid, and the floorplan script now does so, but the top has not been laid out with it. The first attempt (740 by 660 um, 15 ps of hold in hand) missed BC hold on the global routes by 21.4 ps (`u_dma/u_wr.aw_addr_o[40]` to `m_axi_awaddr[40]`) and was stopped in detailed routing at 10,806 violations. No routed database exists, so there is no slack after routing and no unrouted count. About 155,000 hold buffers are needed, most to cover the 50 ps clock uncertainty on short paths, and nothing repairs timing after routing |
 | The routed hbv_top is not proved equal to its RTL | hbv_top has not been routed from its joined netlist. Its eleven units and its glue are proved and joined, so its chain lacks only the routed netlist. The chain of hbv_fmul is closed, but the golden of its wrapper (3 cells) is the synthesis tool's elaboration rather than the RTL, because the wrapper passes type parameters to its lanes, which a netlist cannot pass on to a black box |
 | The equivalence job of hbv_top's glue runs without the check of its clock, clear and reset nets | the check could not pair the reset synchronizer's register. A script checks instead that every clear and set pin of the glue's netlist is driven only through buffers and inverters from the reset input, the synchronizer or a tie cell; it does not look at what layout adds. The jobs of the units, each alone, run with the check |
 | Synthesis for layout unit by unit makes hbv_fmul larger | the joined netlist has 625,068 cells and 73,403 registers against 431,482 and 64,844 of one flat synthesis, because each Karatsuba product is built for free inputs (the halves of `u_m` and `u_mp` that their constant input leaves unused are no longer trimmed) and no logic is shared across the lanes. Layout removes 36,467 unread instances, and the routed block takes 97,680 um² against 72,680 um² before |
