@@ -209,7 +209,7 @@ loaded, and the identification test (`test-top-build`) under a second.
 | The equivalence job of hbv_top's glue runs without the check of its clock, clear and reset nets | the check could not pair the reset synchronizer's register. A script checks instead that every clear and set pin of the glue's netlist is driven only through buffers and inverters from the reset input, the synchronizer or a tie cell; it does not look at what layout adds. The jobs of the units, each alone, run with the check |
 | Synthesis for layout unit by unit makes hbv_fmul larger | the joined netlist has 625,068 cells and 73,403 registers against 431,482 and 64,844 of one flat synthesis, because each Karatsuba product is built for free inputs (the halves of `u_m` and `u_mp` that their constant input leaves unused are no longer trimmed) and no logic is shared across the lanes. Layout removes 36,467 unread instances, and the routed block takes 97,680 um² against 72,680 um² before |
 | Synthesis for layout holds 150 ps of the period back | at the full period synthesis judged 2.5 ns out of reach for hbv_fmul alone (807 ps short by its estimate) and built for a longer period, which layout could not repair. The layout's constraint file is the same for both runs, and synthesis reads it with the margin added (`syn/pnr/synth_margin.sdc`) |
-| Whole-chip synthesis meets 2.5 ns only when built with the margin held back | built at the full period, an earlier flat run judged the clock out of reach and missed by 673 ps. Built with 150 ps held back, as the unit runs are, it meets 2.5 ns with 172 ps to spare by the layout estimate; hbv_fmul laid out alone meets it with 222 ps to spare |
+| Whole-chip synthesis meets 2.5 ns only when built with the margin held back | built at the full period, an earlier flat run judged the clock out of reach and missed by 673 ps. Built with 150 ps held back, as the unit runs are, it meets 2.5 ns with 167 ps to spare by the layout estimate; hbv_fmul laid out alone from its unit netlists meets it with 177.5 ps to spare |
 | The whole-chip report files hbv_g1 and hbv_pair paths under `top` | they sit in generate blocks, so their instance names start with `g_g1` and `g_pair`; their slack is in the `top` row (33 ps, ideal clocks before repair) |
 | Formal depths and sizes | the memory master's outstanding limits are proved at 2 reads and 2 writes, not at the product's 8 and 4, and its routing of read data and write responses is bounded at 11 cycles. The scheduler's progress bound (25 cycles in the proofs) is beyond every proof depth, and its multiply dependencies are proved only at a 6-cycle multiply lane, bounded at 16 cycles (`make formal-deep`, outside CI). The lane arbiter's aging bound is proved at 16 requesters or at age limit 8, not both. The job table's proof reaches VERIFY jobs only through their aborts, failures and first phases, because their commit at the last barrier lies beyond 11 cycles. At the product's sizes these are checked by the simulator runs only (formal notes of `dv/formal`, Limits) |
 | A verify job checks compressed keys one after another | about 38,000 cycles per compressed key and 180,000 per VERIFY_AGG pair at the top level; no target is set for it, but a 128-key VERIFY_FAST with compressed keys takes about 5.2 million cycles |
