@@ -15,15 +15,35 @@ export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FIELD UNIT AS A MACRO OF THE TOP
 ifeq ($(DESIGN_NAME),hbv_top)
-export FMUL_RESULTS  = $(WORK_HOME)/../hbv_fmul/results/asap7/hbv_fmul/base
+export FMUL_RESULTS ?= $(WORK_HOME)/../hbv_fmul/results/asap7/hbv_fmul/base
 export ADDITIONAL_LEFS += $(FMUL_RESULTS)/hbv_fmul.lef
 export WC_LIB_FILES    += $(FMUL_RESULTS)/hbv_fmul_WC.lib
 export BC_LIB_FILES    += $(FMUL_RESULTS)/hbv_fmul_BC.lib
 export ADDITIONAL_GDS   = $(FMUL_RESULTS)/6_final.gds
 # The platform's grid with M7 stripes over the core and over hbv_fmul, dropped to its M6 power pins
 export PDN_TCL          = $(dir $(DESIGN_CONFIG))pdn_top.tcl
-# hbv_fmul in the lower left corner, its pins facing the core
+# Every macro placed by script: hbv_fmul in the lower left corner, its pins facing the core, the
+# operand store to its right and the pair store above it
 export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))macro_top.tcl
+# The core holds hbv_fmul (445 um square), 156 register files in lines with their gaps and
+# channels (some 110,000 um2) and the standard cells, about 34,000 um2 after synthesis and some
+# 60,000 um2 after repair, clock tree and hold buffers. The cells then fill about a third of the
+# 190,000 um2 left to them, which leaves the router room for the wide buses.
+export DIE_AREA  = 0 0 760 668
+export CORE_AREA = 2.16 2.16 757.84 665.84
+# Rows stop 3.24 um from a macro, so that the pin gaps of the register files keep no rows
+export MACRO_ROWS_HALO_X = 3.24
+# Ports on the top edge alone, over the host side's units
+export PLACE_PINS_ARGS = -exclude left:* -exclude bottom:* -exclude right:*
+# The lane muxes and transport registers beside the operand store spread a little wider than
+# the default, where the router found the channels between the lines full
+export PLACE_DENSITY = 0.55
+# A second hold and setup pass after the clock tree, with a larger budget of buffers
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))cts_top.tcl
+# No repair on global routes. On trials of the transport registers it added 85,000 to 95,000
+# buffers (long wires and nets over the macros), and the incremental route that follows then
+# stopped on congestion beside hbv_fmul's right edge.
+export SKIP_INCREMENTAL_REPAIR = 1
 endif
 
 # FIELD UNIT ALONE: its signal wires and its grid (the platform's, up to M6) stay at or below M6, so
@@ -42,7 +62,6 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
 # FLOORPLAN AND PLACEMENT
-export CORE_UTILIZATION ?= 50
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
@@ -51,6 +70,11 @@ export PLACE_DENSITY    ?= 0.60
 # Repair after the clock tree and on global routes keeps 15 ps of hold in hand: with none, hbv_fmul
 # missed hold at BC by 2.5 ps after detailed routing and extraction
 export HOLD_SLACK_MARGIN = 15
+# The top keeps 40 ps, as it has no repair on global routes: with 15 ps it missed hold at BC by up
+# to 21.4 ps on the global routes
+ifeq ($(DESIGN_NAME),hbv_top)
+export HOLD_SLACK_MARGIN = 40
+endif
 
 # SIGN-OFF FIGURES
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff.tcl

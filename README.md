@@ -46,10 +46,10 @@ make lint test elab coverage formal mutants
 | `make formal-deep` | the scheduler proof that is too long for CI (outside `make formal`) |
 | `make mutants` | the equivalence proofs of the surviving mutants, then all 30 mutant rows (deliberate test bugs, applied to copies) |
 | `make synth`, `make synth-<unit>` | synthesis of the whole default build, or of one unit, at the ASAP7 slow corner, 2.5 ns, with its report |
-| `make pnr` | synthesis and layout of hbv_fmul alone and of the four-context build around it, with the report of each |
+| `make pnr` | layout of hbv_fmul alone and of the four-context build around it, each from the proved unit netlists of `make eqv` joined into one, with the report of each |
 | `make gl-reset-default`, `make gl-hash-default` | the synthesized default-build netlist of `make synth` leaving reset from unknown state, and one HASH_G2 on it |
-| `make gl-reset`, `make gl-hash` | the same on the four-context netlists of synthesis for layout |
-| `make eqv`, `make eqv-layout`, `make eqv-routed` | equivalence with the RTL of the two layout builds synthesized unit by unit, of the netlists that layout took in, and of each routed netlist against the netlist its run took in |
+| `make gl-reset`, `make gl-hash` | the same on the four-context netlists that layout takes in |
+| `make eqv`, `make eqv-routed` | equivalence with the RTL of the units of the two layout builds, synthesized as layout takes them; then, for each build, the unit proofs, the joined netlist and the routed netlist against it, one chain (`make eqv-routed-fmul`, `make eqv-routed-top` for one build) |
 | `make perf` | 256 HASH_G2 jobs, 16 in flight, memory ready half of the time |
 | `make perf-robust` | the 256 good jobs alone, then with a malformed job after every good one, in one run |
 | `make figure-verify-fast` | VERIFY_FAST with 64 AFFINE_TRUSTED keys on an idle engine |
@@ -100,21 +100,21 @@ layout. The tree each figure was measured on is given where it is not the
 present one. Since the figures marked (a) were measured, the microcode became
 tables, the job table and the scheduler were split into more modules and the
 multiplier's leaf operands changed; the unit tests print the same cycle figures
-before and after, and the good-job baseline of `make perf-robust` on the
-present tree repeats the 9,382 cycles of `make perf`, but the other top-level
-figures (a) were not measured again.
+before and after, but the other top-level figures (a) were not measured again.
+The figures of `make perf`, `make perf-robust` and `make figure-verify-fast`
+were measured again with the transport registers.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | 256 HASH_G2 of 32 bytes, 16 in flight, memory ready 50% random: multiplier issue slots used | 83.7% | at least 80% | `make perf` |
 | Same run: cycles per completion | 9,381 | at most 14,000 | `make perf` |
 | Same run: linear-lane issue slots used | 41.9% | none | `make perf` |
-| VERIFY_FAST with 64 AFFINE_TRUSTED keys, idle engine, doorbell to completion write | 273,642 cycles; the four-context build was not run again on this tree (272,823 before the transport registers) | at most 300,000 | `make figure-verify-fast`, `make test-top-layout-verify-fast` |
+| VERIFY_FAST with 64 AFFINE_TRUSTED keys, idle engine, doorbell to completion write | 273,642 cycles, the same in the four-context build (272,823 before the transport registers) | at most 300,000 | `make figure-verify-fast`, `make test-top-layout-verify-fast` |
 | BAD_FLAGS, X_OUT_OF_RANGE in CHECK_G1 / CHECK_G2, deciding byte to completion write, idle and behind 15 HASH_G2 (a) | 11 to 13 cycles | 1,000 | `make test-top-check-g1`, `make test-top-check-g2` |
 | NOT_ON_CURVE in CHECK_G1 / CHECK_G2, idle and behind 15 HASH_G2 (a) | 579 to 733 cycles | 60,000 | `make test-top-check-g1`, `make test-top-check-g2` |
 | NOT_ON_CURVE in VERIFY_FAST / VERIFY_AGG: signature, last compressed key (128th of VERIFY_FAST, 127th of VERIFY_AGG), last trusted affine key, idle and busy (a) | 523 to 2,239 cycles | 60,000 | `make test-top-verify-rejections` |
 | BAD_FLAGS, X_OUT_OF_RANGE of a signature or key, BAD_LENGTH of a message or record, in both verify commands, idle (a) | 11 to 16 cycles | 1,000 | `make test-top-verify-rejections` |
-| Good-job throughput with half the jobs malformed, both runs in one `make perf-robust` | 9,382 cycles per good completion for the 256 good jobs alone, 10,197 with a malformed job after each good one, 8.0% lower | at most 10% lower | `make perf-robust` |
+| Good-job throughput with half the jobs malformed, both runs in one `make perf-robust` | 9,368 cycles per good completion for the 256 good jobs alone, 10,212 with a malformed job after each good one, 8.3% lower | at most 10% lower | `make perf-robust` |
 | VERIFY_AGG of 127 records plus the signature, every pool page granted | Both jobs complete with the model's status (OK, and INVALID for the one changed message), 51 ms of simulated time each (about 20.4 million cycles with bring-up), 6,040 s of CPU per run at -O2 (RTL of tree 2edd8b4, before the microcode tables, the splits and the multiplier change) | none | `make test-top-verify-agg-127`, `make test-top-verify-agg-127-invalid` |
 | One HASH_G2 of 32 bytes, idle, doorbell to completion (a) | 73,394 cycles (73,406 in the four-context build) | none | `make test-top-hash`, `make test-top-layout-hash` |
 | 2-pair Miller loop / final exponentiation, sequencer steps × 3 (one context advances every third cycle) | 33,885 / 42,345 cycles | about 35,000 / 45,000 (architecture budget) | `make test-pair` |
@@ -123,23 +123,23 @@ figures (a) were not measured again.
 | 128 Legendre symbols | 14,350 cycles | 30,000 | `make test-fmul` |
 | Product to dependent product | 25 cycles (Fp), 27 (Fp2 multiply) | 28 cycles plus the two transport registers on that path (30) | `make test-sched` |
 | Parser rejection of a bad flag, range or length byte | at most 30 cycles after the word | 1,000 cycles | `make test-parse` |
-| Whole default build, synthesis, built with 150 ps held back, slack against 2.5 ns (c) | 759,878 cells, 135,050 registers, 172,627.5 um², 222 fakeregfile_128x64 macros, slack 172 ps (latest paths in hbv_fmul's leaf products) | 2.5 ns | `make synth` |
-| Units alone, synthesis, slack at 2.5 ns with 150 ps held back | csr 244, dma 234, fmul 160, g1 349, g2 244, jobs 184 (b), map 697, orf 195, pair 247, pair_pages 264, parse 152, sched 167 (c), xmd 166 ps | at least 150 ps | `make synth-<unit>` |
-| hbv_fmul laid out alone, routing and power grid at or below M6: cells, area, utilisation | 540,725 cells without fill, 72,679.5 um², 51.1% | none | `make pnr` |
-| Same layout: worst setup / hold slack at the slow (WC) and fast (BC) corner, router DRC, unrouted nets | WC +222.3 / +34.0 ps, BC +1,157.1 / +5.7 ps, 0 DRC, 0 unrouted | no negative slack, 0, 0 | `make pnr` |
-| hbv_top at four contexts with hbv_fmul as a macro | not met: stopped in global routing; after the clock tree 638,254 cells, 259,005 um² with macros, 58.9%, WC setup −2,375 ps and hold −405 ps, BC, DRC and unrouted nets not reached (see known issues) | no negative slack, 0, 0 | `make pnr` |
-| Equivalence with the RTL of the two layout builds, synthesized unit by unit with the layout options | 17 of 17 jobs proved: hbv_fmul in five parts (two lanes, the multiply lane with its three products apart, the product alone, the wrapper) and hbv_top in its eleven units and its glue; 2 to 415 s and at most 2.9 GB each | every job proved | `make eqv` |
-| Routed hbv_fmul against the netlist that layout took in | proved register by register (64,844 registers, 131,048 points) for the layout that met every figure (540,725 cells) in 33 s, and for an earlier layout of the same netlist | proved | `make eqv-routed` |
-| Netlists that layout took in, against the RTL | no answer: hbv_top (213,942 cells) within 2,400 s, from power-up or from the reset, and hbv_fmul (431,482 cells) within 900 s | proved | `make eqv-layout` |
-| Default-build netlist of `make synth` (c) from unknown state: control outputs known in and after reset; one HASH_G2 against the model | pass, pass (73,405 cycles) | pass | `make gl-reset-default`, `make gl-hash-default` |
-| Four-context netlists of synthesis for layout (c), the same two runs | pass, pass (73,405 cycles) | pass | `make gl-reset`, `make gl-hash` |
+| Whole default build, synthesis, built with 150 ps held back, slack against 2.5 ns | 782,982 cells, 139,960 registers, 175,681.4 um², 222 fakeregfile_128x64 macros, slack 167 ps (latest path in hbv_fmul's multiply lane, `product_q` to `level2_q`) | 2.5 ns | `make synth` |
+| Units alone, synthesis, slack at 2.5 ns with 150 ps held back | csr 247, dma 231, fmul 160 (c), g1 349 (c), g2 244 (c), jobs 184 (b), map 697 (c), orf 156, pair 247 (c), pair_pages 264 (c), parse 152 (c), sched 178, xmd 166 ps | at least 150 ps | `make synth-<unit>` |
+| hbv_fmul laid out alone from its joined unit netlists, routing and power grid at or below M6: cells, area, utilisation | 721,676 cells without fill, 97,680.4 um², 50.2%, a macro 445.1 um square | none | `make pnr-fmul` |
+| Same layout: worst setup / hold slack at the slow (WC) and fast (BC) corner, router DRC, unrouted nets | WC +177.5 / +54.1 ps, BC +1,141.1 / +8.6 ps, 0 DRC, 0 unrouted | no negative slack, 0, 0 | `make pnr-fmul` |
+| hbv_top at four contexts with the transport registers, hbv_fmul as a macro, from the joined unit netlists, every macro placed by script | not met after two attempts: detailed routing of the second stopped with 25,319 violations and unrouted nets. On the global routes of the second: 530,167 instances, 300,290 um² with macros, 60%; WC setup +91.5 ps, WC hold +48.9 ps, BC hold +6.8 ps (BC setup not reported apart); 2,376 tracks of overflow (see known issues) | no negative slack, 0, 0 | `make pnr` |
+| Equivalence with the RTL of the units of the two layout builds, synthesized as layout takes them | 17 of 17 jobs proved: hbv_fmul in five parts (two lanes, the multiply lane with its three products apart, the product alone, the wrapper) and hbv_top in its eleven units, each alone, and its glue; 2 to 266 s and at most 2.4 GB each | every job proved | `make eqv` |
+| Routed hbv_fmul against the joined netlist that layout took in, after the unit proofs | proved register by register (69,237 registers paired, 148,166 points) in 33 s, which closes the chain from the RTL to the routed netlist | proved | `make eqv-routed-fmul` |
+| Routed hbv_top against its joined netlist | not run: hbv_top has not been routed from its joined netlist | proved | `make eqv-routed-top` |
+| Default-build netlist of `make synth` from unknown state: control outputs known in and after reset; one HASH_G2 against the model | pass, pass (73,432 cycles) | pass | `make gl-reset-default`, `make gl-hash-default` |
+| Four-context netlists that layout takes in (the joined unit netlists), the same two runs | pass, pass (73,432 cycles; 73,405 before the transport registers) | pass | `make gl-reset`, `make gl-hash` |
 | Line / branch coverage of `rtl/` over the runs of `make test` | 99.9% (1,739 of 1,740 lines) / 100% (1,201 of 1,201 branches); 912 excluded lines, most of them the microcode listings, whose words the ROM cover points count | at least 90% / 90% | `make coverage` |
 | Cover points of the test plan | 1,689 hit; 16 listed: 14 status and command pairs that cannot occur and 2 G1 words reached only by a key count of 0, which admission refuses | every point hit or listed with its reason | `make coverage` |
 | Formal: proofs and simulator runs of the same properties | 18 proof tasks and 11 simulator runs pass in `make formal`, in 5 min 23 s on two cores; full proofs of the FIFO, the RAM wrapper, the page allocator's grant order, the memory master's outstanding limits and 4 KiB rule (limits set to 2 reads and 2 writes) and the scheduler arbiter's aging bound (16 requesters at age limit 4, 4 at age limit 8), the rest bounded at 7 to 13 cycles. `make formal-deep` adds the scheduler's multiply dependencies at a 6-cycle multiply lane, bounded at 16 cycles (21 min). Sizes, depths and times in the formal notes of `dv/formal` | every proof passes | `make formal`, `make formal-deep` |
 | Mutants (two-core CI run of b94eed7) | 30 rows, 26 killed by their tests, 4 survivors each proved equivalent (M13, M32, M33 by SymbiYosys k-induction at depth 4, M22 by eqy), none waived | every row killed, or proved equivalent, or waived (at most two) | `make mutants` |
 
 (b) measured before the job table and the scheduler were split.
-(c) measured on the RTL before the scheduler's changes for a flush during a linear operation (design review, faults found in simulation, T1 and T2) and before the read enable of the DST slots and the version field of BUILD; no other unit changed since.
+(c) measured on an earlier tree; the unit's RTL has not changed since, but for constants of the package that it does not use.
 
 The G1 and pairing figures of the ideal field engine (`make test-g1`,
 `make test-pair`) count sequencer steps and a random-latency model of the
@@ -258,11 +258,12 @@ above.
 
 | Issue | Reason |
 |---|---|
-| `make pnr` is unmet for the block around hbv_fmul (two attempts) | The second four-context hbv_top run, with hbv_fmul as a macro, passed the power grid step (M7 stripes over hbv_fmul, dropped to its M6 power pins) and was stopped in global routing. The flow's macro placer packed the 156 register files beside hbv_fmul's pin edge and the logic went to the far corner. Best figures: WC setup −2,375 ps and hold −405 ps after the clock tree (−1,687 ps after its setup repair), 5.8 million tracks of overflow in the first global routes; BC, DRC and unrouted nets were not reached. The failing paths run from hbv_fmul's outputs and the scheduler into the register files' address and data pins (through `store_o[385]`, fan-out 85, −1,242 ps) and into `lin_req_i` (−2,256 ps). A next run should keep the register files away from hbv_fmul's pins and give the top a larger core |
-| No routed netlist is proved equal to its RTL | the routed hbv_fmul is proved equal to the flat netlist that layout took in, but that netlist gave no answer against the RTL within 900 s, and the unit proofs cover a netlist built with the lanes apart. The netlist of hbv_top that layout took in gave no answer within 2,400 s, and hbv_top has not been routed. Every unit of both builds is proved when synthesized with the others boxed (see `tools/README.rst`) |
-| The equivalence jobs of hbv_top's units run without the check of their clock, clear and reset nets | the check could not pair the reset synchronizer's register. A script checks instead that every clear and set pin of the synthesized netlist is driven only through buffers and inverters from the reset input, the synchronizer or a tie cell; it does not look at what layout adds |
+| `make pnr` is unmet for the block around hbv_fmul (two attempts with the transport registers and the scripted floorplan) | Both four-context runs placed every macro by script: the operand store in four lines right of hbv_fmul, the pair store in three lines above it, the host-side files at the top right. The second (die 760 by 668 um, 40 ps of hold in hand) met every timing check on the global routes: WC setup +91.5 ps (`u_xmd/g_stream[2].u_stream.sha_q[33]` to `b0_q[63]`), WC hold +48.9 ps (`rst_ni` to the reset synchronizer), BC hold +6.8 ps (`u_parse/lb_wr_q[100]` to a load-buffer macro). Detailed routing stopped itself after 7 rounds with 25,319 violations and unrouted nets; 25,027 of them lie at the pins of register files placed unturned, whose pins fell on the M5 tracks, where the router's via reached the macros' own M4 power strips. A test of three macros routed clean with the files moved 0.032 um off that grid, and the floorplan script now does so, but the top has not been laid out with it. The first attempt (740 by 660 um, 15 ps of hold in hand) missed BC hold on the global routes by 21.4 ps (`u_dma/u_wr.aw_addr_o[40]` to `m_axi_awaddr[40]`) and was stopped in detailed routing at 10,806 violations. No routed database exists, so there is no slack after routing and no unrouted count. About 155,000 hold buffers are needed, most to cover the 50 ps clock uncertainty on short paths, and nothing repairs timing after routing |
+| The routed hbv_top is not proved equal to its RTL | hbv_top has not been routed from its joined netlist. Its eleven units and its glue are proved and joined, so its chain lacks only the routed netlist. The chain of hbv_fmul is closed, but the golden of its wrapper (3 cells) is the synthesis tool's elaboration rather than the RTL, because the wrapper passes type parameters to its lanes, which a netlist cannot pass on to a black box |
+| The equivalence job of hbv_top's glue runs without the check of its clock, clear and reset nets | the check could not pair the reset synchronizer's register. A script checks instead that every clear and set pin of the glue's netlist is driven only through buffers and inverters from the reset input, the synchronizer or a tie cell; it does not look at what layout adds. The jobs of the units, each alone, run with the check |
+| Synthesis for layout unit by unit makes hbv_fmul larger | the joined netlist has 625,068 cells and 73,403 registers against 431,482 and 64,844 of one flat synthesis, because each Karatsuba product is built for free inputs (the halves of `u_m` and `u_mp` that their constant input leaves unused are no longer trimmed) and no logic is shared across the lanes. Layout removes 36,467 unread instances, and the routed block takes 97,680 um² against 72,680 um² before |
 | Synthesis for layout holds 150 ps of the period back | at the full period synthesis judged 2.5 ns out of reach for hbv_fmul alone (807 ps short by its estimate) and built for a longer period, which layout could not repair. The layout's constraint file is the same for both runs, and synthesis reads it with the margin added (`syn/pnr/synth_margin.sdc`) |
-| Whole-chip synthesis meets 2.5 ns only when built with the margin held back | built at the full period, an earlier flat run judged the clock out of reach and missed by 673 ps. Built with 150 ps held back, as the unit runs are, it meets 2.5 ns with 172 ps to spare by the layout estimate; hbv_fmul laid out alone meets it with 222 ps to spare |
+| Whole-chip synthesis meets 2.5 ns only when built with the margin held back | built at the full period, an earlier flat run judged the clock out of reach and missed by 673 ps. Built with 150 ps held back, as the unit runs are, it meets 2.5 ns with 167 ps to spare by the layout estimate; hbv_fmul laid out alone from its unit netlists meets it with 177.5 ps to spare |
 | The whole-chip report files hbv_g1 and hbv_pair paths under `top` | they sit in generate blocks, so their instance names start with `g_g1` and `g_pair`; their slack is in the `top` row (33 ps, ideal clocks before repair) |
 | Formal depths and sizes | the memory master's outstanding limits are proved at 2 reads and 2 writes, not at the product's 8 and 4, and its routing of read data and write responses is bounded at 11 cycles. The scheduler's progress bound (25 cycles in the proofs) is beyond every proof depth, and its multiply dependencies are proved only at a 6-cycle multiply lane, bounded at 16 cycles (`make formal-deep`, outside CI). The lane arbiter's aging bound is proved at 16 requesters or at age limit 8, not both. The job table's proof reaches VERIFY jobs only through their aborts, failures and first phases, because their commit at the last barrier lies beyond 11 cycles. At the product's sizes these are checked by the simulator runs only (formal notes of `dv/formal`, Limits) |
 | A verify job checks compressed keys one after another | about 38,000 cycles per compressed key and 180,000 per VERIFY_AGG pair at the top level; no target is set for it, but a 128-key VERIFY_FAST with compressed keys takes about 5.2 million cycles |
@@ -276,8 +277,8 @@ above.
 The feature set is complete and no data corruption or hang is known, but the
 block is not released as 1.0. The layout of the four-context build around
 hbv_fmul misses timing and was stopped before routing, so `make pnr` is unmet,
-and no routed netlist is proved equal to its RTL. BUILD reports version 1.0 of
-the interface specification (VERSION_MAJOR 1, VERSION_MINOR 0).
+and the routed hbv_top is not proved equal to its RTL. BUILD reports version 1.0
+of the interface specification (VERSION_MAJOR 1, VERSION_MINOR 0).
 
 ## Conformance
 
