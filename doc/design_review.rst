@@ -623,9 +623,11 @@ LOAD of the pair store after a STORE (2 cycles) and the Legendre operand
      - Equivalent register copies merged by synthesis drive every group from
        one flop again.
      - medium
-     - A keep attribute on every copy. A count of the copies in the netlist
-       is not implemented.
-     - Not covered by a test.
+     - A keep attribute on every copy.
+     - Read by hand in the default build's netlist of ``make synth``: four
+       bank copies of the write address and data (8 and 384 bits each) and
+       six column copies of the pair store's read index and write data (12
+       and 64 bits each) are there. No make target counts them.
    * - L8
      - A transport valid bit without reset writes a random word in the first
        cycle.
