@@ -46,10 +46,10 @@ make lint test elab coverage formal mutants
 | `make formal-deep` | the scheduler proof that is too long for CI (outside `make formal`) |
 | `make mutants` | the equivalence proofs of the surviving mutants, then all 30 mutant rows (deliberate test bugs, applied to copies) |
 | `make synth`, `make synth-<unit>` | synthesis of the whole default build, or of one unit, at the ASAP7 slow corner, 2.5 ns, with its report |
-| `make pnr` | synthesis and layout of hbv_fmul alone and of the four-context build around it, with the report of each |
+| `make pnr` | layout of hbv_fmul alone and of the four-context build around it, each from the proved unit netlists of `make eqv` joined into one, with the report of each |
 | `make gl-reset-default`, `make gl-hash-default` | the synthesized default-build netlist of `make synth` leaving reset from unknown state, and one HASH_G2 on it |
-| `make gl-reset`, `make gl-hash` | the same on the four-context netlists of synthesis for layout |
-| `make eqv`, `make eqv-layout`, `make eqv-routed` | equivalence with the RTL of the two layout builds synthesized unit by unit, of the netlists that layout took in, and of each routed netlist against the netlist its run took in |
+| `make gl-reset`, `make gl-hash` | the same on the four-context netlists that layout takes in |
+| `make eqv`, `make eqv-routed` | equivalence with the RTL of the units of the two layout builds, synthesized as layout takes them; then, for each build, the unit proofs, the joined netlist and the routed netlist against it, one chain (`make eqv-routed-fmul`, `make eqv-routed-top` for one build) |
 | `make perf` | 256 HASH_G2 jobs, 16 in flight, memory ready half of the time |
 | `make perf-robust` | the 256 good jobs alone, then with a malformed job after every good one, in one run |
 | `make figure-verify-fast` | VERIFY_FAST with 64 AFFINE_TRUSTED keys on an idle engine |
@@ -123,23 +123,23 @@ were measured again with the transport registers.
 | 128 Legendre symbols | 14,350 cycles | 30,000 | `make test-fmul` |
 | Product to dependent product | 25 cycles (Fp), 27 (Fp2 multiply) | 28 cycles plus the two transport registers on that path (30) | `make test-sched` |
 | Parser rejection of a bad flag, range or length byte | at most 30 cycles after the word | 1,000 cycles | `make test-parse` |
-| Whole default build, synthesis, built with 150 ps held back, slack against 2.5 ns (c) | 759,878 cells, 135,050 registers, 172,627.5 um², 222 fakeregfile_128x64 macros, slack 172 ps (latest paths in hbv_fmul's leaf products) | 2.5 ns | `make synth` |
-| Units alone, synthesis, slack at 2.5 ns with 150 ps held back | csr 244, dma 234, fmul 160, g1 349, g2 244, jobs 184 (b), map 697, orf 195, pair 247, pair_pages 264, parse 152, sched 167 (c), xmd 166 ps | at least 150 ps | `make synth-<unit>` |
-| hbv_fmul laid out alone, routing and power grid at or below M6: cells, area, utilisation | 540,725 cells without fill, 72,679.5 um², 51.1% | none | `make pnr` |
-| Same layout: worst setup / hold slack at the slow (WC) and fast (BC) corner, router DRC, unrouted nets | WC +222.3 / +34.0 ps, BC +1,157.1 / +5.7 ps, 0 DRC, 0 unrouted | no negative slack, 0, 0 | `make pnr` |
-| hbv_top at four contexts with hbv_fmul as a macro | not met: stopped in global routing; after the clock tree 638,254 cells, 259,005 um² with macros, 58.9%, WC setup −2,375 ps and hold −405 ps, BC, DRC and unrouted nets not reached (see known issues) | no negative slack, 0, 0 | `make pnr` |
-| Equivalence with the RTL of the two layout builds, synthesized unit by unit with the layout options | 17 of 17 jobs proved: hbv_fmul in five parts (two lanes, the multiply lane with its three products apart, the product alone, the wrapper) and hbv_top in its eleven units and its glue; 2 to 415 s and at most 2.9 GB each | every job proved | `make eqv` |
-| Routed hbv_fmul against the netlist that layout took in | proved register by register (64,844 registers, 131,048 points) for the layout that met every figure (540,725 cells) in 33 s, and for an earlier layout of the same netlist | proved | `make eqv-routed` |
-| Netlists that layout took in, against the RTL | no answer: hbv_top (213,942 cells) within 2,400 s, from power-up or from the reset, and hbv_fmul (431,482 cells) within 900 s | proved | `make eqv-layout` |
-| Default-build netlist of `make synth` (c) from unknown state: control outputs known in and after reset; one HASH_G2 against the model | pass, pass (73,405 cycles) | pass | `make gl-reset-default`, `make gl-hash-default` |
-| Four-context netlists of synthesis for layout (c), the same two runs | pass, pass (73,405 cycles) | pass | `make gl-reset`, `make gl-hash` |
+| Whole default build, synthesis, built with 150 ps held back, slack against 2.5 ns | 782,982 cells, 139,960 registers, 175,681.4 um², 222 fakeregfile_128x64 macros, slack 167 ps (latest path in hbv_fmul's multiply lane, `product_q` to `level2_q`) | 2.5 ns | `make synth` |
+| Units alone, synthesis, slack at 2.5 ns with 150 ps held back | csr 247, dma 231, fmul 160 (c), g1 349 (c), g2 244 (c), jobs 184 (b), map 697 (c), orf 156, pair 247 (c), pair_pages 264 (c), parse 152 (c), sched 178, xmd 166 ps | at least 150 ps | `make synth-<unit>` |
+| hbv_fmul laid out alone from its joined unit netlists, routing and power grid at or below M6: cells, area, utilisation | 721,676 cells without fill, 97,680.4 um², 50.2%, a macro 445.1 um square | none | `make pnr-fmul` |
+| Same layout: worst setup / hold slack at the slow (WC) and fast (BC) corner, router DRC, unrouted nets | WC +177.5 / +54.1 ps, BC +1,141.1 / +8.6 ps, 0 DRC, 0 unrouted | no negative slack, 0, 0 | `make pnr-fmul` |
+| hbv_top at four contexts with the transport registers, hbv_fmul as a macro, from the joined unit netlists, every macro placed by script | not met after two attempts: detailed routing of the second stopped with 25,319 violations and unrouted nets. On the global routes of the second: 530,167 instances, 300,290 um² with macros, 60%; WC setup +91.5 ps, WC hold +48.9 ps, BC hold +6.8 ps (BC setup not reported apart); 2,376 tracks of overflow (see known issues) | no negative slack, 0, 0 | `make pnr` |
+| Equivalence with the RTL of the units of the two layout builds, synthesized as layout takes them | 17 of 17 jobs proved: hbv_fmul in five parts (two lanes, the multiply lane with its three products apart, the product alone, the wrapper) and hbv_top in its eleven units, each alone, and its glue; 2 to 266 s and at most 2.4 GB each | every job proved | `make eqv` |
+| Routed hbv_fmul against the joined netlist that layout took in, after the unit proofs | proved register by register (69,237 registers paired, 148,166 points) in 33 s, which closes the chain from the RTL to the routed netlist | proved | `make eqv-routed-fmul` |
+| Routed hbv_top against its joined netlist | not run: hbv_top has not been routed from its joined netlist | proved | `make eqv-routed-top` |
+| Default-build netlist of `make synth` from unknown state: control outputs known in and after reset; one HASH_G2 against the model | pass, pass (73,432 cycles) | pass | `make gl-reset-default`, `make gl-hash-default` |
+| Four-context netlists that layout takes in (the joined unit netlists), the same two runs | pass, pass (73,432 cycles; 73,405 before the transport registers) | pass | `make gl-reset`, `make gl-hash` |
 | Line / branch coverage of `rtl/` over the runs of `make test` | 99.9% (1,739 of 1,740 lines) / 100% (1,201 of 1,201 branches); 912 excluded lines, most of them the microcode listings, whose words the ROM cover points count | at least 90% / 90% | `make coverage` |
 | Cover points of the test plan | 1,689 hit; 16 listed: 14 status and command pairs that cannot occur and 2 G1 words reached only by a key count of 0, which admission refuses | every point hit or listed with its reason | `make coverage` |
 | Formal: proofs and simulator runs of the same properties | 18 proof tasks and 11 simulator runs pass in `make formal`, in 5 min 23 s on two cores; full proofs of the FIFO, the RAM wrapper, the page allocator's grant order, the memory master's outstanding limits and 4 KiB rule (limits set to 2 reads and 2 writes) and the scheduler arbiter's aging bound (16 requesters at age limit 4, 4 at age limit 8), the rest bounded at 7 to 13 cycles. `make formal-deep` adds the scheduler's multiply dependencies at a 6-cycle multiply lane, bounded at 16 cycles (21 min). Sizes, depths and times in the formal notes of `dv/formal` | every proof passes | `make formal`, `make formal-deep` |
 | Mutants (two-core CI run of b94eed7) | 30 rows, 26 killed by their tests, 4 survivors each proved equivalent (M13, M32, M33 by SymbiYosys k-induction at depth 4, M22 by eqy), none waived | every row killed, or proved equivalent, or waived (at most two) | `make mutants` |
 
 (b) measured before the job table and the scheduler were split.
-(c) measured on the RTL before the scheduler's changes for a flush during a linear operation (design review, faults found in simulation, T1 and T2) and before the read enable of the DST slots and the version field of BUILD; no other unit changed since.
+(c) measured on an earlier tree; the unit's RTL has not changed since, but for constants of the package that it does not use.
 
 The G1 and pairing figures of the ideal field engine (`make test-g1`,
 `make test-pair`) count sequencer steps and a random-latency model of the
@@ -175,55 +175,110 @@ equivalent (or waived, which no row is).
 
 ## CI time
 
-`.ci/run` on a clean clone with an empty HOME on this machine runs the six
-targets and prints one `N passed, N failed` line. To fit two cores, the
-testbenches of the short unit tests are compiled without optimization (those of
-the top level and of the G1, pairing and map units at -Os), the microcode words
-are covergroup bins rather than cover properties, the mutant rows run one per
-core, and the random mix runs an eighth of its list (`make test-top-mix-full`
-runs all of it).
+`.ci/run` on a clean clone with an empty HOME runs the six targets and prints
+one `N passed, N failed` line. It must pass well inside 120 minutes on two
+cores, and we aim at half an hour on the eight cores of this machine. To fit:
+
+- the testbenches of the short unit tests are compiled without optimization,
+  those of the top level and of the G1 and pairing units at -Os. The map
+  unit's testbench is compiled without optimization too, because its build
+  took 84 s at -Os for a run of 3 s, and 26 s without for a run of 20 s
+  (tree c4f5d7f, `make test-map`). The G1 unit's stays at -Os, because
+  without optimization its build took 43 s and its run 150 s on that tree,
+  against 158 s and 19 s at -Os on tree dc13f0d;
+- the microcode words are covergroup bins rather than cover properties;
+- `make test` lists the top-level tests first, the longest of them ahead
+  (`LONG_TESTS` in the Makefile). Make passes over a test whose testbench is
+  still being built, so the unit tests fill the cores while the top-level
+  testbenches are built, and the long top-level runs start as soon as theirs
+  is ready, rather than after the short ones. Every simulator build is a
+  target of its own (the G1 and pairing testbenches were built in their
+  tests' recipes), because make starts a test whose recipe builds its
+  testbench only in a later pass, after the top-level runs;
+- the mutant rows run one per core, and the two top-level rows run on the
+  testbenches without pairing (M32) and without G1 (M33), which are compiled
+  without optimization. M32's line is the same in every build;
+- two top-level tests run part of their batch in CI, and their full forms are
+  targets of their own.
+
+| Target outside CI | What it adds to the form in CI |
+|---|---|
+| `make test-top-verify-full` | the two longest jobs of the verify batch, VERIFY_FAST with 128 compressed keys and VERIFY_AGG of 16 pairs, which `make test-top-verify` leaves out |
+| `make test-top-mix-full` | every one of the 96 jobs of the mix list in each of the three rounds, where `make test-top-mix` runs nine (jobs r, r + 40 and r + 80 in round r) |
+| `make test-top-verify-agg-127`, `make test-top-verify-agg-127-invalid` | VERIFY_AGG of 127 records on a binary of its own at -O2 |
+| `make test-top-no-g1` | the run of the build without G1, which CI builds only for mutant row M33 |
+| `make test-top-layout-hash`, `make test-top-layout-verify-fast` | the four-context build |
+| `make perf`, `make perf-robust`, `make figure-verify-fast` | the throughput and latency figures |
+| `make test-jobs-macros`, `make test-sched-old-read`, `make known-slow` | the job table with macros, the scheduler built for an operand store that returns the old word, and known failures that run too long for CI (none at present) |
+
+The mix list has no line, branch or cover point of its own: with the runs of
+`make test` of tree dc13f0d, each point that `make test-top-mix` hit was also
+hit by another test. Its nine jobs take each of the five commands and an
+undefined opcode: HASH_G2 with a bus error, CHECK_G1 OK, CHECK_G2 OK and
+BAD_FLAGS, VERIFY_FAST INVALID twice, and VERIFY_AGG OK and INVALID.
+
+We measured the CPU time (user and system) of every build and run of
+`make test` on tree dc13f0d and of `make mutants` on tree 973ae2d, with an
+empty compiler cache at the start, as in CI. The machine was shared, and the
+same build took up to a third less CPU time in a quieter hour, so the figures
+rank the work rather than predict a time.
+
+| Work | CPU time | Measured by |
+|---|---|---|
+| All of `make test` | 4,447 s. On tree c4f5d7f with the nine mix jobs, 4,428 s, of which the default top-level testbench took 894 s | `make test` |
+| Top-level testbench, default build, -Os | 1,045 s (57 s of it the simulator's front end) | `make test` |
+| Top-level testbench without pairing, no optimization | 287 s | `make test` |
+| Unit testbenches: pairing, G1, scheduler, map, operand store (three builds) | 166, 158, 126, 110 and 93 s | `make test` |
+| The other 14 unit testbench builds | 2 to 50 s each, 428 s in all | `make test` |
+| Top-level runs | random mix (an eighth of its list) 372 s, verify 210, verify behind busy jobs 144, pool 127, build without pairing 117, CHECK_G2 83, stale pair 75, aborts in verify 75, context reuse 74, HASH_G2 70, sign bits 70, CHECK_G1 68, verify rejections 57, aborts 56, reset and drain 46, rings 35, registers 29, validation 25, result split 17, rewrites 12 s | `make test-top-<name>` |
+| Top-level runs added since tree dc13f0d (tree c4f5d7f) | page holder abort 255 s, pairing abort 189 s, identification 2 s | `make test-top-abort-pool`, `make test-top-abort-pairing`, `make test-top-build` |
+| Random mix with nine jobs (tree c4f5d7f) | 274 s, 3 ms of simulated time against 4 ms for the eighth of the list | `make test-top-mix` |
+| Unit runs, vector generators and the model's self-check | 255 s in all, the longest the two pairing runs (59 s) and the model (47 s) | `make test` |
+| Mutant proofs | 67 s | `make mutant-proofs` |
+| Mutant rows of the units (28 rows) | 5 to 138 s each, 1,077 s in all. The copies find the unchanged objects in the cache, so most rows cost the simulator's front end, the C++ of the mutated module and the run. The two G1 rows, the map row and one scheduler row rebuilt most of their testbench (91 to 129 s) | `make mutants` |
+| Mutant row M33 | 579 s: the testbench without G1 (286 s) and its run (292 s). On tree c4f5d7f, 707 s: 297 s and 410 s | `make mutants` |
+| Mutant row M32 | on `make test-top-hash`, as it was: a fresh default top-level testbench at -Os, because the mutant changes the precompiled header and the cache holds none of its objects (about the 1,045 s above), and the 70 s run; that measurement was stopped during the build. On `make test-top-no-pairing` (tree c4f5d7f): 255 s, the testbench without pairing 202 s and its run 54 s | `make mutants` |
+
+Runs of earlier trees:
 
 | Run | Time | Tree |
 |---|---|---|
 | Two cores (taskset, cores 6 and 7), while a validation run, equivalence jobs and layout used the other six | lint 3 min, `make test` 54 min, elab and coverage 2 min, formal 3 min, mutants 38 min: 98 min in all, "6 passed, 0 failed" | b94eed7 |
 | Six cores (taskset, cores 0 to 5), lint, test, elab, coverage and formal only, while the two-core run and equivalence jobs ran | 25 min (lint 37 s, `make test` 23 min), all passed | 5134ccd |
 | Mutant rows of the memory master, register slave, operand store, job table and page allocator after their watchdogs were sized to their runs, six cores | 3 min in all, every row killed or proved equivalent as its row says | 9ce3670 |
-| Eight cores | not measured on the present tree, because layout and equivalence runs held cores throughout. The landing run of the previous tree (79c1135) took 2,860 s | 79c1135 |
+| Eight cores, landing run | 2,860 s | 79c1135 |
 
-In the two-core run the memory-master rows of `make mutants` spent most of
-their time in the testbench's watchdog, which stood at 140 times the length of
-the run and, with the testbench now compiled without optimization, took 10 to
-12 minutes of a core to fire. The unit watchdogs now stand at five to ten times
-their runs. Since that run, the scheduler fix also added the whole abort test
-to `make test` (about 140 s of CPU) and one scheduler run. The page holder abort test
-(`test-top-abort-pool`) and the pairing abort test (`test-top-abort-pairing`) then added 1.2
-million and 0.9 million simulated cycles, 268 s and 205 s of CPU measured while the machine was
-loaded, and the identification test (`test-top-build`) under a second.
+In the two-core run of b94eed7 the memory-master rows of `make mutants`
+spent most of their time in the testbench's watchdog, which then stood at 140
+times the length of the run. The unit watchdogs now stand at five to ten times
+their runs, and the memory-master rows took 9 to 39 s each in the measurement
+above.
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| `make pnr` is unmet for the block around hbv_fmul (two attempts) | The second four-context hbv_top run, with hbv_fmul as a macro, passed the power grid step (M7 stripes over hbv_fmul, dropped to its M6 power pins) and was stopped in global routing. The flow's macro placer packed the 156 register files beside hbv_fmul's pin edge and the logic went to the far corner. Best figures: WC setup −2,375 ps and hold −405 ps after the clock tree (−1,687 ps after its setup repair), 5.8 million tracks of overflow in the first global routes; BC, DRC and unrouted nets were not reached. The failing paths run from hbv_fmul's outputs and the scheduler into the register files' address and data pins (through `store_o[385]`, fan-out 85, −1,242 ps) and into `lin_req_i` (−2,256 ps). A next run should keep the register files away from hbv_fmul's pins and give the top a larger core |
-| No routed netlist is proved equal to its RTL | the routed hbv_fmul is proved equal to the flat netlist that layout took in, but that netlist gave no answer against the RTL within 900 s, and the unit proofs cover a netlist built with the lanes apart. The netlist of hbv_top that layout took in gave no answer within 2,400 s, and hbv_top has not been routed. Every unit of both builds is proved when synthesized with the others boxed (see `tools/README.rst`) |
-| The equivalence jobs of hbv_top's units run without the check of their clock, clear and reset nets | the check could not pair the reset synchronizer's register. A script checks instead that every clear and set pin of the synthesized netlist is driven only through buffers and inverters from the reset input, the synchronizer or a tie cell; it does not look at what layout adds |
+| `make pnr` is unmet for the block around hbv_fmul (two attempts with the transport registers and the scripted floorplan) | Both four-context runs placed every macro by script: the operand store in four lines right of hbv_fmul, the pair store in three lines above it, the host-side files at the top right. The second (die 760 by 668 um, 40 ps of hold in hand) met every timing check on the global routes: WC setup +91.5 ps (`u_xmd/g_stream[2].u_stream.sha_q[33]` to `b0_q[63]`), WC hold +48.9 ps (`rst_ni` to the reset synchronizer), BC hold +6.8 ps (`u_parse/lb_wr_q[100]` to a load-buffer macro). Detailed routing stopped itself after 7 rounds with 25,319 violations and unrouted nets; 25,027 of them lie at the pins of register files placed unturned, whose pins fell on the M5 tracks, where the router's via reached the macros' own M4 power strips. A test of three macros routed clean with the files moved 0.032 um off that grid, and the floorplan script now does so, but the top has not been laid out with it. The first attempt (740 by 660 um, 15 ps of hold in hand) missed BC hold on the global routes by 21.4 ps (`u_dma/u_wr.aw_addr_o[40]` to `m_axi_awaddr[40]`) and was stopped in detailed routing at 10,806 violations. No routed database exists, so there is no slack after routing and no unrouted count. About 155,000 hold buffers are needed, most to cover the 50 ps clock uncertainty on short paths, and nothing repairs timing after routing |
+| The routed hbv_top is not proved equal to its RTL | hbv_top has not been routed from its joined netlist. Its eleven units and its glue are proved and joined, so its chain lacks only the routed netlist. The chain of hbv_fmul is closed, but the golden of its wrapper (3 cells) is the synthesis tool's elaboration rather than the RTL, because the wrapper passes type parameters to its lanes, which a netlist cannot pass on to a black box |
+| The equivalence job of hbv_top's glue runs without the check of its clock, clear and reset nets | the check could not pair the reset synchronizer's register. A script checks instead that every clear and set pin of the glue's netlist is driven only through buffers and inverters from the reset input, the synchronizer or a tie cell; it does not look at what layout adds. The jobs of the units, each alone, run with the check |
+| Synthesis for layout unit by unit makes hbv_fmul larger | the joined netlist has 625,068 cells and 73,403 registers against 431,482 and 64,844 of one flat synthesis, because each Karatsuba product is built for free inputs (the halves of `u_m` and `u_mp` that their constant input leaves unused are no longer trimmed) and no logic is shared across the lanes. Layout removes 36,467 unread instances, and the routed block takes 97,680 um² against 72,680 um² before |
 | Synthesis for layout holds 150 ps of the period back | at the full period synthesis judged 2.5 ns out of reach for hbv_fmul alone (807 ps short by its estimate) and built for a longer period, which layout could not repair. The layout's constraint file is the same for both runs, and synthesis reads it with the margin added (`syn/pnr/synth_margin.sdc`) |
-| Whole-chip synthesis meets 2.5 ns only when built with the margin held back | built at the full period, an earlier flat run judged the clock out of reach and missed by 673 ps. Built with 150 ps held back, as the unit runs are, it meets 2.5 ns with 172 ps to spare by the layout estimate; hbv_fmul laid out alone meets it with 222 ps to spare |
+| Whole-chip synthesis meets 2.5 ns only when built with the margin held back | built at the full period, an earlier flat run judged the clock out of reach and missed by 673 ps. Built with 150 ps held back, as the unit runs are, it meets 2.5 ns with 167 ps to spare by the layout estimate; hbv_fmul laid out alone from its unit netlists meets it with 177.5 ps to spare |
 | The whole-chip report files hbv_g1 and hbv_pair paths under `top` | they sit in generate blocks, so their instance names start with `g_g1` and `g_pair`; their slack is in the `top` row (33 ps, ideal clocks before repair) |
 | Formal depths and sizes | the memory master's outstanding limits are proved at 2 reads and 2 writes, not at the product's 8 and 4, and its routing of read data and write responses is bounded at 11 cycles. The scheduler's progress bound (25 cycles in the proofs) is beyond every proof depth, and its multiply dependencies are proved only at a 6-cycle multiply lane, bounded at 16 cycles (`make formal-deep`, outside CI). The lane arbiter's aging bound is proved at 16 requesters or at age limit 8, not both. The job table's proof reaches VERIFY jobs only through their aborts, failures and first phases, because their commit at the last barrier lies beyond 11 cycles. At the product's sizes these are checked by the simulator runs only (formal notes of `dv/formal`, Limits) |
 | A verify job checks compressed keys one after another | about 38,000 cycles per compressed key and 180,000 per VERIFY_AGG pair at the top level; no target is set for it, but a 128-key VERIFY_FAST with compressed keys takes about 5.2 million cycles |
 | The job-table unit test has no run with its arrays in macros | none of its arrays is above 4,096 bits in that test's configuration, so such a run would be the run in flops. `make test-jobs-macros` exists outside `make test` |
 | Microcode tables and the simulator's constant evaluation | Verilator 5.052 gives stale words when a helper function of a constant function assigns to its own argument, so the helpers of the sequencer package change a copy. Each unit compares its whole table with run-time calls of its listing at time zero (`a_table_word`) |
 | Top-level tests that infer what the ports cannot show | the context-reuse test infers the new job's context from the other 15 being busy; the stale-pair test relies on the message being read only in the hash phase; the pool test's two 16-page jobs end BUS_ERROR on their first message and their grants are inferred from that read; for a rewrite other than to infinity the test accepts the status of either reading, as the specification allows; the page holder abort test takes a holder's request from the second reading of its last key and its grant from its first message read, and knows that the waiting job's page was the holder's only because the holder held all 16; the pairing abort test places its aborts by the completion timed for the same position in an earlier round, which a later round misses by up to about 1,000 cycles, so it cannot name the cycle of a job's last STORE |
-| CI misses the half-hour aim on two cores | the two-core run took 98 min, inside the 120-minute limit with 22 min to spare. `make test` alone takes 54 min there, most of it the top-level testbench: one build of about 1,400 s of CPU at -Os and 20 runs of 15 to 400 s each. The eight-core time of the present tree was not measured |
+| CI time of the present tree not measured | the two-core and eight-core times of the present tree were not measured. The last two-core run (b94eed7) took 98 min, inside the 120-minute limit with 22 min to spare. The CPU time of each build and run of `make test` and `make mutants` is in the CI time section |
 
 ## Release
 
 The feature set is complete and no data corruption or hang is known, but the
 block is not released as 1.0. The layout of the four-context build around
 hbv_fmul misses timing and was stopped before routing, so `make pnr` is unmet,
-and no routed netlist is proved equal to its RTL. BUILD reports version 1.0 of
-the interface specification (VERSION_MAJOR 1, VERSION_MINOR 0).
+and the routed hbv_top is not proved equal to its RTL. BUILD reports version 1.0
+of the interface specification (VERSION_MAJOR 1, VERSION_MINOR 0).
 
 ## Conformance
 
