@@ -100,7 +100,8 @@ layout. The tree each figure was measured on is given where it is not the
 present one. The top-level simulator figures were measured with the transport
 registers, on the RTL of c873b1e, which differs from the present RTL by one
 comment line in the operand store. The unit figures of `make test-fmul`,
-`make test-parse` and `make test-g1` were measured on the present tree.
+`make test-parse`, `make test-g1`, `make test-pair` and `make test-sched` were
+measured on the present tree.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
