@@ -114,7 +114,7 @@ measured on the present tree.
 | NOT_ON_CURVE in VERIFY_FAST / VERIFY_AGG: signature, last compressed key (128th of VERIFY_FAST, 127th of VERIFY_AGG), last trusted affine key, idle and busy | 559 to 2,348 cycles | 60,000 | `make test-top-verify-rejections` |
 | BAD_FLAGS, X_OUT_OF_RANGE of a signature or key, BAD_LENGTH of a message or record, in both verify commands, idle | 11 to 20 cycles | 1,000 | `make test-top-verify-rejections` |
 | Good-job throughput with half the jobs malformed, both runs in one `make perf-robust` | 9,368 cycles per good completion for the 256 good jobs alone, 10,212 with a malformed job after each good one, 8.3% lower | at most 10% lower | `make perf-robust` |
-| VERIFY_AGG of 127 records plus the signature, every pool page granted | Both jobs complete with the model's status (OK, and INVALID for the one changed message), 51 ms of simulated time each (about 20.4 million cycles with bring-up), 6,040 s of CPU per run at -O2 (RTL of tree 2edd8b4, before the microcode tables, the splits, the multiplier change and the transport registers) | none | `make test-top-verify-agg-127`, `make test-top-verify-agg-127-invalid` |
+| VERIFY_AGG of 127 records plus the signature, every pool page granted | Both jobs complete with the model's status (OK, and INVALID for the one changed message), 51 ms of simulated time each (about 20.4 million cycles with bring-up), 4,327 and 4,294 s of CPU at -O2 | none | `make test-top-verify-agg-127`, `make test-top-verify-agg-127-invalid` |
 | One HASH_G2 of 32 bytes, idle, doorbell to completion | 73,427 cycles, the same in the four-context build | none | `make test-top-hash`, `make test-top-layout-hash` |
 | 2-pair Miller loop / final exponentiation, sequencer steps × 3 (one context advances every third cycle) | 33,885 / 42,345 cycles | about 35,000 / 45,000 (architecture budget) | `make test-pair` |
 | 128-pair Miller loop, sequencer steps per bit | 8,435 | none | `make test-pair` |
