@@ -88,6 +88,12 @@ module hbv_dma #(
   localparam logic [2:0] SizeBeat = 3'd4;  // 16 bytes
   localparam logic [1:0] BurstIncr = 2'b01;
 
+  // The outstanding-request queues wrap their pointers
+  if ((MaxReads & (MaxReads - 1)) != 0 || (MaxWrites & (MaxWrites - 1)) != 0 || MaxReads == 0
+      || MaxWrites == 0) begin : g_limit_check
+    $error("the outstanding read and write limits must be powers of two");
+  end
+
   // Ready stays low until the first clock edge after reset.
   logic running_q;
 
