@@ -218,21 +218,42 @@ module hbv_sched_formal
   );
 
   // REACHED STATES
-  logic mul_dependent;
+  // A slot reads a register whose write lands within the cycles that its read may still wait
+  // for, on the macros or through the forward.
+  localparam int unsigned Window = XPORT_RD_ADDR + ORF_FWD;
+
+  function automatic logic reads(logic [CTX_W-1:0] ctx, hbv_opnd_t opnd, hbv_wb_t write);
+    return write.wr && write.ctx == ctx && opnd.space == SPACE_REG &&
+        opnd.index[REG_W-1:0] == write.dst;
+  endfunction
+
+  logic mul_result_read;
+  logic lin_result_read;
 
   always_comb begin
-    mul_dependent = 1'b0;
-    for (int unsigned k = 0; k <= ORF_RD_LAT; k++) begin
-      if (mul_pipe_valid_q[k] && mul_pipe_q[k].wr && mul_issue_valid &&
-          mul_issue.ctx == mul_pipe_q[k].ctx && mul_issue.src_a.space == SPACE_REG &&
-          mul_issue.src_a.index[REG_W-1:0] == mul_pipe_q[k].dst)
-        mul_dependent = 1'b1;
+    mul_result_read = 1'b0;
+    lin_result_read = 1'b0;
+    for (int unsigned k = 1; k <= Window; k++) begin
+      if (mul_pipe_valid_q[k] && mul_issue_valid && hbv_mul_uses_ab(mul_issue.op) &&
+          (reads(mul_issue.ctx, mul_issue.src_a, mul_pipe_q[k]) ||
+           reads(mul_issue.ctx, mul_issue.src_b, mul_pipe_q[k])))
+        mul_result_read = 1'b1;
+      if (mul_pipe_valid_q[k] && lin_issue_valid &&
+          (reads(lin_issue.ctx, lin_issue.src_a, mul_pipe_q[k]) ||
+           reads(lin_issue.ctx, lin_issue.src_b, mul_pipe_q[k])))
+        mul_result_read = 1'b1;
+      if (lin_pipe_valid_q[k] && mul_issue_valid && hbv_mul_uses_ab(mul_issue.op) &&
+          (reads(mul_issue.ctx, mul_issue.src_a, lin_pipe_q[k]) ||
+           reads(mul_issue.ctx, mul_issue.src_b, lin_pipe_q[k])))
+        lin_result_read = 1'b1;
+      if (lin_pipe_valid_q[k] && lin_issue_valid &&
+          (reads(lin_issue.ctx, lin_issue.src_a, lin_pipe_q[k]) ||
+           reads(lin_issue.ctx, lin_issue.src_b, lin_pipe_q[k])))
+        lin_result_read = 1'b1;
     end
   end
 
-  c_dependent_multiply : cover property (@(posedge clk_i) rst_ni && mul_dependent);
-  c_dependent_linear : cover property (@(posedge clk_i)
-      rst_ni && lin_pipe_valid_q[0] && lin_issue_valid && lin_issue.ctx == lin_pipe_q[0].ctx &&
-      lin_issue.src_a.space == SPACE_REG && lin_issue.src_a.index[REG_W-1:0] == lin_pipe_q[0].dst);
+  c_dependent_multiply : cover property (@(posedge clk_i) rst_ni && mul_result_read);
+  c_dependent_linear : cover property (@(posedge clk_i) rst_ni && lin_result_read);
 
 endmodule

@@ -50,11 +50,36 @@ module hbv_sched_props
     logic [1:0]       owed;  // older writes to it not yet landed
   } read_t;
 
+  // READ TIMING
+  // A read reaches the macros XPORT_RD_ADDR cycles after its issue, source b of a slot whose
+  // sources share a read port one cycle later, and with write-through it meets a write of its
+  // own cycle. A lane request then takes from the lane outputs the writes that land in the ORF_FWD
+  // cycles after its read. The Legendre operand has no forward. Without write-through there is
+  // no forward either, and a write must land before the read cycle.
+  localparam int unsigned Forward = WriteThrough ? ORF_FWD : 0;
+  localparam int unsigned LaneDue = XPORT_RD_ADDR + Forward;  // cycles from issue to the last landing
+  localparam int unsigned LateDue = LaneDue + 1;
+  localparam int unsigned LegDue = XPORT_RD_ADDR;
+  localparam int unsigned Reads = 7;  // mul a, mul b, lin a, lin b, Legendre a, late mul b, late lin b
+
+  if (XPORT_RD_ADDR < 1) begin : g_read_check
+    $error("the operand checks take a read at least one cycle after its issue");
+  end
+
+  function automatic int unsigned due(int unsigned k);
+    case (k)
+      4: return LegDue;
+      5, 6: return LateDue;
+      default: return LaneDue;
+    endcase
+  endfunction
+
   // IN-FLIGHT WRITES
   // Per context and register, the writes issued and not yet written back, and the cycle of the
   // last one. At issue, each register source records the writes issued before its macro-operation
-  // started that are still in flight, and these must have landed by the cycle it is read. A
-  // write-back in the read cycle counts as landed where the operand store writes through.
+  // started that are still in flight, and these must have landed by its due cycle, the write-back
+  // of that cycle itself counting only with write-through. The write-back ports carry a write in
+  // the cycle it reaches the bank.
   //
   // Writes issued after the macro-operation started do not count: its later slots may read a
   // register that its earlier slots write, because every source is read before any result lands,
@@ -73,10 +98,9 @@ module hbv_sched_props
   hbv_mul_issue_t                            mul_prev_data_q;
   logic [1:0]                                lin_prev_q;
   hbv_lin_issue_t                            lin_prev_data_q;
-  logic [NumCtx-1:0][7:0]              legendre_q;
-  read_t [4:0]                         read_now;  // mul a, mul b, lin a, lin b, Legendre a
-  read_t [ORF_RD_LAT:1][4:0]           read_next_q;  // operands on their way to the read
-  read_t [ORF_RD_LAT+1:1][1:0]         read_late_q;  // b of a conflicting slot, a cycle later
+  logic [NumCtx-1:0][7:0]                    legendre_q;
+  read_t [Reads-1:0]                         read_now;
+  read_t [LateDue:1][Reads-1:0]              read_q;  // entry d holds the reads issued d cycles ago
 
   function automatic logic [1:0] landing(logic [CTX_W-1:0] ctx, logic [REG_W-1:0] index,
                                          logic mul_valid, hbv_wb_t mul, logic lin_valid,
@@ -112,6 +136,8 @@ module hbv_sched_props
   logic             lin_writes;
   logic [TimeW-1:0] mul_since;
   logic [TimeW-1:0] lin_since;
+  read_t            mul_b;
+  read_t            lin_b;
 
   always_comb begin
     mul_uses = hbv_mul_uses_ab(mul_issue_o.op);
@@ -128,13 +154,14 @@ module hbv_sched_props
         lin_issue_o.op != LIN_FLAG;
     lin_since = (lin_prev_q != '0 && lin_prev_data_q.ctx == lin_issue_o.ctx &&
                  lin_issue_o.dst.space == lin_prev_data_q.dst.space &&
-                 lin_issue_o.dst.index == lin_prev_data_q.dst.index + 1'b1) ? start_q[lin_issue_o.ctx[$clog2(NumCtx+1)-1:0]][1] : now_q;
+                 lin_issue_o.dst.index == lin_prev_data_q.dst.index + 1'b1) ?
+        start_q[lin_issue_o.ctx[$clog2(NumCtx+1)-1:0]][1] : now_q;
 
     read_now[0] = read_of(mul_issue_valid_o && mul_uses, mul_issue_o.ctx, mul_issue_o.src_a,
                           mul_since, now_q, pending_q, pending_time_q,
                           landing(mul_issue_o.ctx, mul_issue_o.src_a.index[REG_W-1:0],
                                   mul_wb_valid_i, mul_wb_i, lin_wb_valid_i, lin_wb_i));
-    read_now[1] = read_of(mul_issue_valid_o && mul_uses, mul_issue_o.ctx, mul_issue_o.src_b,
+    mul_b       = read_of(mul_issue_valid_o && mul_uses, mul_issue_o.ctx, mul_issue_o.src_b,
                           mul_since, now_q, pending_q, pending_time_q,
                           landing(mul_issue_o.ctx, mul_issue_o.src_b.index[REG_W-1:0],
                                   mul_wb_valid_i, mul_wb_i, lin_wb_valid_i, lin_wb_i));
@@ -142,7 +169,7 @@ module hbv_sched_props
                           lin_since, now_q, pending_q, pending_time_q,
                           landing(lin_issue_o.ctx, lin_issue_o.src_a.index[REG_W-1:0],
                                   mul_wb_valid_i, mul_wb_i, lin_wb_valid_i, lin_wb_i));
-    read_now[3] = read_of(lin_issue_valid_o && lin_uses_b, lin_issue_o.ctx, lin_issue_o.src_b,
+    lin_b       = read_of(lin_issue_valid_o && lin_uses_b, lin_issue_o.ctx, lin_issue_o.src_b,
                           lin_since, now_q, pending_q, pending_time_q,
                           landing(lin_issue_o.ctx, lin_issue_o.src_b.index[REG_W-1:0],
                                   mul_wb_valid_i, mul_wb_i, lin_wb_valid_i, lin_wb_i));
@@ -150,11 +177,17 @@ module hbv_sched_props
                           now_q, now_q, pending_q, pending_time_q,
                           landing(leg_issue_o.ctx, leg_issue_o.src_a.index[REG_W-1:0],
                                   mul_wb_valid_i, mul_wb_i, lin_wb_valid_i, lin_wb_i));
+
+    // b of a slot whose sources share a read port
+    read_now[1] = mul_conflict ? '0 : mul_b;
+    read_now[3] = lin_conflict ? '0 : lin_b;
+    read_now[5] = mul_conflict ? mul_b : '0;
+    read_now[6] = lin_conflict ? lin_b : '0;
   end
 
-  // CHECK AT THE READ
-  logic [4:0] stale_next;
-  logic [1:0] stale_late;
+  // CHECK AT THE DUE CYCLE
+  logic [Reads-1:0] stale;
+
   function automatic logic [1:0] remaining(read_t read, logic write_through, logic mul_valid,
                                            hbv_wb_t mul, logic lin_valid, hbv_wb_t lin);
     if (!read.valid || read.owed == '0) return '0;
@@ -172,13 +205,9 @@ module hbv_sched_props
   endfunction
 
   always_comb begin
-    for (int unsigned k = 0; k < 5; k++) begin
-      stale_next[k] = remaining(read_next_q[ORF_RD_LAT][k], WriteThrough, mul_wb_valid_i,
-                                mul_wb_i, lin_wb_valid_i, lin_wb_i) != '0;
-    end
-    for (int unsigned k = 0; k < 2; k++) begin
-      stale_late[k] = remaining(read_late_q[ORF_RD_LAT+1][k], WriteThrough, mul_wb_valid_i,
-                                mul_wb_i, lin_wb_valid_i, lin_wb_i) != '0;
+    for (int unsigned k = 0; k < Reads; k++) begin
+      stale[k] = remaining(read_q[due(k)][k], WriteThrough, mul_wb_valid_i, mul_wb_i,
+                           lin_wb_valid_i, lin_wb_i) != '0;
     end
   end
 
@@ -192,11 +221,10 @@ module hbv_sched_props
       mul_prev_data_q <= '0;
       lin_prev_q      <= '0;
       lin_prev_data_q <= '0;
-      legendre_q     <= '0;
-      read_next_q    <= '0;
-      read_late_q    <= '0;
+      legendre_q      <= '0;
+      read_q          <= '0;
     end else begin
-      now_q           <= now_q + 1'b1;
+      now_q      <= now_q + 1'b1;
       mul_prev_q <= {mul_prev_q[0], mul_issue_valid_o};
       lin_prev_q <= {lin_prev_q[0], lin_issue_valid_o};
       if (mul_issue_valid_o) mul_prev_data_q <= mul_issue_o;
@@ -207,22 +235,12 @@ module hbv_sched_props
       if (lin_issue_valid_o && 32'(lin_issue_o.ctx) < NumCtx) begin
         start_q[lin_issue_o.ctx[$clog2(NumCtx+1)-1:0]][1] <= lin_since;
       end
-      // operands are read ORF_RD_LAT cycles after issue, the b of a conflicting slot one later
-      read_next_q[1]    <= read_now;
-      read_next_q[1][1] <= mul_conflict ? '0 : read_now[1];
-      read_next_q[1][3] <= lin_conflict ? '0 : read_now[3];
-      read_late_q[1][0] <= mul_conflict ? read_now[1] : '0;
-      read_late_q[1][1] <= lin_conflict ? read_now[3] : '0;
-      for (int unsigned d = 2; d <= ORF_RD_LAT; d++) begin
-        for (int unsigned k = 0; k < 5; k++) begin
-          read_next_q[d][k] <= advanced(read_next_q[d-1][k], mul_wb_valid_i, mul_wb_i,
-                                        lin_wb_valid_i, lin_wb_i);
-        end
-      end
-      for (int unsigned d = 2; d <= ORF_RD_LAT + 1; d++) begin
-        for (int unsigned k = 0; k < 2; k++) begin
-          read_late_q[d][k] <= advanced(read_late_q[d-1][k], mul_wb_valid_i, mul_wb_i,
-                                        lin_wb_valid_i, lin_wb_i);
+
+      read_q[1] <= read_now;
+      for (int unsigned d = 2; d <= LateDue; d++) begin
+        for (int unsigned k = 0; k < Reads; k++) begin
+          read_q[d][k] <= advanced(read_q[d-1][k], mul_wb_valid_i, mul_wb_i, lin_wb_valid_i,
+                                   lin_wb_i);
         end
       end
 
@@ -297,11 +315,11 @@ module hbv_sched_props
   // PROPERTIES
 `ifdef FORMAL
   f_sources_landed : assert property (@(posedge clk_i)
-      !rst_ni || (stale_next == '0 && stale_late == '0));
+      !rst_ni || stale == '0);
   f_issue_bound : assert property (@(posedge clk_i) !rst_ni || in_bound);
 `else
   a_sources_landed : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      stale_next == '0 && stale_late == '0);
+      stale == '0);
   a_issue_bound : assert property (@(posedge clk_i) disable iff (!rst_ni) in_bound);
 `endif
 
