@@ -594,12 +594,17 @@ LOAD of the pair store after a STORE (2 cycles) and the Legendre operand
      - All of them derive from the package constants, and the reservation base
        is ``LIN_WB_LAT`` + 2.
      - ``test-sched`` checks the turnaround equals the derived figure, with and
-       without write-through (``test-sched-old-read``, 28 and 30). The proofs
-       ``sched.bmc`` and ``sched.mul`` of ``make formal`` pass with the
-       harness's write-back register, but their operand checks still take the
-       read one cycle after the issue and know no forward or early clear.
-       An elaboration error stops a build in which a younger write could reach
-       the forward window of an older read.
+       without write-through (``test-sched-old-read``, 28 and 30). The
+       scheduler's operand check takes its due cycles from ``XPORT_RD_ADDR``
+       and ``ORF_FWD``: the last earlier write to a source must reach the
+       bank by the read at the macros, or by the end of the forward window
+       for a lane operand. It passes in the four scheduler runs of ``make
+       formal``, and the random run fails when a copy of the scheduler
+       releases sources one cycle beyond the forward window. The proofs
+       ``sched.bmc`` and ``sched.mul`` pass and reach reads of linear results
+       in flight, but no read of a multiply result, which only the simulator
+       runs check. An elaboration error stops a build in which a younger
+       write could reach the forward window of an older read.
    * - L5
      - The scheduler cleared a busy bit at the lane output while the bank was
        written a cycle later, or a new writer's busy bit was cleared by the old
