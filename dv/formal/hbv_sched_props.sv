@@ -57,10 +57,11 @@ module hbv_sched_props
   // cycles after its read. The Legendre operand has no forward. Without write-through there is
   // no forward either, and a write must land before the read cycle.
   localparam int unsigned Forward = WriteThrough ? ORF_FWD : 0;
-  localparam int unsigned LaneDue = XPORT_RD_ADDR + Forward;  // cycles from issue to the last landing
+  localparam int unsigned LaneDue = XPORT_RD_ADDR + Forward;  // issue to the last landing
   localparam int unsigned LateDue = LaneDue + 1;
   localparam int unsigned LegDue = XPORT_RD_ADDR;
-  localparam int unsigned Reads = 7;  // mul a, mul b, lin a, lin b, Legendre a, late mul b, late lin b
+  // mul a, mul b, lin a, lin b, Legendre a, and b of a split mul and lin read
+  localparam int unsigned Reads = 7;
 
   if (XPORT_RD_ADDR < 1) begin : g_read_check
     $error("the operand checks take a read at least one cycle after its issue");
