@@ -599,11 +599,11 @@ LOAD of the pair store after a STORE (2 cycles) and the Legendre operand
        and ``ORF_FWD``: the last earlier write to a source must reach the
        bank by the read at the macros, or by the end of the forward window
        for a lane operand. It passes in the four scheduler runs of ``make
-       formal``, and the random run fails when a copy of the scheduler
-       releases sources one cycle beyond the forward window. The proofs
-       ``sched.bmc`` and ``sched.mul`` pass and reach reads of linear results
-       in flight, but no read of a multiply result, which only the simulator
-       runs check. An elaboration error stops a build in which a younger
+       formal``, and the random run and ``sched.bmc`` fail when a copy of
+       the scheduler releases sources one cycle beyond the forward window.
+       The proofs ``sched.bmc`` and ``sched.mul`` pass and reach reads of
+       linear results in flight, but no read of a multiply result, which
+       only the simulator runs check. An elaboration error stops a build in which a younger
        write could reach the forward window of an older read.
    * - L5
      - The scheduler cleared a busy bit at the lane output while the bank was

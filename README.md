@@ -135,7 +135,7 @@ were measured again with the transport registers.
 | Four-context netlists of synthesis for layout (c), the same two runs | pass, pass (73,405 cycles) | pass | `make gl-reset`, `make gl-hash` |
 | Line / branch coverage of `rtl/` over the runs of `make test` | 99.9% (1,739 of 1,740 lines) / 100% (1,201 of 1,201 branches); 912 excluded lines, most of them the microcode listings, whose words the ROM cover points count | at least 90% / 90% | `make coverage` |
 | Cover points of the test plan | 1,689 hit; 16 listed: 14 status and command pairs that cannot occur and 2 G1 words reached only by a key count of 0, which admission refuses | every point hit or listed with its reason | `make coverage` |
-| Formal: proofs and simulator runs of the same properties | 18 proof tasks and 11 simulator runs pass in `make formal`, in 4 min 13 s on two cores; full proofs of the FIFO, the RAM wrapper, the page allocator's grant order, the memory master's outstanding limits and 4 KiB rule (limits set to 2 reads and 2 writes) and the scheduler arbiter's aging bound (16 requesters at age limit 4, 4 at age limit 8), the rest bounded at 7 to 13 cycles. The scheduler proofs reach operand reads of linear results in flight, at a 1-cycle linear lane, and no read of a multiply result, which only the simulator runs check. `make formal-deep` runs the scheduler to 16 cycles (3 min). Sizes, depths and times in the formal notes of `dv/formal` | every proof passes | `make formal`, `make formal-deep` |
+| Formal: proofs and simulator runs of the same properties | 18 proof tasks and 11 simulator runs pass in `make formal`, in 4 min 51 s on two cores; full proofs of the FIFO, the RAM wrapper, the page allocator's grant order, the memory master's outstanding limits and 4 KiB rule (limits set to 2 reads and 2 writes) and the scheduler arbiter's aging bound (16 requesters at age limit 4, 4 at age limit 8), the rest bounded at 7 to 13 cycles. The scheduler proofs reach operand reads of linear results in flight, at linear lanes of 1 and 2 cycles, and no read of a multiply result, which only the simulator runs check. `make formal-deep` runs the scheduler to 16 cycles (3 min). Sizes, depths and times in the formal notes of `dv/formal` | every proof passes | `make formal`, `make formal-deep` |
 | Mutants (two-core CI run of b94eed7) | 30 rows, 26 killed by their tests, 4 survivors each proved equivalent (M13, M32, M33 by SymbiYosys k-induction at depth 4, M22 by eqy), none waived | every row killed, or proved equivalent, or waived (at most two) | `make mutants` |
 
 (b) measured before the job table and the scheduler were split.
@@ -210,7 +210,7 @@ loaded, and the identification test (`test-top-build`) under a second.
 | Synthesis for layout holds 150 ps of the period back | at the full period synthesis judged 2.5 ns out of reach for hbv_fmul alone (807 ps short by its estimate) and built for a longer period, which layout could not repair. The layout's constraint file is the same for both runs, and synthesis reads it with the margin added (`syn/pnr/synth_margin.sdc`) |
 | Whole-chip synthesis meets 2.5 ns only when built with the margin held back | built at the full period, an earlier flat run judged the clock out of reach and missed by 673 ps. Built with 150 ps held back, as the unit runs are, it meets 2.5 ns with 172 ps to spare by the layout estimate; hbv_fmul laid out alone meets it with 222 ps to spare |
 | The whole-chip report files hbv_g1 and hbv_pair paths under `top` | they sit in generate blocks, so their instance names start with `g_g1` and `g_pair`; their slack is in the `top` row (33 ps, ideal clocks before repair) |
-| Formal depths and sizes | the memory master's outstanding limits are proved at 2 reads and 2 writes, not at the product's 8 and 4, and its routing of read data and write responses is bounded at 11 cycles. The scheduler's progress bound (27 cycles in the proofs) is beyond every proof depth. Its operand proofs reach reads of linear results in flight at a 1-cycle linear lane (first checked at step 11 of 13 in `sched.bmc`, 12 in `sched.mul`) but no read of a multiply result, because with the transport registers the first one is checked at step 18 at the earliest, beyond the 16 cycles of `make formal-deep`. The lane arbiter's aging bound is proved at 16 requesters or at age limit 8, not both. The job table's proof reaches VERIFY jobs only through their aborts, failures and first phases, because their commit at the last barrier lies beyond 11 cycles. At the product's sizes these are checked by the simulator runs only (formal notes of `dv/formal`, Limits) |
+| Formal depths and sizes | the memory master's outstanding limits are proved at 2 reads and 2 writes, not at the product's 8 and 4, and its routing of read data and write responses is bounded at 11 cycles. The scheduler's progress bound (27 cycles in the proofs) is beyond every proof depth. Its operand proofs reach reads of linear results in flight at linear lanes of 1 and 2 cycles (first checked at step 12 of 13) but no read of a multiply result, because with the transport registers the first one is checked at step 18 at the earliest, beyond the 16 cycles of `make formal-deep`. The lane arbiter's aging bound is proved at 16 requesters or at age limit 8, not both. The job table's proof reaches VERIFY jobs only through their aborts, failures and first phases, because their commit at the last barrier lies beyond 11 cycles. At the product's sizes these are checked by the simulator runs only (formal notes of `dv/formal`, Limits) |
 | A verify job checks compressed keys one after another | about 38,000 cycles per compressed key and 180,000 per VERIFY_AGG pair at the top level; no target is set for it, but a 128-key VERIFY_FAST with compressed keys takes about 5.2 million cycles |
 | The job-table unit test has no run with its arrays in macros | none of its arrays is above 4,096 bits in that test's configuration, so such a run would be the run in flops. `make test-jobs-macros` exists outside `make test` |
 | Microcode tables and the simulator's constant evaluation | Verilator 5.052 gives stale words when a helper function of a constant function assigns to its own argument, so the helpers of the sequencer package change a copy. Each unit compares its whole table with run-time calls of its listing at time zero (`a_table_word`) |
