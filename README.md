@@ -280,11 +280,15 @@ above.
 
 ## Release
 
-The feature set is complete and no data corruption or hang is known, but the
-block is not released as 1.0. The layout of the four-context build around
-hbv_fmul misses timing and was stopped before routing, so `make pnr` is unmet,
-and the routed hbv_top is not proved equal to its RTL. BUILD reports version 1.0
-of the interface specification (VERSION_MAJOR 1, VERSION_MINOR 0).
+The block is not released as 1.0. `make pnr` blocks it: the four-context
+hbv_top with the transport registers and the scripted floorplan met every
+timing check on its global routes in the second of its two attempts, but
+detailed routing stopped with violations and unrouted nets (see known issues),
+so no routed hbv_top exists and its equivalence chain lacks the routed netlist.
+hbv_fmul meets every layout figure, and its chain from the RTL to the routed
+netlist is proved. The feature set is complete, and no data corruption or hang
+is known. BUILD reports version 1.0 of the interface specification
+(VERSION_MAJOR 1, VERSION_MINOR 0).
 
 ## Conformance
 
