@@ -134,7 +134,7 @@ measured on the present tree.
 | Four-context netlists that layout takes in (the joined unit netlists), the same two runs | pass, pass (73,432 cycles; 73,405 before the transport registers) | pass | `make gl-reset`, `make gl-hash` |
 | Line / branch coverage of `rtl/` over the runs of `make test` | 99.9% (1,739 of 1,740 lines) / 100% (1,201 of 1,201 branches); 912 excluded lines, most of them the microcode listings, whose words the ROM cover points count | at least 90% / 90% | `make coverage` |
 | Cover points of the test plan | 1,689 hit; 16 listed: 14 status and command pairs that cannot occur and 2 G1 words reached only by a key count of 0, which admission refuses | every point hit or listed with its reason | `make coverage` |
-| Formal: proofs and simulator runs of the same properties | 18 proof tasks and 11 simulator runs pass in `make formal`, in 5 min 23 s on two cores; full proofs of the FIFO, the RAM wrapper, the page allocator's grant order, the memory master's outstanding limits and 4 KiB rule (limits set to 2 reads and 2 writes) and the scheduler arbiter's aging bound (16 requesters at age limit 4, 4 at age limit 8), the rest bounded at 7 to 13 cycles. `make formal-deep` adds the scheduler's multiply dependencies at a 6-cycle multiply lane, bounded at 16 cycles (21 min). Sizes, depths and times in the formal notes of `dv/formal` | every proof passes | `make formal`, `make formal-deep` |
+| Formal: proofs and simulator runs of the same properties | 18 proof tasks and 11 simulator runs pass in `make formal`, in 4 min 51 s on two cores; full proofs of the FIFO, the RAM wrapper, the page allocator's grant order, the memory master's outstanding limits and 4 KiB rule (limits set to 2 reads and 2 writes) and the scheduler arbiter's aging bound (16 requesters at age limit 4, 4 at age limit 8), the rest bounded at 7 to 13 cycles. The scheduler proofs reach operand reads of linear results in flight, at linear lanes of 1 and 2 cycles, and no read of a multiply result, which only the simulator runs check. `make formal-deep` runs the scheduler to 16 cycles (3 min). Sizes, depths and times in the formal notes of `dv/formal` | every proof passes | `make formal`, `make formal-deep` |
 | Mutants (two-core CI run of b94eed7) | 30 rows, 26 killed by their tests, 4 survivors each proved equivalent (M13, M32, M33 by SymbiYosys k-induction at depth 4, M22 by eqy), none waived | every row killed, or proved equivalent, or waived (at most two) | `make mutants` |
 
 (b) measured before the job table and the scheduler were split.
@@ -264,20 +264,30 @@ above.
 | Synthesis for layout holds 150 ps of the period back | at the full period synthesis judged 2.5 ns out of reach for hbv_fmul alone (807 ps short by its estimate) and built for a longer period, which layout could not repair. The layout's constraint file is the same for both runs, and synthesis reads it with the margin added (`syn/pnr/synth_margin.sdc`) |
 | Whole-chip synthesis meets 2.5 ns only when built with the margin held back | built at the full period, an earlier flat run judged the clock out of reach and missed by 673 ps. Built with 150 ps held back, as the unit runs are, it meets 2.5 ns with 167 ps to spare by the layout estimate; hbv_fmul laid out alone from its unit netlists meets it with 177.5 ps to spare |
 | The whole-chip report files hbv_g1 and hbv_pair paths under `top` | they sit in generate blocks, so their instance names start with `g_g1` and `g_pair`; their slack is in the `top` row (33 ps, ideal clocks before repair) |
-| Formal depths and sizes | the memory master's outstanding limits are proved at 2 reads and 2 writes, not at the product's 8 and 4, and its routing of read data and write responses is bounded at 11 cycles. The scheduler's progress bound (25 cycles in the proofs) is beyond every proof depth, and its multiply dependencies are proved only at a 6-cycle multiply lane, bounded at 16 cycles (`make formal-deep`, outside CI). The lane arbiter's aging bound is proved at 16 requesters or at age limit 8, not both. The job table's proof reaches VERIFY jobs only through their aborts, failures and first phases, because their commit at the last barrier lies beyond 11 cycles. At the product's sizes these are checked by the simulator runs only (formal notes of `dv/formal`, Limits) |
+| Formal depths and sizes | the memory master's outstanding limits are proved at 2 reads and 2 writes, not at the product's 8 and 4, and its routing of read data and write responses is bounded at 11 cycles. The scheduler's progress bound (27 cycles in the proofs) is beyond every proof depth. Its operand proofs reach reads of linear results in flight at linear lanes of 1 and 2 cycles (first checked at step 12 of 13) but no read of a multiply result, because with the transport registers the first one is checked at step 18 at the earliest, beyond the 16 cycles of `make formal-deep`. The lane arbiter's aging bound is proved at 16 requesters or at age limit 8, not both, and the proved bound (age limit + requesters − 1 passes) is not tight: a 20-cycle run at 4 requesters and age limit 3 found no case reaching one less. The job table's proof reaches VERIFY jobs only through their aborts, failures and first phases, because their commit at the last barrier lies beyond 11 cycles. At the product's sizes these are checked by the simulator runs only (formal notes of `dv/formal`, Limits) |
 | A verify job checks compressed keys one after another | about 38,000 cycles per compressed key and 180,000 per VERIFY_AGG pair at the top level; no target is set for it, but a 128-key VERIFY_FAST with compressed keys takes about 5.2 million cycles |
 | The job-table unit test has no run with its arrays in macros | none of its arrays is above 4,096 bits in that test's configuration, so such a run would be the run in flops. `make test-jobs-macros` exists outside `make test` |
 | Microcode tables and the simulator's constant evaluation | Verilator 5.052 gives stale words when a helper function of a constant function assigns to its own argument, so the helpers of the sequencer package change a copy. Each unit compares its whole table with run-time calls of its listing at time zero (`a_table_word`) |
 | Top-level tests that infer what the ports cannot show | the context-reuse test infers the new job's context from the other 15 being busy; the stale-pair test relies on the message being read only in the hash phase; the pool test's two 16-page jobs end BUS_ERROR on their first message and their grants are inferred from that read; for a rewrite other than to infinity the test accepts the status of either reading, as the specification allows; the page holder abort test takes a holder's request from the second reading of its last key and its grant from its first message read, and knows that the waiting job's page was the holder's only because the holder held all 16; the pairing abort test places its aborts by the completion timed for the same position in an earlier round, which a later round misses by up to about 1,000 cycles, so it cannot name the cycle of a job's last STORE |
+| A STORE still in a transport register when its job's pages are granted again is shown at unit level only | the operand store's test hits the race (a pool STORE in the column register while its page is granted to another job) and the column assertion checks that no pool write lands in a page its writer does not hold. The top-level page holder abort test passes, but the ports cannot show that a STORE was in transport at the abort, and the next holder writes every word of its slots itself long after its grant, so a stray write there would be overwritten unseen |
+| Aborts that the top-level tests do not aim at | a VERIFY_AGG aborted during its own multi-pairing while another job waits for its pages (it needs a holder of ten or more records, more cycles than `make test` can take), and an abort in the cycle of a job's last STORE, which the ports cannot time (the pairing abort test lands within about 1,000 cycles of the commit) |
+| One cycle of the scheduler's early busy clear is not shown necessary | a copy of the scheduler that clears a busy bit one cycle earlier than the design (`ClearAhead` + 1) passes every scheduler run and both proofs; two to four cycles earlier fail the random run. Either that cycle is slack or the fault breaks something that no check looks at; it was not settled |
+| Checks of the transport timing that were not exercised | the elaboration check that no younger write reaches an older read's forward window was not tried on a copy with a shorter linear lane, and it is written for the product's lanes, not for the shorter lanes of the proofs. The operand check counts writes, so it would not catch a word that is too new. The RAM wrapper's range assertions start after the first clock edge, because the transport registers that drive the ports hold random values until then |
+| Layout removes unread registers of hbv_fmul | 4,166 registers that nothing reads are removed by layout; the routed proof lists them unpaired and passes because no output or paired register reads them |
+| `make mutants` runs a unit's rows together | there is no option to run one row: a unit name selects all its rows, and `top` selects both M32 and M33 |
 | CI time of the present tree not measured | the two-core and eight-core times of the present tree were not measured. The last two-core run (b94eed7) took 98 min, inside the 120-minute limit with 22 min to spare. The CPU time of each build and run of `make test` and `make mutants` is in the CI time section |
 
 ## Release
 
-The feature set is complete and no data corruption or hang is known, but the
-block is not released as 1.0. The layout of the four-context build around
-hbv_fmul misses timing and was stopped before routing, so `make pnr` is unmet,
-and the routed hbv_top is not proved equal to its RTL. BUILD reports version 1.0
-of the interface specification (VERSION_MAJOR 1, VERSION_MINOR 0).
+The block is not released as 1.0. `make pnr` blocks it: the four-context
+hbv_top with the transport registers and the scripted floorplan met every
+timing check on its global routes in the second of its two attempts, but
+detailed routing stopped with violations and unrouted nets (see known issues),
+so no routed hbv_top exists and its equivalence chain lacks the routed netlist.
+hbv_fmul meets every layout figure, and its chain from the RTL to the routed
+netlist is proved. The feature set is complete, and no data corruption or hang
+is known. BUILD reports version 1.0 of the interface specification
+(VERSION_MAJOR 1, VERSION_MINOR 0).
 
 ## Conformance
 
