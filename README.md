@@ -98,10 +98,11 @@ Built, and tested at unit level and at the top level in the default build:
 Figures are from the simulator on this machine unless marked as synthesis or
 layout. The tree each figure was measured on is given where it is not the
 present one. The top-level simulator figures were measured with the transport
-registers, on the RTL of c873b1e, which differs from the present RTL by one
-comment line in the operand store. The unit figures of `make test-fmul`,
-`make test-parse`, `make test-g1`, `make test-pair` and `make test-sched` were
-measured on the present tree.
+registers, on the RTL of c873b1e. The present RTL differs from it by one
+comment line in the operand store and an elaboration check of the memory
+master's outstanding limits, which adds no logic. The unit figures of
+`make test-fmul`, `make test-parse`, `make test-g1`, `make test-pair` and
+`make test-sched` were measured on the present RTL of their units.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
