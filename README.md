@@ -97,12 +97,12 @@ Built, and tested at unit level and at the top level in the default build:
 
 Figures are from the simulator on this machine unless marked as synthesis or
 layout. The tree each figure was measured on is given where it is not the
-present one. Since the figures marked (a) were measured, the microcode became
-tables, the job table and the scheduler were split into more modules and the
-multiplier's leaf operands changed; the unit tests print the same cycle figures
-before and after, but the other top-level figures (a) were not measured again.
-The figures of `make perf`, `make perf-robust` and `make figure-verify-fast`
-were measured again with the transport registers.
+present one. The top-level simulator figures were measured with the transport
+registers, on the RTL of c873b1e. The present RTL differs from it by one
+comment line in the operand store and an elaboration check of the memory
+master's outstanding limits, which adds no logic. The unit figures of
+`make test-fmul`, `make test-parse`, `make test-g1`, `make test-pair` and
+`make test-sched` were measured on the present RTL of their units.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
@@ -110,17 +110,17 @@ were measured again with the transport registers.
 | Same run: cycles per completion | 9,381 | at most 14,000 | `make perf` |
 | Same run: linear-lane issue slots used | 41.9% | none | `make perf` |
 | VERIFY_FAST with 64 AFFINE_TRUSTED keys, idle engine, doorbell to completion write | 273,642 cycles, the same in the four-context build (272,823 before the transport registers) | at most 300,000 | `make figure-verify-fast`, `make test-top-layout-verify-fast` |
-| BAD_FLAGS, X_OUT_OF_RANGE in CHECK_G1 / CHECK_G2, deciding byte to completion write, idle and behind 15 HASH_G2 (a) | 11 to 13 cycles | 1,000 | `make test-top-check-g1`, `make test-top-check-g2` |
-| NOT_ON_CURVE in CHECK_G1 / CHECK_G2, idle and behind 15 HASH_G2 (a) | 579 to 733 cycles | 60,000 | `make test-top-check-g1`, `make test-top-check-g2` |
-| NOT_ON_CURVE in VERIFY_FAST / VERIFY_AGG: signature, last compressed key (128th of VERIFY_FAST, 127th of VERIFY_AGG), last trusted affine key, idle and busy (a) | 523 to 2,239 cycles | 60,000 | `make test-top-verify-rejections` |
-| BAD_FLAGS, X_OUT_OF_RANGE of a signature or key, BAD_LENGTH of a message or record, in both verify commands, idle (a) | 11 to 16 cycles | 1,000 | `make test-top-verify-rejections` |
+| BAD_FLAGS, X_OUT_OF_RANGE in CHECK_G1 / CHECK_G2, deciding byte to completion write, idle and behind 15 HASH_G2 | 11 to 13 cycles | 1,000 | `make test-top-check-g1`, `make test-top-check-g2` |
+| NOT_ON_CURVE in CHECK_G1 / CHECK_G2, idle and behind 15 HASH_G2 | 583 to 746 cycles | 60,000 | `make test-top-check-g1`, `make test-top-check-g2` |
+| NOT_ON_CURVE in VERIFY_FAST / VERIFY_AGG: signature, last compressed key (128th of VERIFY_FAST, 127th of VERIFY_AGG), last trusted affine key, idle and busy | 559 to 2,348 cycles | 60,000 | `make test-top-verify-rejections` |
+| BAD_FLAGS, X_OUT_OF_RANGE of a signature or key, BAD_LENGTH of a message or record, in both verify commands, idle | 11 to 20 cycles | 1,000 | `make test-top-verify-rejections` |
 | Good-job throughput with half the jobs malformed, both runs in one `make perf-robust` | 9,368 cycles per good completion for the 256 good jobs alone, 10,212 with a malformed job after each good one, 8.3% lower | at most 10% lower | `make perf-robust` |
-| VERIFY_AGG of 127 records plus the signature, every pool page granted | Both jobs complete with the model's status (OK, and INVALID for the one changed message), 51 ms of simulated time each (about 20.4 million cycles with bring-up), 6,040 s of CPU per run at -O2 (RTL of tree 2edd8b4, before the microcode tables, the splits and the multiplier change) | none | `make test-top-verify-agg-127`, `make test-top-verify-agg-127-invalid` |
-| One HASH_G2 of 32 bytes, idle, doorbell to completion (a) | 73,394 cycles (73,406 in the four-context build) | none | `make test-top-hash`, `make test-top-layout-hash` |
+| VERIFY_AGG of 127 records plus the signature, every pool page granted | Both jobs complete with the model's status (OK, and INVALID for the one changed message), 51 ms of simulated time each (about 20.4 million cycles with bring-up), 4,327 and 4,294 s of CPU at -O2 | none | `make test-top-verify-agg-127`, `make test-top-verify-agg-127-invalid` |
+| One HASH_G2 of 32 bytes, idle, doorbell to completion | 73,427 cycles, the same in the four-context build | none | `make test-top-hash`, `make test-top-layout-hash` |
 | 2-pair Miller loop / final exponentiation, sequencer steps × 3 (one context advances every third cycle) | 33,885 / 42,345 cycles | about 35,000 / 45,000 (architecture budget) | `make test-pair` |
 | 128-pair Miller loop, sequencer steps per bit | 8,435 | none | `make test-pair` |
 | G1 routines on the ideal field engine: screen of 128 trusted keys, decompression, subgroup check, aggregate of 128 trusted keys | 9,099 / 2,459 / 13,220 / 36,458 cycles | none | `make test-g1` |
-| 128 Legendre symbols | 14,350 cycles | 30,000 | `make test-fmul` |
+| 128 Legendre symbols | 14,407 cycles | 30,000 | `make test-fmul` |
 | Product to dependent product | 25 cycles (Fp), 27 (Fp2 multiply) | 28 cycles plus the two transport registers on that path (30) | `make test-sched` |
 | Parser rejection of a bad flag, range or length byte | at most 30 cycles after the word | 1,000 cycles | `make test-parse` |
 | Whole default build, synthesis, built with 150 ps held back, slack against 2.5 ns | 782,982 cells, 139,960 registers, 175,681.4 um², 222 fakeregfile_128x64 macros, slack 167 ps (latest path in hbv_fmul's multiply lane, `product_q` to `level2_q`) | 2.5 ns | `make synth` |
