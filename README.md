@@ -275,6 +275,8 @@ above.
 | One cycle of the scheduler's early busy clear is not shown necessary | a copy of the scheduler that clears a busy bit one cycle earlier than the design (`ClearAhead` + 1) passes every scheduler run and both proofs; two to four cycles earlier fail the random run. Either that cycle is slack or the fault breaks something that no check looks at; it was not settled |
 | Checks of the transport timing that were not exercised | the elaboration check that no younger write reaches an older read's forward window was not tried on a copy with a shorter linear lane, and it is written for the product's lanes, not for the shorter lanes of the proofs. The operand check counts writes, so it would not catch a word that is too new. The RAM wrapper's range assertions start after the first clock edge, because the transport registers that drive the ports hold random values until then |
 | Layout removes unread registers of hbv_fmul | 4,166 registers that nothing reads are removed by layout; the routed proof lists them unpaired and passes because no output or paired register reads them |
+| The throughput runs measure the good-job baseline in two ways | `make perf` takes its figure from the performance counters (9,381 cycles per completion), `make perf-robust` from its start to the last completion write with another case file (9,368); nothing ties the two together |
+| A long run's log shows no progress | the top-level testbench's output is buffered when it goes to a file and prints progress lines only with `+trace`, so a 127-record run shows nothing until it ends; its binary is instrumented for coverage, as every simulator build is unless `COVERAGE=0` is given |
 | `make mutants` runs a unit's rows together | there is no option to run one row: a unit name selects all its rows, and `top` selects both M32 and M33 |
 | CI time of the present tree not measured | the two-core and eight-core times of the present tree were not measured. The last two-core run (b94eed7) took 98 min, inside the 120-minute limit with 22 min to spare. The CPU time of each build and run of `make test` and `make mutants` is in the CI time section |
 
