@@ -145,7 +145,7 @@ First review
        arbiters run in parallel. Readiness and write reservations are computed
        a cycle ahead.
      - ``make synth-sched``: met at 2.5 ns, built with 150 ps held back, with
-       167 ps to spare by the layout estimate of synthesis.
+       178 ps to spare by the layout estimate of synthesis.
    * - R14
      - NOT_ON_CURVE for a compressed key came only after the earlier keys'
        square roots and subgroup checks.
@@ -201,7 +201,7 @@ Second review
        checks again.
      - ``test-jobs`` (phase order of VERIFY_AGG). ``make perf-robust``, whose
        malformed jobs include a VERIFY_AGG of 127 records with the last key
-       outside the subgroup: good-job throughput 8.0% lower than without
+       outside the subgroup: good-job throughput 8.3% lower than without
        malformed jobs.
    * - S4
      - The status of an infinity signature was undefined, and in VERIFY_AGG
@@ -343,7 +343,7 @@ the plan and the change alone.
        inversion, and the signature square root was too low.
      - low
      - The phases are measured rather than estimated. VERIFY_FAST with 64
-       trusted keys takes 272,823 cycles from doorbell to completion write.
+       trusted keys takes 273,642 cycles from doorbell to completion write.
      - ``make figure-verify-fast``.
 
 Faults found in simulation
@@ -546,7 +546,7 @@ issues 25 cycles after the product it depends on (27 after an Fp2 multiply),
 as before and within the limit of 28 plus the transport registers (``make
 test-sched``). What remains slower is a flag branch or barrier (3 cycles), a
 LOAD of the pair store after a STORE (2 cycles) and the Legendre operand
-(1 cycle). The measured figures are in the README.
+(1 cycle). The measured figures are under Measured results in the README.
 
 .. list-table::
    :header-rows: 1
@@ -602,8 +602,9 @@ LOAD of the pair store after a STORE (2 cycles) and the Legendre operand
        the scheduler releases sources one cycle beyond the forward window.
        The proofs ``sched.bmc`` and ``sched.mul`` pass and reach reads of
        linear results in flight, but no read of a multiply result, which
-       only the simulator runs check. An elaboration error stops a build in which a younger
-       write could reach the forward window of an older read.
+       only the simulator runs check. An elaboration error stops a build in
+       which a younger write could reach the forward window of an older
+       read.
    * - L5
      - The scheduler cleared a busy bit at the lane output while the bank was
        written a cycle later, or a new writer's busy bit was cleared by the old
