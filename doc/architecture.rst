@@ -363,6 +363,9 @@ Phases
 A malformed job therefore costs almost no multiplier slots. A VERIFY_AGG checks
 every key before it takes pair-pool pages or hashes any message.
 
+The pairing of a VERIFY_FAST is budgeted at about 35,000 cycles for the Miller
+loop of its 2 pairs and about 45,000 for the final exponentiation.
+
 Flow control and ordering
 -------------------------
 

@@ -117,7 +117,7 @@ master's outstanding limits, which adds no logic. The unit figures of
 | Good-job throughput with half the jobs malformed, both runs in one `make perf-robust` | 9,368 cycles per good completion for the 256 good jobs alone, 10,212 with a malformed job after each good one, 8.3% lower | at most 10% lower | `make perf-robust` |
 | VERIFY_AGG of 127 records plus the signature, every pool page granted | Both jobs complete with the model's status (OK, and INVALID for the one changed message), 51 ms of simulated time each (about 20.4 million cycles with bring-up), 4,327 and 4,294 s of CPU at -O2 | none | `make test-top-verify-agg-127`, `make test-top-verify-agg-127-invalid` |
 | One HASH_G2 of 32 bytes, idle, doorbell to completion | 73,427 cycles, the same in the four-context build | none | `make test-top-hash`, `make test-top-layout-hash` |
-| 2-pair Miller loop / final exponentiation, sequencer steps × 3 (one context advances every third cycle) | 33,885 / 42,345 cycles | about 35,000 / 45,000 (architecture budget) | `make test-pair` |
+| 2-pair Miller loop / final exponentiation, sequencer steps × 3 (one context advances every third cycle) | 33,885 / 42,345 cycles | about 35,000 / 45,000 (budget of the architecture document, Phases) | `make test-pair` |
 | 128-pair Miller loop, sequencer steps per bit | 8,435 | none | `make test-pair` |
 | G1 routines on the ideal field engine: screen of 128 trusted keys, decompression, subgroup check, aggregate of 128 trusted keys | 9,099 / 2,459 / 13,220 / 36,458 cycles | none | `make test-g1` |
 | 128 Legendre symbols | 14,407 cycles | 30,000 | `make test-fmul` |
