@@ -25,7 +25,7 @@ and an AXI4 memory port.
 | `doc/` | interface specification, architecture, design review |
 | `syn/` | timing constraints, layout settings (`syn/pnr/`) |
 | `sw/` | C register header, checked against the interface specification and the register block |
-| `tools/` | everything specific to the team's synthesis, layout, simulation and equivalence tools (see `tools/README.rst`) |
+| `tools/` | everything specific to the team's synthesis, layout, simulation and equivalence tools, with their versions and the step each runs (Tools, in that folder) |
 
 ## Building and testing
 
@@ -135,10 +135,10 @@ master's outstanding limits, which adds no logic. The unit figures of
 | Four-context netlists that layout takes in (the joined unit netlists), the same two runs | pass, pass (73,432 cycles; 73,405 before the transport registers) | pass | `make gl-reset`, `make gl-hash` |
 | Line / branch coverage of `rtl/` over the runs of `make test` | 99.9% (1,739 of 1,740 lines) / 100% (1,201 of 1,201 branches); 912 excluded lines, most of them the microcode listings, whose words the ROM cover points count | at least 90% / 90% | `make coverage` |
 | Cover points of the test plan | 1,689 hit; 16 listed: 14 status and command pairs that cannot occur and 2 G1 words reached only by a key count of 0, which admission refuses | every point hit or listed with its reason | `make coverage` |
-| Formal: proofs and simulator runs of the same properties | 18 proof tasks and 11 simulator runs pass in `make formal`, in 4 min 51 s on two cores; full proofs of the FIFO, the RAM wrapper, the page allocator's grant order, the memory master's outstanding limits and 4 KiB rule (limits set to 2 reads and 2 writes) and the scheduler arbiter's aging bound (16 requesters at age limit 4, 4 at age limit 8), the rest bounded at 7 to 13 cycles. The scheduler proofs reach operand reads of linear results in flight, at linear lanes of 1 and 2 cycles, and no read of a multiply result, which only the simulator runs check. `make formal-deep` runs the scheduler to 16 cycles (3 min). Sizes, depths and times in the formal notes of `dv/formal` | every proof passes | `make formal`, `make formal-deep` |
+| Formal: proofs and simulator runs of the same properties | 18 proof tasks and 11 simulator runs pass in `make formal`, in 4 min 51 s on two cores; full proofs of the FIFO, the RAM wrapper, the page allocator's grant order, the memory master's outstanding limits and 4 KiB rule (limits set to 2 reads and 2 writes) and the scheduler arbiter's aging bound (16 requesters at age limit 4, 4 at age limit 8), the rest bounded at 7 to 13 cycles. The scheduler proofs reach operand reads of linear results in flight, at linear lanes of 1 and 2 cycles, and no read of a multiply result, which only the simulator runs check. `make formal-deep` runs the scheduler to 16 cycles (3 min). Sizes, depths and times are in Formal checks (`dv/formal`) | every proof passes | `make formal`, `make formal-deep` |
 | Mutants (two-core CI run of b94eed7) | 30 rows, 26 killed by their tests, 4 survivors each proved equivalent (M13, M32, M33 by SymbiYosys k-induction at depth 4, M22 by eqy), none waived | every row killed, or proved equivalent, or waived (at most two) | `make mutants` |
 
-(b) measured before the job table and the scheduler were split.
+(b) measured before the job table was split into its parts.
 (c) measured on an earlier tree; the unit's RTL has not changed since, but for constants of the package that it does not use.
 
 The G1 and pairing figures of the ideal field engine (`make test-g1`,
@@ -166,7 +166,8 @@ same properties as concurrent SVA, bound into the unit testbenches and run in
 the simulator. Where a limit of the product lies beyond the reach of a proof,
 the unit takes it as a parameter that defaults to the product's value and the
 proof sets it small. `make formal-deep` runs the scheduler proof that is too
-long for CI. The notes give each proof's size, depth and time.
+long for CI. Formal checks, in `dv/formal`, gives each proof's size, depth and
+time.
 
 `make mutants` runs the equivalence proofs of the four surviving mutants, then
 applies each of the 30 rows of `dv/mutants/mutants.tsv` to a copy of the tree
