@@ -1,4 +1,3 @@
-# Build, lint and test entry points of Hodder-BLS.
 SHELL := /bin/bash
 .DEFAULT_GOAL := all
 

@@ -1,4 +1,3 @@
-# Formal proofs at small sizes, and the same properties as concurrent SVA in the simulator.
 SBY ?= sby
 FORMAL_BUILD = $(BUILD)/formal
 

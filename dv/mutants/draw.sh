@@ -1,6 +1,4 @@
 #!/usr/bin/env bash
-# Draw mutant lines of one unit with shuf and append them to the mutant table.
-# usage: draw.sh UNIT COUNT TEST [SEED]
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 unit=$1

@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# Equivalence proofs of the mutants that survive their tests; every proof must pass.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 root=$PWD

@@ -1,6 +1,4 @@
 #!/usr/bin/env bash
-# Apply each mutant of the table to a copy of the tree and run its test; a mutant must fail it.
-# usage: run.sh [UNIT..]   (default: every unit in the table)
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv

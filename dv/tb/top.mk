@@ -1,5 +1,4 @@
 # TOP-LEVEL TESTS
-# One testbench binary per build. Each target runs one test of it on the fixed seed.
 TB_FILES := dv/tb/hbv_tb_pkg.sv dv/tb/hbv_tb_mem.sv dv/tb/hbv_tb_host.sv dv/tb/hbv_tb_checker.sv \
 	dv/tb/hbv_tb_top.sv
 TB_DEFAULT := $(BUILD)/tb/default/hbv_tb_top

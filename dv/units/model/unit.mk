@@ -1,4 +1,3 @@
-# Reference model self-checks
 UNIT_TESTS += test-model
 
 test-model:

@@ -1,4 +1,3 @@
-# Operand store and RAM wrapper, with and without the register-file macros.
 UNIT_TESTS += test-orf
 
 ORF_BUILD = $(BUILD)/orf

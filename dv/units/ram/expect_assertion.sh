@@ -1,7 +1,4 @@
 #!/usr/bin/env bash
-# Usage: expect_assertion.sh LOG SCOPE SIMULATOR [ARGS...]
-# Passes only when the run stops on the assertion SCOPE, at the time of the collision that the
-# testbench reports, and on no other error.
 set -u
 log=$1
 scope=$2

@@ -1,5 +1,3 @@
-# RAM wrapper collision assertions, with the arrays in flops and in macros. Each run writes and
-# reads one word of one instance in the same cycle and must stop on that instance's assertion.
 UNIT_TESTS += test-ram-collision
 
 RAM_BUILD = $(BUILD)/ram

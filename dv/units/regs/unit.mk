@@ -1,4 +1,3 @@
-# C register header against the register map of the interface specification and the register block
 UNIT_TESTS += test-regs-header
 
 test-regs-header:
