@@ -1,4 +1,4 @@
-# Unit constraints: one clock near 400 MHz, times in picoseconds.
+# CLOCK AND PORT BUDGETS (ps)
 set clock_period 2500
 set input_max 500
 set input_min 50

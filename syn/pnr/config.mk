@@ -1,6 +1,5 @@
-# Layout of the block on ASAP7 at the slow (WC) and fast (BC) corners. DESIGN_NAME is hbv_fmul or
-# hbv_top; the top at four contexts takes hbv_fmul as a macro from the abstract of its own run.
 export PLATFORM    = asap7
+# hbv_fmul, or hbv_top at four contexts, which takes hbv_fmul as a macro from its own run
 export DESIGN_NAME ?= hbv_fmul
 export SDC_FILE    = $(dir $(DESIGN_CONFIG))constraint.sdc
 

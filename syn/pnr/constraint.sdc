@@ -1,4 +1,4 @@
-# Layout constraints of every run: one clock of 2.5 ns, times in picoseconds.
+# CLOCK AND PORT BUDGETS (ps)
 set clock_period 2500
 set clock_uncertainty 50
 set input_max 500

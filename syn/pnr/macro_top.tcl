@@ -24,8 +24,8 @@ proc snap {value step} {
 # Every macro is left FIRM, so the flow's macro placer, which runs after this script, finds
 # nothing to place. An unturned register file moves 0.032 um right of the grid, so that its
 # pins lie between two M5 tracks, as those of a turned one (MY) do. With a pin on a track the
-# router drops a via onto it, whose M4 reaches the power strips 0.024 um inside the macro:
-# 25,027 of 25,086 routing violations at the register files were at unturned ones.
+# router drops a via onto it, whose M4 reaches the power strips that start 0.048 um inside the
+# macro. 25,027 of 25,086 routing violations at the register files were at unturned ones.
 proc place_at {inst x y orientation} {
   global dbu
   set x [snap $x 0.432]

@@ -1,4 +1,4 @@
-# Worst setup and hold slack at each corner and the count of unrouted nets, after the final report
+# WORST SLACK AT EACH CORNER
 set signoff_report $::env(REPORTS_DIR)/6_signoff.rpt
 set channel [open $signoff_report w]
 close $channel
