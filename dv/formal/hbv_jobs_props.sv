@@ -93,7 +93,7 @@ module hbv_jobs_props
   assign cpl_index  = IndexW'(cpl_o.ring_index);
 
   // CHECKS AT ADMISSION
-  // The descriptor checks of the interface specification (Status codes), on the staged fields
+  // The descriptor checks of the interface specification (Status), on the staged fields
   // and the present DST slots and constant lock. A staged descriptor that fails one is rejected
   // at once, and one that passes waits for a context, so an abort of its tag must end it.
   always_comb begin
