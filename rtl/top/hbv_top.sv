@@ -619,6 +619,7 @@ module hbv_top
         .page_owner_o      (page_owner)
     );
   end else begin : g_no_pair
+    // The job table never starts a pairing or asks for pages in this build.
     /* verilator lint_off UNUSEDSIGNAL */
 `pragma diagnostic push
 `pragma diagnostic ignore="-Wunused-but-set-variable"
