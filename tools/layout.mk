@@ -1,6 +1,6 @@
 # Layout by laypnr through the stock flow, from the stitched gatesyn netlists of the unit jobs of
 # make eqv: hbv_fmul alone, then hbv_top of the four-context build with hbv_fmul as a macro.
-LAYPNR ?= /usr/local/bin/laypnr
+LAYPNR ?= $(shell command -v laypnr)
 PNR_THREADS ?= 4
 PNR_CONFIG = $(abspath syn/pnr/config.mk)
 PNR_SDC = syn/pnr/constraint.sdc
