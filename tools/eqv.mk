@@ -27,7 +27,7 @@ EQV_ELAB_fmul = yes
 # with every unit and hbv_fmul boxed. A unit job takes its parameters and the name of its box from
 # the glue's reference, and its netlist is written under that name, so that layout can take the
 # proved netlists as they are.
-TOP_UNITS = csr dma jobs parse xmd map g2 g1 pair sched orf
+TOP_UNITS = csr dma jobs parse xmd map g2 g1 pair sched orf rst_sync
 TOP_BOXES = hbv_fmul $(addprefix hbv_,$(TOP_UNITS))
 define top_unit
 EQV_TOP_top_$(1) = hbv_$(1)
@@ -37,11 +37,16 @@ $(foreach unit,$(TOP_UNITS),$(eval $(call top_unit,$(unit))))
 EQV_TOP_top_glue = hbv_top
 EQV_BOXES_top_glue = $(TOP_BOXES)
 
-# The clears of the glue come from the reset synchronizer, whose register the checker can't pair
-# while registers are free, so the job stops at the control rule. The rule is turned off there,
-# and eqv_clears.py checks instead that each clear and set pin of the netlist is reached through
-# buffers and inverters alone from the reset input, the synchronizer or a tie cell.
-EQV_CONTROL_RULE_top_glue = off
+# The reset synchronizer is boxed in the glue, because eqcheck finds no partner under free
+# registers for a register that drives clears, and the control rule then fails. The glue's clears
+# are checked from the box's pin, so the synchronizer's job must show that the pin comes from a
+# register. The rule does not look at an output by itself, and a copy whose output came through
+# a NOR of both stages passed it.
+EQV_REGISTERED_top_rst_sync = @outputs
+
+# Budgets of the small jobs
+EQV_WALL_S_top_glue = 600
+EQV_WALL_S_top_rst_sync = 600
 
 EQV_FMUL_UNITS = fmul_lin fmul_leg fmul_kara fmul_mul fmul
 EQV_TOP_UNITS = $(addprefix top_,$(TOP_UNITS) glue)
@@ -69,10 +74,17 @@ EQV_NAME = $(if $(EQV_PARENT_$*),$$(head -1 $(EQV_DIR)/$*/box.txt),$(EQV_TOP_$*)
 EQV_PARAMETERS = $(if $(EQV_PARENT_$*),$$(tail -n +2 $(EQV_DIR)/$*/box.txt))
 
 # SYNTHESIS
+# A unit is built again when its top or boxes change. The list is replaced only when its text
+# changes, as the job file is.
+$(EQV_DIR)/%/boxes.txt: tools/eqv.mk
+	@mkdir -p $(@D)
+	@echo $(EQV_TOP_$*) $(EQV_BOXES_$*) > $@.new
+	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
+
 # The synthesis for layout: its constraints (the layout's, with the margin held back) and options,
 # with the stages that guide the search
 .SECONDEXPANSION:
-$(EQV_DIR)/%/in/net.v: $(RTL_FILES) rtl/hbv_layout.f $(PNR_SDC) $(PNR_SYNTH_SDC) \
+$(EQV_DIR)/%/in/net.v: $(RTL_FILES) rtl/hbv_layout.f $(PNR_SDC) $(PNR_SYNTH_SDC) $(EQV_DIR)/%/boxes.txt \
 	  $$(if $$(EQV_PARENT_$$*),$(EQV_DIR)/$$(EQV_PARENT_$$*)/in/ref.v)
 	@command -v $(GATESYN) >/dev/null || { echo "eqv: synthesis tool not found" >&2; exit 1; }
 	@rm -rf $(@D) && mkdir -p $(@D)
@@ -112,24 +124,26 @@ $(EQV_DIR)/%/job.yaml: $(EQV_DIR)/%/in/ref.v tools/eqv.mk
 	  then echo "golden_x: dont_care"; else echo "golden_x: free"; fi; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk_i']"; \
-	  $(if $(EQV_CONTROL_RULE_$*),echo "control_rule: $(EQV_CONTROL_RULE_$*)";) \
+	  $(if $(EQV_REGISTERED_$*),echo "keep_registered: [$(subst $() ,$(comma) ,$(EQV_REGISTERED_$*:%='%'))]";) \
 	  $(if $(EQV_RESET_$*),echo "reset: {$(EQV_RESET_$*): 0}"; echo "reset_cycles: 3";) \
 	  echo "hints: ['in/stages']"; \
 	  echo "threads: $(EQV_THREADS)"; \
-	  echo "budget_wall_s: $(EQV_WALL_S)"; \
+	  echo "budget_wall_s: $(EQV_BUDGET)"; \
 	  echo "budget_rss_gb: $(EQV_MEMORY_GB)"; \
 	  echo "report_json: report.json"; \
 	  echo "log_file: eqcheck.log"; } > $@.new
 	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
 comma := ,
 open := (
+EQV_BUDGET = $(or $(EQV_WALL_S_$*),$(EQV_WALL_S))
 
 # CHECK
 # Every job writes its exit code, time and peak memory; only exit 0 is a proof. The status also
 # holds a hash of the job file, netlist and reference, which the stitch checks against the
 # netlist it joins. A proof is taken over without a new run only where these inputs are the
 # same as in the last proof, because synthesis gives the same netlist from the same text and a
-# change anywhere in the RTL builds every unit again.
+# change anywhere in the RTL builds every unit again. A job still running 300 s past its budget
+# is stopped, and its exit 124 fails.
 EQV_INPUTS = job.yaml in/net.v in/ref.v in/ref.v.boxes
 $(EQV_DIR)/%/status: $(EQV_DIR)/%/job.yaml $(EQV_DIR)/%/in/net.v $(EQV_DIR)/%/in/ref.v
 	@command -v $(EQCHECK) >/dev/null || { echo "exit 5 tool not found" > $@; exit 0; }
@@ -139,11 +153,10 @@ $(EQV_DIR)/%/status: $(EQV_DIR)/%/job.yaml $(EQV_DIR)/%/in/net.v $(EQV_DIR)/%/in
 	    echo "eqv: $* (the inputs of its last proof)"; \
 	  else echo "eqv: $* ($(EQV_TOP_$*)$(if $(EQV_BOXES_$*), without $(EQV_BOXES_$*)))"; \
 	    rm -rf status report.json eqcheck.log eqcheck.work.*; \
-	    /usr/bin/time -f '%e %M' -o time.txt $(EQCHECK) --config job.yaml > run.log 2>&1; \
+	    /usr/bin/time -f '%e %M' -o time.txt timeout $$(($(EQV_BUDGET) + 300)) \
+	      $(EQCHECK) --config job.yaml > run.log 2>&1; \
 	    echo "exit $$? $$(cat time.txt | tail -1)" > status; echo "inputs $$inputs" >> status; \
 	    tail -1 run.log; fi
-	$(if $(EQV_CONTROL_RULE_$*),@$(PYTHON) tools/eqv_clears.py $(@D)/in/net.v $(addprefix --lib ,$(EQV_LIBS)) \
-	  > $(@D)/clears.log; echo "clears $$?" >> $@; tail -1 $(@D)/clears.log)
 
 # NETLISTS FOR LAYOUT
 # The unit netlists that the jobs of make eqv proved, joined by stitch.py, which fails unless
@@ -230,5 +243,5 @@ $(EQV_ROUTED_UNITS:%=$(EQV_DIR)/%/status): $(EQV_DIR)/%/status: $(EQV_DIR)/%/job
 	  cd $(@D) && /usr/bin/time -f '%e %M' -o time.txt $(EQCHECK) --config job.yaml > run.log 2>&1; \
 	  echo "exit $$? $$(cat time.txt | tail -1)" > status; tail -1 run.log; fi
 
-.SECONDARY: $(foreach unit,$(EQV_UNITS),$(addprefix $(EQV_DIR)/$(unit)/,in/net.v in/ref.v job.yaml)) \
+.SECONDARY: $(foreach unit,$(EQV_UNITS),$(addprefix $(EQV_DIR)/$(unit)/,boxes.txt in/net.v in/ref.v job.yaml)) \
 	$(EQV_ROUTED_UNITS:%=$(EQV_DIR)/%/job.yaml)

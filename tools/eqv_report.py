@@ -6,7 +6,7 @@ from pathlib import Path
 
 VERDICTS = {0: "proved", 1: "not equivalent", 2: "no answer", 3: "netlist refused",
             4: "job refused", 5: "tool could not run",
-            6: "inputs missing"}
+            6: "inputs missing", 124: "stopped past its budget"}
 
 
 def read_unit(folder):
@@ -26,17 +26,13 @@ def read_unit(folder):
         extra = line.split()
         if len(extra) == 2 and extra[0] == "inputs":
             continue
-        if len(extra) != 2 or extra[0] != "clears" or not extra[1].isdigit():
-            return None, verdict + ", unread status line: " + line, "-", "-", "-"
-        if extra[1] != "0":
-            code = None
-            verdict += ", clear network not plain (clears.log)"
-        else:
-            verdict += ", without control rule, clears plain"
+        return None, verdict + ", unread status line: " + line, "-", "-", "-"
     wall = f"{float(words[2]):.0f}" if len(words) > 2 else "-"
     peak = f"{int(words[3]) / 1048576:.1f}" if len(words) > 3 else "-"
     hints = "-"
     report = folder / "report.json"
+    if code == 0 and not report.is_file():
+        return None, verdict + ", no report", wall, peak, hints
     if report.is_file():
         try:
             data = json.loads(report.read_text())
@@ -44,6 +40,9 @@ def read_unit(folder):
             return None, verdict + ", report unread", wall, peak, hints
         if data.get("exit_code") != int(words[1]):
             return None, verdict + ", report disagrees", wall, peak, hints
+        # Every job runs under the control rule
+        if code == 0 and (data.get("mode") or {}).get("control_rule") is not True:
+            return None, verdict + " without the control rule", wall, peak, hints
         text = str(data.get("hints", ""))
         hints = "none" if text in ("", "none") else "left out" if "left out" in text or "ran short" in text else "used"
         resources = data.get("resources") or {}
