@@ -4,6 +4,7 @@ or names the box of one module in a reference's box file."""
 import argparse
 import gzip
 import hashlib
+import json
 import re
 import sys
 from pathlib import Path
@@ -145,9 +146,14 @@ class Job:
             digest.update((self.folder / name).read_bytes())
         if len(lines) < 2 or lines[1].split() != ["inputs", digest.hexdigest()]:
             raise StitchError(f"{self.name}: the proof was of other inputs than {', '.join(INPUTS)}")
-        for line in lines[2:]:
-            if line.split() != ["clears", "0"]:
-                raise StitchError(f"{self.name}: not proved ({line.strip()})")
+        if len(lines) > 2:
+            raise StitchError(f"{self.name}: unread status line {lines[2].strip()}")
+        try:
+            report = json.loads((self.folder / "report.json").read_text())
+        except (OSError, ValueError):
+            raise StitchError(f"{self.name}: no report of its proof")
+        if (report.get("mode") or {}).get("control_rule") is not True:
+            raise StitchError(f"{self.name}: proved without the control rule")
 
 
 # JOIN
