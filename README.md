@@ -128,7 +128,7 @@ master's outstanding limits, which adds no logic. The unit figures of
 | hbv_fmul laid out alone from its joined unit netlists, routing and power grid at or below M6: cells, area, utilisation | 721,676 cells without fill, 97,680.4 um², 50.2%, a macro 445.1 um square | none | `make pnr-fmul` |
 | Same layout: worst setup / hold slack at the slow (WC) and fast (BC) corner, router DRC, unrouted nets | WC +177.5 / +54.1 ps, BC +1,141.1 / +8.6 ps, 0 DRC, 0 unrouted | no negative slack, 0, 0 | `make pnr-fmul` |
 | hbv_top at four contexts with the transport registers, hbv_fmul as a macro, from the joined unit netlists, every macro placed by script | not met after two attempts: detailed routing of the second stopped with 25,319 violations and unrouted nets. On the global routes of the second: 530,167 instances, 300,290 um² with macros, 60%; WC setup +91.5 ps, WC hold +48.9 ps, BC hold +6.8 ps (BC setup not reported apart); 2,376 tracks of overflow (see known issues) | no negative slack, 0, 0 | `make pnr` |
-| Equivalence with the RTL of the units of the two layout builds, synthesized as layout takes them | 17 of 17 jobs proved: hbv_fmul in five parts (two lanes, the multiply lane with its three products apart, the product alone, the wrapper) and hbv_top in its eleven units, each alone, and its glue; 2 to 266 s and at most 2.4 GB each | every job proved | `make eqv` |
+| Equivalence with the RTL of the units of the two layout builds, synthesized as layout takes them | 18 of 18 jobs proved, each with the check of its clock, clear and reset nets: hbv_fmul in five parts (two lanes, the multiply lane with its three products apart, the product alone, the wrapper) and hbv_top in its twelve units (the reset synchronizer among them), each alone, and its glue; 2 to 266 s and at most 2.4 GB each | every job proved | `make eqv` |
 | Routed hbv_fmul against the joined netlist that layout took in, after the unit proofs | proved register by register (69,237 registers paired, 148,166 points) in 33 s, which closes the chain from the RTL to the routed netlist | proved | `make eqv-routed-fmul` |
 | Routed hbv_top against its joined netlist | not run: hbv_top has not been routed from its joined netlist | proved | `make eqv-routed-top` |
 | Default-build netlist of `make synth` from unknown state: control outputs known in and after reset; one HASH_G2 against the model | pass, pass (73,432 cycles) | pass | `make gl-reset-default`, `make gl-hash-default` |
