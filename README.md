@@ -260,8 +260,7 @@ above.
 | Issue | Reason |
 |---|---|
 | `make pnr` is unmet for the block around hbv_fmul (two attempts with the transport registers and the scripted floorplan) | Both four-context runs placed every macro by script: the operand store in four lines right of hbv_fmul, the pair store in three lines above it, the host-side files at the top right. The second (die 760 by 668 um, 40 ps of hold in hand) met every timing check on the global routes: WC setup +91.5 ps (`u_xmd/g_stream[2].u_stream.sha_q[33]` to `b0_q[63]`), WC hold +48.9 ps (`rst_ni` to the reset synchronizer), BC hold +6.8 ps (`u_parse/lb_wr_q[100]` to a load-buffer macro). Detailed routing stopped itself after 7 rounds with 25,319 violations and unrouted nets; 25,027 of them lie at the pins of register files placed unturned, whose pins fell on the M5 tracks, where the router's via reached the macros' own M4 power strips. A test of three macros routed clean with the files moved 0.032 um off that grid, and the floorplan script now does so, but the top has not been laid out with it. The first attempt (740 by 660 um, 15 ps of hold in hand) missed BC hold on the global routes by 21.4 ps (`u_dma/u_wr.aw_addr_o[40]` to `m_axi_awaddr[40]`) and was stopped in detailed routing at 10,806 violations. No routed database exists, so there is no slack after routing and no unrouted count. About 155,000 hold buffers are needed, most to cover the 50 ps clock uncertainty on short paths, and nothing repairs timing after routing |
-| The routed hbv_top is not proved equal to its RTL | hbv_top has not been routed from its joined netlist. Its eleven units and its glue are proved and joined, so its chain lacks only the routed netlist. The chain of hbv_fmul is closed, but the golden of its wrapper (3 cells) is the synthesis tool's elaboration rather than the RTL, because the wrapper passes type parameters to its lanes, which a netlist cannot pass on to a black box |
-| The equivalence job of hbv_top's glue runs without the check of its clock, clear and reset nets | the check could not pair the reset synchronizer's register. A script checks instead that every clear and set pin of the glue's netlist is driven only through buffers and inverters from the reset input, the synchronizer or a tie cell; it does not look at what layout adds. The jobs of the units, each alone, run with the check |
+| The routed hbv_top is not proved equal to its RTL | hbv_top has not been routed from its joined netlist. Its twelve units (the reset synchronizer among them) and its glue are proved and joined, each job with the check of its clock, clear and reset nets, so its chain lacks only the routed netlist. The chain of hbv_fmul is closed, but the golden of its wrapper (3 cells) is the synthesis tool's elaboration rather than the RTL, because the wrapper passes type parameters to its lanes, which a netlist cannot pass on to a black box |
 | Synthesis for layout unit by unit makes hbv_fmul larger | the joined netlist has 625,068 cells and 73,403 registers against 431,482 and 64,844 of one flat synthesis, because each Karatsuba product is built for free inputs (the halves of `u_m` and `u_mp` that their constant input leaves unused are no longer trimmed) and no logic is shared across the lanes. Layout removes 36,467 unread instances, and the routed block takes 97,680 um² against 72,680 um² before |
 | Synthesis for layout holds 150 ps of the period back | at the full period synthesis judged 2.5 ns out of reach for hbv_fmul alone (807 ps short by its estimate) and built for a longer period, which layout could not repair. The layout's constraint file is the same for both runs, and synthesis reads it with the margin added (`syn/pnr/synth_margin.sdc`) |
 | Whole-chip synthesis meets 2.5 ns only when built with the margin held back | built at the full period, an earlier flat run judged the clock out of reach and missed by 673 ps. Built with 150 ps held back, as the unit runs are, it meets 2.5 ns with 167 ps to spare by the layout estimate; hbv_fmul laid out alone from its unit netlists meets it with 177.5 ps to spare |
