@@ -1051,6 +1051,42 @@ def abort_pairing_cases(cases):
     cases.close(*job("after_ok", 2))
     cases.close(*job("after_invalid", 3))
 
+
+# ABORTS IN THE MULTI-PAIRING OF A PAGE HOLDER
+
+# A blocker of 114 records takes 15 pool pages and is aborted only at the end, so every link of two
+# records holds the last page while the next link waits for it. The first link times the span from
+# the end of its hashing to its completion, and each aborted link is aborted at a share of that
+# span, given in percent as the delay of its abort point.
+AGG_WAIT_BLOCKER_RECORDS = 114  # 15 pages
+AGG_WAIT_SHARES = (10, 35, 65, 90)
+
+
+def abort_agg_wait_cases(cases):
+    """A blocker that holds 15 pages, a chain of VERIFY_AGG jobs of two records that each hold the
+    16th page in turn, the first timed and the last run to completion, the others aborted in their
+    multi-pairing, and a job that needs all 16 pages and fails on its first message once granted.
+    Every second link has a second message that differs from the signed one in its last byte."""
+    affine = txn.KFMT_AFFINE_TRUSTED
+    case = cases.verify_agg("blocker", AGG_WAIT_BLOCKER_RECORDS, kfmt=affine, sig_override=cases.valid_signature())
+    cases.close(case, Status.INVALID)
+    links = len(AGG_WAIT_SHARES) + 2
+    for k in range(links):
+        case = cases.verify_agg(f"link_{k}", 2, kfmt=affine)
+        if k % 2:
+            addr = case.base + cs.PAIR_MSG_OFFSET + cs.PAIR_MSG_STRIDE + 31
+            case.memory.write(addr, bytes([case.memory.read(addr, 1)[0] ^ 1]))
+        if 0 < k < links - 1:
+            second_msg = txn.unpack_pair_record(
+                case.memory.read(case.desc.key_addr + txn.PAIR_RECORD_BYTES, txn.PAIR_RECORD_BYTES))[1]
+            ABORT_AT[case.name] = (second_msg, 1, AGG_WAIT_SHARES[k - 1])
+        cases.close(case, Status.INVALID if k % 2 else Status.OK)
+    case = cases.verify_agg("full", txn.MAX_PAIRS, kfmt=affine, sig_override=cases.valid_signature())
+    first_msg = txn.unpack_pair_record(case.memory.read(case.desc.key_addr, txn.PAIR_RECORD_BYTES))[1]
+    case.memory.read_errors.append((first_msg, txn.BEAT_BYTES))
+    cases.close(case, Status.BUS_ERROR)
+
+
 def add_abort_points(path):
     """An abort_after line ahead of each spread case's end."""
     lines = []
@@ -1121,6 +1157,7 @@ def main(argv=None):
         ("top_abort_verify.cases", cs.CaseList(args.seed + 19), abort_verify_cases),
         ("top_abort_pool.cases", cs.CaseList(args.seed + 20), abort_pool_cases),
         ("top_abort_pairing.cases", cs.CaseList(args.seed + 21), abort_pairing_cases),
+        ("top_abort_agg_wait.cases", cs.CaseList(args.seed + 22), abort_agg_wait_cases),
     ]
     for name, cases, fill in lists:
         if args.only and name not in args.only:
