@@ -81,6 +81,14 @@ test-top-abort-pool: $(TB_DEFAULT)
 test-top-abort-pairing: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +test=abort_pairing
 
+# Outside make test (about 1.5 million cycles): VERIFY_AGG jobs of two records aborted in their
+# multi-pairing while the next one waits for their page, beside a blocker that holds the other 15
+.PHONY: test-top-abort-agg-wait
+$(TB_DEFAULT) $(TB_NO_PAIRING) $(TB_NO_G1) $(TB_LAYOUT) $(BUILD)/tb/long/hbv_tb_top: \
+	dv/tb/hbv_tb_tests_agg_abort.svh
+test-top-abort-agg-wait: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=abort_agg_wait
+
 # ID and BUILD in the default build and the build without pairing
 COV_RUNS_test-top-build = 2
 test-top-build: $(TB_DEFAULT) $(TB_NO_PAIRING)
