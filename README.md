@@ -206,6 +206,7 @@ cores, and we aim at half an hour on the eight cores of this machine. To fit:
 | `make test-top-verify-full` | the two longest jobs of the verify batch, VERIFY_FAST with 128 compressed keys and VERIFY_AGG of 16 pairs, which `make test-top-verify` leaves out |
 | `make test-top-mix-full` | every one of the 96 jobs of the mix list in each of the three rounds, where `make test-top-mix` runs nine (jobs r, r + 40 and r + 80 in round r) |
 | `make test-top-verify-agg-127`, `make test-top-verify-agg-127-invalid` | VERIFY_AGG of 127 records on a binary of its own at -O2 |
+| `make test-top-abort-agg-wait` | VERIFY_AGG jobs of two records, each holding the last free pool page in turn beside a blocker of 15 pages, four of them aborted at 10 to 90% of the span from the end of their hashing to their timed completion while the next one waits for that page (1,476,713 cycles, 551 and 594 s of CPU in two runs on a loaded machine) |
 | `make test-top-no-g1` | the run of the build without G1, which CI builds only for mutant row M33 |
 | `make test-top-layout-hash`, `make test-top-layout-verify-fast` | the four-context build |
 | `make perf`, `make perf-robust`, `make figure-verify-fast` | the throughput and latency figures |
