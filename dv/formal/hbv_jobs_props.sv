@@ -244,10 +244,13 @@ module hbv_jobs_props
         stage_dst_slot_q <= desc_i.dst_slot;
       end
 
+      // A completed index leaves every snapshot, so that a later job on that index is not taken
+      // for one that had to complete first.
       if (complete) begin
         outstanding_q[cpl_index]  <= 1'b0;
         expect_abort_q[cpl_index] <= 1'b0;
         committed_q[cpl_index]    <= 1'b0;
+        for (int unsigned i = 0; i < Indexes; i++) committed_before_q[i][cpl_index] <= 1'b0;
       end
       if (take) outstanding_q[take_index] <= 1'b1;
     end
