@@ -6,11 +6,11 @@ FORMAL_BUILD = $(BUILD)/formal
 # Each entry is FILE.TASK of a proof file in dv/formal. The file states the size, the engine and,
 # for a bounded check, the depth.
 FORMAL_PROOFS = fifo.depth1 fifo.depth3 fifo.depth4 ram.write_through ram.no_collision \
-	pages.order pages.owner pages.wait pages.cover dma.prove dma.bmc dma.cover jobs.bmc jobs.cover \
+	pages.order pages.owner pages.wait pages.cover dma.prove dma.bmc dma.cover jobs.prove jobs.cover \
 	sched.bmc sched.mul arbiter.requesters arbiter.age
 
-# Proofs that take too long for CI, run by make formal-deep.
-FORMAL_DEEP = sched.deep
+# Tasks that take too long for CI, run by make formal-deep.
+FORMAL_DEEP = sched.deep jobs.commit
 
 # The scheduler's cover task is left out of both targets, because the smtbmc engine takes
 # minutes per step beyond step 9: sby -f dv/formal/sched.sby cover

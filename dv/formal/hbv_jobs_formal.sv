@@ -166,6 +166,8 @@ module hbv_jobs_formal
       assume (desc_i.opcode inside {OPC_CHECK_G1, OPC_CHECK_G2, OPC_HASH_G2, OPC_VERIFY_FAST,
                                     OPC_VERIFY_AGG, 8'h00});
       assume (desc_i.tag < 8'd4);
+      // A ring index comes round only after its completion, as in the unit testbench.
+      assume (!u_props.outstanding_q[index_q[2:0]]);
     end
     if (abort_valid_i) assume (abort_tag_i < 8'd4);
     if (barrier_valid_i) assume (barrier_i.ctx < CTX_W'(NumCtx) && routine_q[barrier_i.ctx[0]]);
@@ -296,18 +298,396 @@ module hbv_jobs_formal
       .ctx_gen_o         (ctx_gen)
   );
 
+  // STATE INVARIANTS
+  // The table's registers follow the checker's shadow state and the unit model, so that
+  // induction closes. They name internal registers and serve the full proof only.
+`ifdef JOBS_INVARIANTS
+  localparam int unsigned Slots = MAX_CONTEXTS + 1;
+  localparam int unsigned RejectSlot = MAX_CONTEXTS;
+  localparam int unsigned Holders = NumCtx + 3;  // contexts, the stage, two queued completions
+  localparam int unsigned RankW = 6;
+
+  typedef logic [9:0] barriers_t;
+
+  // barriers of a job before its row and record, and before its last
+  function automatic barriers_t barriers_before(hbv_jobs_pkg::hbv_job_e job, logic [3:0] row,
+                                                logic [7:0] record, logic [7:0] count);
+    if (job != hbv_jobs_pkg::JOB_VERIFY_AGG || row < 4'd4) return barriers_t'(row);
+    if (row == 4'd4) return barriers_t'(4) + barriers_t'(record);
+    if (row == 4'd5) return barriers_t'(4) + barriers_t'(count);
+    if (row <= 4'd8) begin
+      return barriers_t'(4) + barriers_t'(count) + barriers_t'(3) * barriers_t'(record) +
+          barriers_t'(row - 4'd6);
+    end
+    return barriers_t'(4) + barriers_t'({count, 2'b00}) + barriers_t'(row - 4'd9);
+  endfunction
+
+  function automatic barriers_t barriers_last(hbv_jobs_pkg::hbv_job_e job, logic [7:0] count);
+    case (job)
+      hbv_jobs_pkg::JOB_HASH_G2: return barriers_t'(1);
+      hbv_jobs_pkg::JOB_VERIFY_FAST: return barriers_t'(9);
+      hbv_jobs_pkg::JOB_VERIFY_AGG: return barriers_t'(5) + barriers_t'({count, 2'b00});
+      default: return barriers_t'(2);
+    endcase
+  endfunction
+
+  function automatic logic [3:0] rows_last(hbv_jobs_pkg::hbv_job_e job);
+    case (job)
+      hbv_jobs_pkg::JOB_VERIFY_FAST: return 4'd9;
+      hbv_jobs_pkg::JOB_VERIFY_AGG: return 4'd10;
+      default: return 4'd2;
+    endcase
+  endfunction
+
+  // where each ring index is held, and its place in the commit order
+  logic [Indexes-1:0][Holders-1:0] holder;
+  logic [Indexes-1:0]              holder_committed;
+  logic [Indexes-1:0][RankW-1:0]   rank;
+  logic [Indexes-1:0][7:0]         holder_status;
+  logic [Slots-1:0][RankW-1:0]     slot_rank;
+  logic [NumCtx-1:0][4:0][5:0]     flight;  // issue, output registers, unit model
+  logic [NumCtx-1:0]               unit_busy;
+  logic [NumCtx-1:0]               flushing;
+  logic [3:0]                      holders_total;
+  logic [Slots-1:0][4:0]           order_entry;  // order queue from its head
+
+  function automatic logic [4:0] wrap(logic [4:0] base, int unsigned offset);
+    logic [5:0] sum;
+    sum = 6'(base) + 6'(offset);
+    return (sum >= 6'(Slots)) ? 5'(sum - 6'(Slots)) : 5'(sum);
+  endfunction
+
+  always_comb begin
+    slot_rank = '0;
+    for (int unsigned m = 0; m < Slots; m++) begin
+      order_entry[m] = u_jobs.u_order.u_order.storage_q[wrap(u_jobs.u_order.u_order.read_ptr_q, m)];
+      if (m < 32'(u_jobs.u_order.u_order.count_q)) slot_rank[order_entry[m]] = RankW'(2 + m);
+    end
+    for (int unsigned s = 0; s < Slots; s++) begin
+      if (u_jobs.u_order.due_q[s]) begin
+        slot_rank[s] = RankW'(2 + Slots);
+        for (int unsigned t = 0; t < Slots; t++) begin
+          if (u_jobs.u_order.due_q[t] && u_jobs.u_order.before_q[t][s]) slot_rank[s] += 1'b1;
+        end
+      end
+    end
+
+    holder = '0;
+    holder_committed = '0;
+    holder_status = '0;
+    rank = '0;
+    holders_total = '0;
+    for (int unsigned i = 0; i < Indexes; i++) begin
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        if ((u_jobs.running_q[c] || u_jobs.u_order.open_q[c]) &&
+            u_jobs.ring_index_q[c] == RING_IDX_W'(i)) begin
+          holder[i][c] = 1'b1;
+          holder_committed[i] = u_jobs.u_order.open_q[c];
+          holder_status[i] = 8'(u_jobs.status_q[c]);
+          rank[i] = slot_rank[c];
+        end
+      end
+      if (u_jobs.u_admit.stage_valid_q && u_jobs.u_admit.stage_q.ring_index == RING_IDX_W'(i)) begin
+        holder[i][NumCtx] = 1'b1;
+        holder_committed[i] = u_jobs.u_admit.stage_rejected_q;
+        holder_status[i] = 8'(u_jobs.u_admit.stage_status_q);
+        rank[i] = slot_rank[RejectSlot];
+      end
+      for (int unsigned k = 0; k < 2; k++) begin
+        hbv_jobs_pkg::hbv_cpl_entry_t entry;
+        entry = u_jobs.u_order.u_completions.storage_q[
+            u_jobs.u_order.u_completions.read_ptr_q ^ 1'(k)];
+        if (k < 32'(u_jobs.u_order.u_completions.count_q) &&
+            entry.ring_index == RING_IDX_W'(i)) begin
+          holder[i][NumCtx+1+k] = 1'b1;
+          holder_committed[i] = 1'b1;
+          holder_status[i] = 8'(entry.status);
+          rank[i] = RankW'(k);
+        end
+      end
+    end
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      holders_total += 4'(u_jobs.running_q[c] || u_jobs.u_order.open_q[c]);
+    end
+    holders_total += 4'(u_jobs.u_admit.stage_valid_q) + 4'(u_jobs.u_order.u_completions.count_q);
+
+    // commands of a context in flight, at most one of each kind
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      logic [4:0] unit_flags;
+      unit_flags = {page_q[c], out_q[c], parse_q[c], xmd_q[c], routine_q[c]};
+      flight[c] = '0;
+      for (int unsigned k = 0; k < hbv_jobs_pkg::NUM_CMDS; k++) begin
+        flight[c][k][0] = u_jobs.issue_valid_q && u_jobs.issue_ctx_q == CTX_W'(c) &&
+            u_jobs.issue_command_q[k];
+        for (int unsigned p = 0; p < hbv_jobs_pkg::JOB_PORTS; p++) begin
+          if (u_jobs.port_valid_q[p] && u_jobs.port_ctx[p] == CTX_W'(c) &&
+              ((k == 0) ? (p < 4) : (p == k + 3))) begin
+            flight[c][k][1+p%4] = 1'b1;
+          end
+        end
+        flight[c][k][5] = unit_flags[k];
+      end
+      unit_busy[c] = routine_q[c] || xmd_q[c] || parse_q[c] || out_q[c] || page_q[c];
+      flushing[c] = u_jobs.flush_valid_o && u_jobs.flush_ctx_o == CTX_W'(c);
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni && started_q) begin
+      // harness and checker
+      assert (32'(index_q) < Indexes);
+      for (int unsigned i = 0; i < Indexes; i++) begin
+        assert (u_props.outstanding_q[i] == (holder[i] != '0));
+        assert ($countones(holder[i]) <= 1);
+        if (u_props.committed_q[i]) assert (u_props.outstanding_q[i] && holder_committed[i]);
+        if (u_props.expect_abort_q[i]) begin
+          assert (u_props.committed_q[i] && holder_status[i] == 8'(ST_ABORTED));
+        end
+        if (u_props.committed_q[i]) begin
+          for (int unsigned j = 0; j < Indexes; j++) begin
+            if (u_props.committed_before_q[i][j]) begin
+              assert (u_props.committed_q[j] && rank[j] < rank[i]);
+            end
+          end
+        end
+      end
+      assert (u_props.outstanding_count == 4'(holders_total));
+
+      // admission stage
+      assert (u_jobs.u_admit.stage_rejected_q == u_jobs.u_order.open_q[RejectSlot]);
+      if (u_jobs.u_order.open_q[RejectSlot]) assert (u_jobs.u_admit.stage_valid_q);
+      if (u_jobs.u_admit.stage_valid_q) begin
+        logic [hbv_jobs_pkg::JOB_W:0] decoded;
+        decoded = hbv_jobs_pkg::hbv_job_decode(u_props.stage_opcode_q, u_props.stage_kfmt_q, 1'b1,
+                                               1'b1);
+        assert (u_jobs.u_admit.stage_q.ring_index < RING_IDX_W'(Indexes));
+        assert (u_props.stage_live_q == !u_jobs.u_admit.stage_rejected_q);
+        if (!u_jobs.u_admit.stage_rejected_q) begin
+          assert (u_props.stage_valid_q);
+          assert (u_jobs.u_admit.stage_q.ring_index[2:0] == u_props.stage_index_q);
+          assert (u_jobs.u_admit.stage_q.tag == u_props.stage_tag_q);
+          assert ({u_jobs.u_admit.stage_q.known, u_jobs.u_admit.stage_q.job} == decoded);
+          assert (u_jobs.u_admit.stage_q.kfmt_bad == (u_props.stage_kfmt_q > KFMT_AFFINE_TRUSTED));
+          assert (u_jobs.u_admit.stage_q.count == u_props.stage_count_q);
+          assert (u_jobs.u_admit.stage_q.msg_len == u_props.stage_msg_len_q);
+          assert (u_jobs.u_admit.stage_q.dst_slot == u_props.stage_dst_slot_q);
+        end
+        assert (!u_jobs.budget_valid_o);
+      end else if (!budget_valid) begin
+        assert (!u_props.stage_live_q);
+      end
+      if (budget_valid) begin
+        assert (32'(budget_ctx) < NumCtx);
+        assert (u_props.stage_valid_q && u_props.stage_known);
+        assert (u_jobs.running_q[budget_ctx] && u_jobs.fresh_q[budget_ctx]);
+        assert (u_jobs.row_q[budget_ctx] == '0 && u_jobs.record_q[budget_ctx] == '0);
+        assert (!u_jobs.no_return_q[budget_ctx]);
+        assert (u_jobs.ring_index_q[budget_ctx][2:0] == u_props.stage_index_q);
+        assert (u_jobs.tag_q[budget_ctx] == u_props.stage_tag_q);
+        assert (u_jobs.job_q[budget_ctx] ==
+                hbv_jobs_pkg::hbv_job_e'(hbv_jobs_pkg::hbv_job_decode(u_props.stage_opcode_q,
+                                                                      u_props.stage_kfmt_q, 1'b1,
+                                                                      1'b1)));
+        assert (u_jobs.count_q[budget_ctx] == u_props.stage_count_q[7:0]);
+        assert (!u_props.committed_q[u_props.stage_index_q]);
+      end
+
+      // issue pipeline and flush
+      if (u_jobs.issue_valid_q) begin
+        assert (32'(u_jobs.issue_ctx_q) < NumCtx);
+        assert ($countones(u_jobs.issue_command_q) == 1);
+        if (u_jobs.issue_command_q[hbv_jobs_pkg::CMD_ROUTINE]) begin
+          assert (u_jobs.issue_port_q < hbv_jobs_pkg::JOB_PORT_W'(4));
+        end else begin
+          for (int unsigned k = 1; k < hbv_jobs_pkg::NUM_CMDS; k++) begin
+            if (u_jobs.issue_command_q[k]) assert (32'(u_jobs.issue_port_q) == k + 3);
+          end
+        end
+        assert (u_jobs.busy_q[u_jobs.issue_ctx_q]);
+        assert (u_jobs.running_q[u_jobs.issue_ctx_q] || u_jobs.flush_due_q[u_jobs.issue_ctx_q]);
+      end
+      for (int unsigned p = 0; p < hbv_jobs_pkg::JOB_PORTS; p++) begin
+        if (u_jobs.port_valid_q[p]) begin
+          assert (32'(u_jobs.port_ctx[p]) < NumCtx);
+          assert (u_jobs.busy_q[u_jobs.port_ctx[p]]);
+          assert (u_jobs.running_q[u_jobs.port_ctx[p]] || u_jobs.flush_due_q[u_jobs.port_ctx[p]]);
+        end
+      end
+      if (u_jobs.flush_valid_o) begin
+        assert (32'(u_jobs.flush_ctx_o) < NumCtx);
+        assert (u_jobs.busy_q[u_jobs.flush_ctx_o] && !u_jobs.running_q[u_jobs.flush_ctx_o]);
+        assert (!u_jobs.flush_due_q[u_jobs.flush_ctx_o]);
+        assert (u_jobs.settle_q[u_jobs.flush_ctx_o] == 2'd3);
+      end
+
+      // order queue
+      assert (32'(u_jobs.u_order.u_order.count_q) <= NumCtx + 1);
+      assert (32'(u_jobs.u_order.u_order.read_ptr_q) < Slots);
+      assert (u_jobs.u_order.u_order.write_ptr_q ==
+              wrap(u_jobs.u_order.u_order.read_ptr_q, 32'(u_jobs.u_order.u_order.count_q)));
+      assert (u_jobs.u_order.u_completions.count_q <= 2'd2);
+      assert (u_jobs.u_order.u_completions.write_ptr_q ==
+              u_jobs.u_order.u_completions.read_ptr_q ^ u_jobs.u_order.u_completions.count_q[0]);
+      assert ($countones(u_jobs.u_order.open_q & ~u_jobs.u_order.due_q) ==
+              32'(u_jobs.u_order.u_order.count_q));
+      for (int unsigned m = 0; m < Slots; m++) begin
+        if (m < 32'(u_jobs.u_order.u_order.count_q)) begin
+          assert (32'(order_entry[m]) < NumCtx || 32'(order_entry[m]) == RejectSlot);
+          assert (u_jobs.u_order.open_q[order_entry[m]] && !u_jobs.u_order.due_q[order_entry[m]]);
+          for (int unsigned n = 0; n < m; n++) assert (order_entry[n] != order_entry[m]);
+        end
+      end
+      for (int unsigned s = 0; s < Slots; s++) begin
+        if (u_jobs.u_order.due_q[s]) assert (u_jobs.u_order.open_q[s]);
+        if (s >= NumCtx && s != RejectSlot) assert (!u_jobs.u_order.open_q[s]);
+      end
+      for (int unsigned a = 0; a <= NumCtx; a++) begin
+        for (int unsigned b = 0; b <= NumCtx; b++) begin
+          int unsigned s, t;
+          s = (a < NumCtx) ? a : RejectSlot;
+          t = (b < NumCtx) ? b : RejectSlot;
+          if (s == t) assert (!u_jobs.u_order.before_q[s][s]);
+          if (s != t && u_jobs.u_order.due_q[s] && u_jobs.u_order.due_q[t]) begin
+            assert (u_jobs.u_order.before_q[s][t] != u_jobs.u_order.before_q[t][s]);
+            for (int unsigned d = 0; d <= NumCtx; d++) begin
+              int unsigned v;
+              v = (d < NumCtx) ? d : RejectSlot;
+              if (v != s && v != t && u_jobs.u_order.due_q[v]) begin
+                assert (!(u_jobs.u_order.before_q[s][t] && u_jobs.u_order.before_q[t][v] &&
+                          u_jobs.u_order.before_q[v][s]));
+              end
+            end
+          end
+        end
+      end
+
+      // contexts
+      for (int unsigned c = NumCtx; c < MAX_CONTEXTS; c++) begin
+        assert (!u_jobs.busy_q[c] && !u_jobs.running_q[c] && !u_jobs.flush_due_q[c]);
+      end
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        hbv_jobs_pkg::hbv_job_e job;
+        logic [3:0] row;
+        logic [7:0] record;
+        logic [7:0] count;
+        logic in_row;
+        job = u_jobs.job_q[c];
+        row = u_jobs.row_q[c];
+        record = u_jobs.record_q[c];
+        count = u_jobs.count_q[c];
+        in_row = !u_jobs.fresh_q[c] && u_jobs.commands[c][hbv_jobs_pkg::CMD_ROUTINE] &&
+            !u_jobs.wait_q[c][hbv_jobs_pkg::CMD_ROUTINE];
+
+        if (u_jobs.running_q[c] || u_jobs.u_order.open_q[c] || u_jobs.flush_due_q[c]) begin
+          assert (u_jobs.busy_q[c]);
+        end
+        if (u_jobs.running_q[c]) assert (!u_jobs.u_order.open_q[c] && !u_jobs.flush_due_q[c]);
+        if (!u_jobs.running_q[c]) begin
+          assert (!u_jobs.fresh_q[c] && u_jobs.pending_q[c] == '0 && u_jobs.wait_q[c] == '0);
+        end
+        if (unit_busy[c]) assert (u_jobs.busy_q[c]);
+        if (unit_busy[c] && !u_jobs.running_q[c]) assert (u_jobs.flush_due_q[c] || flushing[c]);
+        for (int unsigned k = 0; k < hbv_jobs_pkg::NUM_CMDS; k++) begin
+          assert ($countones(flight[c][k]) <= 1);
+          if (u_jobs.running_q[c] && flight[c][k] != '0) begin
+            assert (!u_jobs.fresh_q[c] && u_jobs.wait_q[c][k] && !u_jobs.pending_q[c][k]);
+          end
+        end
+
+        if (u_jobs.running_q[c]) begin
+          assert (u_props.followed[c] == !u_jobs.no_return_q[c]);
+          assert (u_jobs.ring_index_q[c] < RING_IDX_W'(Indexes));
+          assert (!u_props.committed_q[u_jobs.ring_index_q[c][2:0]]);
+          assert (job inside {hbv_jobs_pkg::JOB_HASH_G2, hbv_jobs_pkg::JOB_VERIFY_FAST,
+                              hbv_jobs_pkg::JOB_VERIFY_AGG, hbv_jobs_pkg::JOB_CHECK_G1,
+                              hbv_jobs_pkg::JOB_CHECK_G2});
+          assert (row <= rows_last(job));
+          if (u_jobs.no_return_q[c]) assert (job == hbv_jobs_pkg::JOB_HASH_G2 && row == 4'd2);
+          if (job inside {hbv_jobs_pkg::JOB_VERIFY_FAST, hbv_jobs_pkg::JOB_VERIFY_AGG}) begin
+            assert (count != '0 && count <= 8'd128);
+          end
+          if (job == hbv_jobs_pkg::JOB_VERIFY_AGG && row inside {4'd4, 4'd6, 4'd7, 4'd8}) begin
+            assert (record < count);
+          end else begin
+            assert (record == '0);
+          end
+          if (!u_jobs.fresh_q[c]) begin
+            assert ((u_jobs.wait_q[c] & ~u_jobs.commands[c]) == '0);
+            assert ((u_jobs.pending_q[c] & ~u_jobs.wait_q[c]) == '0);
+            if (u_jobs.commands[c] != '0) assert (u_jobs.wait_q[c] != '0);
+          end
+        end else begin
+          assert (!u_props.followed[c]);
+        end
+
+        if (u_props.followed[c]) begin
+          assert (u_props.run_index[c] == u_jobs.ring_index_q[c][2:0]);
+          assert (u_props.run_tag[c] == u_jobs.tag_q[c]);
+          assert (u_props.run_hash[c] == (job == hbv_jobs_pkg::JOB_HASH_G2));
+          assert (u_props.run_last[c] == barriers_last(job, count));
+          assert (u_props.run_barriers[c] <= u_props.run_last[c]);
+          assert (u_props.run_barriers[c] ==
+                  barriers_before(job, row, record, count) + barriers_t'(in_row));
+        end
+      end
+    end
+  end
+`endif
+
   // REACHED STATES
+`ifndef JOBS_COMMIT_COVER
+  logic waited_for;  // a committed job waits for the completion given now
+
+  always_comb begin
+    waited_for = 1'b0;
+    for (int unsigned i = 0; i < Indexes; i++) begin
+      waited_for |= u_props.committed_q[i] && u_props.committed_before_q[i][cpl.ring_index[2:0]];
+    end
+  end
+
   c_aborted : cover property (@(posedge clk_i)
       rst_ni && cpl_valid && cpl.status == 8'(ST_ABORTED));
   c_check_done : cover property (@(posedge clk_i)
       rst_ni && cpl_valid && cpl.status == 8'(ST_OK));
-  c_ordered : cover property (@(posedge clk_i)
-      rst_ni && cpl_valid && cpl_ready_i && u_props.committed_q[cpl.ring_index[2:0]] &&
-      u_props.committed_before_q[cpl.ring_index[2:0]] != '0);
+  c_ordered : cover property (@(posedge clk_i) rst_ni && cpl_valid && cpl_ready_i && waited_for);
   c_verify_row : cover property (@(posedge clk_i)
       rst_ni && u_props.followed_q[0] && u_props.run_last_q[0] >= 10'd9 &&
       u_props.run_barriers_q[0] != '0);
   c_verify_aborted : cover property (@(posedge clk_i)
       rst_ni && u_props.followed_q[1] && u_props.run_last_q[1] >= 10'd9 && u_props.aborted[1]);
+`else
+  // One VERIFY_AGG descriptor of one record, offered right after reset, and units that take
+  // every command and answer it in the next cycle, without aborts or failure reports. Every
+  // input is then fixed, so the search stays short.
+  logic offered_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) offered_q <= 1'b0;
+    else if (desc_valid_i && desc_ready) offered_q <= 1'b1;
+  end
+
+  always_comb begin
+    hbv_desc_t agg;
+    agg = '0;
+    agg.opcode = OPC_VERIFY_AGG;
+    agg.count = 16'd1;
+    assume (desc_valid_i == !offered_q && desc_i == agg);
+    assume (const_locked_i && dst_valid_i == '1 && unit_idle_i == '1 && cpl_ready_i);
+    assume (start_ready_i == '1 && xmd_start_ready_i && parse_cmd_ready_i && out_ready_i);
+    assume (!abort_valid_i && abort_tag_i == '0);
+    assume (!dma_fail_valid_i && !parse_fail_valid_i && !leg_fail_valid_i);
+    assume (dma_fail_i == '0 && parse_fail_i == '0 && leg_fail_i == '0);
+    assume (barrier_valid_i == routine_q[0] && barrier_i == '0);
+    assume (xmd_done_valid_i == xmd_q[0] && xmd_done_ctx_i == '0);
+    assume (parse_done_valid_i == parse_q[0] && parse_done_ctx_i == '0);
+    assume (page_grant_valid_i == page_q[0] && page_grant_ctx_i == '0);
+    assume (!out_done_valid_i && out_done_ctx_i == '0 && !out_done_err_i);
+  end
+
+  c_verify_agg_commit : cover property (@(posedge clk_i)
+      rst_ni && u_props.followed[0] && barrier_valid_i && barrier_i.ctx == '0 && !barrier_i.fail &&
+      u_props.run_barriers[0] == u_props.run_last[0] &&
+      u_jobs.job_q[0] == hbv_jobs_pkg::JOB_VERIFY_AGG);
+`endif
 
 endmodule

@@ -1,20 +1,30 @@
-# hbv_jobs, 2 contexts, 8 ring indices, every opcode and unknown ones, pool pages granted on request
+# hbv_jobs, 2 contexts, 8 ring indices each reused only after its completion, tags 0 to 3, every opcode and unknown ones, pool pages granted on request
+# prove: invariants that tie the table's registers to the checker and the unit model
+# commit: one VERIFY_AGG of one record, units that answer every command in the next cycle
 [tasks]
-bmc
+prove
 cover
+commit
 
 [options]
-bmc: mode bmc
+prove: mode prove
+prove: depth 2
 cover: mode cover
-depth 11
+cover: depth 11
+commit: mode cover
+commit: depth 64
 timeout 600
+commit: timeout 2400
 
 [engines]
-bmc: abc bmc3
+prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
+commit: smtbmc yices
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS --top hbv_jobs_formal rtl/pkg/hbv_pkg.sv rtl/common/hbv_fifo.sv rtl/common/hbv_ram_1r1w.sv -f rtl/jobs/jobs.f formal/hbv_jobs_props.sv formal/hbv_jobs_formal.sv
+prove: read_slang -D FORMAL -D SYNTHESIS -D JOBS_INVARIANTS --top hbv_jobs_formal rtl/pkg/hbv_pkg.sv rtl/common/hbv_fifo.sv rtl/common/hbv_ram_1r1w.sv -f rtl/jobs/jobs.f formal/hbv_jobs_props.sv formal/hbv_jobs_formal.sv
+cover: read_slang -D FORMAL -D SYNTHESIS --top hbv_jobs_formal rtl/pkg/hbv_pkg.sv rtl/common/hbv_fifo.sv rtl/common/hbv_ram_1r1w.sv -f rtl/jobs/jobs.f formal/hbv_jobs_props.sv formal/hbv_jobs_formal.sv
+commit: read_slang -D FORMAL -D SYNTHESIS -D JOBS_COMMIT_COVER --top hbv_jobs_formal rtl/pkg/hbv_pkg.sv rtl/common/hbv_fifo.sv rtl/common/hbv_ram_1r1w.sv -f rtl/jobs/jobs.f formal/hbv_jobs_props.sv formal/hbv_jobs_formal.sv
 prep -top hbv_jobs_formal
 async2sync
 setundef -undriven -zero
