@@ -41,14 +41,22 @@ module hbv_sched_props
 );
 
   localparam int unsigned RegW = (NumRegs > 1) ? $clog2(NumRegs) : 1;
+  localparam int unsigned CtxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
   localparam int unsigned WaitW = $clog2(IssueBound + 2);
+  localparam int unsigned TimeW = 8;
 
   typedef struct packed {
     logic             valid;
     logic [CTX_W-1:0] ctx;
     logic [REG_W-1:0] index;
     logic [1:0]       owed;  // older writes to it not yet landed
+    logic [TimeW-1:0] since;  // start of its macro-operation
   } read_t;
+
+  typedef struct packed {
+    logic [TimeW-1:0] issued;
+    logic             lin;
+  } write_t;
 
   // READ TIMING
   // A read reaches the macros XPORT_RD_ADDR cycles after its issue, source b of a slot whose
@@ -76,22 +84,21 @@ module hbv_sched_props
   endfunction
 
   // IN-FLIGHT WRITES
-  // Per context and register, the writes issued and not yet written back, and the cycle of the
-  // last one. At issue, each register source records the writes issued before its macro-operation
+  // Per context and register, the writes issued and not yet written back, with the issue cycle
+  // and lane of each. At issue, each register source records the writes issued before its macro-operation
   // started that are still in flight, and these must have landed by its due cycle, the write-back
   // of that cycle itself counting only with write-through. The write-back ports carry a write in
   // the cycle it reaches the bank.
   //
-  // Writes issued after the macro-operation started do not count: its later slots may read a
+  // Writes issued after the macro-operation started do not count here: its later slots may read a
   // register that its earlier slots write, because every source is read before any result lands,
   // and the next macro-operation of the context may issue on the other lane meanwhile. The ports
   // do not mark where a macro-operation starts, so a slot counts as a continuation when it is
   // MUL_FP2_HI or MUL_FP2_CROSS, or when it follows a slot of its own context on its own lane
   // within two cycles and writes the next word after that slot's destination. A separate
   // macro-operation of that shape which reads the result of the one before is not checked.
-  localparam int unsigned TimeW = 8;
-
   logic [NumCtx-1:0][NumRegs-1:0][1:0]       pending_q;
+  write_t [NumCtx-1:0][NumRegs-1:0][2:0]     writes_q;  // in flight, oldest first
   logic [NumCtx-1:0][NumRegs-1:0][TimeW-1:0] pending_time_q;
   logic [NumCtx-1:0][1:0][TimeW-1:0]         start_q;  // per lane, start of the current op
   logic [TimeW-1:0]                          now_q;
@@ -121,6 +128,7 @@ module hbv_sched_props
     result.ctx   = ctx;
     result.index = opnd.index[REG_W-1:0];
     result.owed  = '0;
+    result.since = since;
     // the last write to it came before the macro-operation started
     if (result.valid && TimeW'(now - pending_time[ctx][result.index]) > TimeW'(now - since)) begin
       result.owed = pending[ctx][result.index] - landed;
@@ -146,7 +154,7 @@ module hbv_sched_props
     mul_continues = mul_issue_o.op inside {MUL_FP2_HI, MUL_FP2_CROSS} ||
         (mul_prev_q != '0 && mul_prev_data_q.ctx == mul_issue_o.ctx && mul_prev_data_q.wr &&
          mul_issue_o.dst == mul_prev_data_q.dst + 1'b1);
-    mul_since = mul_continues ? start_q[mul_issue_o.ctx[$clog2(NumCtx+1)-1:0]][0] : now_q;
+    mul_since = mul_continues ? start_q[mul_issue_o.ctx[CtxW-1:0]][0] : now_q;
     lin_uses_a = lin_issue_o.op != LIN_FLAG;
     lin_uses_b = hbv_lin_uses_b(lin_issue_o.op);
     lin_conflict = lin_uses_a && lin_uses_b &&
@@ -156,7 +164,7 @@ module hbv_sched_props
     lin_since = (lin_prev_q != '0 && lin_prev_data_q.ctx == lin_issue_o.ctx &&
                  lin_issue_o.dst.space == lin_prev_data_q.dst.space &&
                  lin_issue_o.dst.index == lin_prev_data_q.dst.index + 1'b1) ?
-        start_q[lin_issue_o.ctx[$clog2(NumCtx+1)-1:0]][1] : now_q;
+        start_q[lin_issue_o.ctx[CtxW-1:0]][1] : now_q;
 
     read_now[0] = read_of(mul_issue_valid_o && mul_uses, mul_issue_o.ctx, mul_issue_o.src_a,
                           mul_since, now_q, pending_q, pending_time_q,
@@ -212,10 +220,52 @@ module hbv_sched_props
     end
   end
 
+  // CHECK FOR A YOUNGER WORD
+  // Every write that lands from the issue of a read to its due cycle reaches the read, on the
+  // macros or through the forward. It must not come from a younger macro-operation: a write
+  // issued after the reading slot, or on the other lane since the reading operation started.
+  // Writes of one register land in issue order, so the oldest one in flight is the one landing.
+  logic [Reads-1:0] too_new;
+
+  function automatic logic younger(read_t read, int unsigned k, int unsigned age,
+                                   logic [TimeW-1:0] now, write_t write);
+    logic             same_lane;
+    logic [TimeW-1:0] write_age;
+    same_lane = (k inside {0, 1, 5} && !write.lin) || (k inside {2, 3, 6} && write.lin);
+    write_age = TimeW'(now - write.issued);
+    return 32'(write_age) < age || (!same_lane && write_age <= TimeW'(now - read.since));
+  endfunction
+
+  function automatic logic takes_younger(read_t read, int unsigned k, int unsigned age,
+                                         logic [TimeW-1:0] now, write_t [2:0] writes, logic mul_valid, hbv_wb_t mul,
+                                         logic lin_valid, hbv_wb_t lin);
+    logic mul_lands;
+    logic lin_lands;
+    if (!read.valid || age > due(k) || (age == due(k) && !WriteThrough)) return 1'b0;
+    mul_lands = mul_valid && mul.wr && mul.ctx == read.ctx && mul.dst == read.index;
+    lin_lands = lin_valid && lin.wr && lin.ctx == read.ctx && lin.dst == read.index;
+    return (mul_lands && younger(read, k, age, now, writes[0])) ||
+        (lin_lands && younger(read, k, age, now, writes[mul_lands ? 1 : 0]));
+  endfunction
+
+  always_comb begin
+    for (int unsigned k = 0; k < Reads; k++) begin
+      too_new[k] = takes_younger(read_now[k], k, 0, now_q,
+                                 writes_q[read_now[k].ctx][read_now[k].index], mul_wb_valid_i,
+                                 mul_wb_i, lin_wb_valid_i, lin_wb_i);
+      for (int unsigned d = 1; d <= LateDue; d++) begin
+        too_new[k] |= takes_younger(read_q[d][k], k, d, now_q,
+                                    writes_q[read_q[d][k].ctx][read_q[d][k].index],
+                                    mul_wb_valid_i, mul_wb_i, lin_wb_valid_i, lin_wb_i);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q       <= '0;
       pending_time_q  <= '0;
+      writes_q        <= '0;
       start_q         <= '0;
       now_q           <= '0;
       mul_prev_q      <= '0;
@@ -231,10 +281,10 @@ module hbv_sched_props
       if (mul_issue_valid_o) mul_prev_data_q <= mul_issue_o;
       if (lin_issue_valid_o) lin_prev_data_q <= lin_issue_o;
       if (mul_issue_valid_o && 32'(mul_issue_o.ctx) < NumCtx) begin
-        start_q[mul_issue_o.ctx[$clog2(NumCtx+1)-1:0]][0] <= mul_since;
+        start_q[mul_issue_o.ctx[CtxW-1:0]][0] <= mul_since;
       end
       if (lin_issue_valid_o && 32'(lin_issue_o.ctx) < NumCtx) begin
-        start_q[lin_issue_o.ctx[$clog2(NumCtx+1)-1:0]][1] <= lin_since;
+        start_q[lin_issue_o.ctx[CtxW-1:0]][1] <= lin_since;
       end
 
       read_q[1] <= read_now;
@@ -248,22 +298,31 @@ module hbv_sched_props
       for (int unsigned c = 0; c < NumCtx; c++) begin
         for (int unsigned r = 0; r < NumRegs; r++) begin
           logic [1:0] count;
+          write_t [2:0] writes;
           count = pending_q[c][r];
-          if (mul_wb_valid_i && mul_wb_i.wr && mul_wb_i.ctx == CTX_W'(c) && mul_wb_i.dst == REG_W'(r))
+          writes = writes_q[c][r];
+          if (mul_wb_valid_i && mul_wb_i.wr && mul_wb_i.ctx == CTX_W'(c) && mul_wb_i.dst == REG_W'(r)) begin
             count = count - 1'b1;
-          if (lin_wb_valid_i && lin_wb_i.wr && lin_wb_i.ctx == CTX_W'(c) && lin_wb_i.dst == REG_W'(r))
+            writes = writes >> $bits(write_t);
+          end
+          if (lin_wb_valid_i && lin_wb_i.wr && lin_wb_i.ctx == CTX_W'(c) && lin_wb_i.dst == REG_W'(r)) begin
             count = count - 1'b1;
+            writes = writes >> $bits(write_t);
+          end
           if (mul_issue_valid_o && mul_issue_o.wr && mul_issue_o.ctx == CTX_W'(c) &&
               mul_issue_o.dst == REG_W'(r)) begin
+            if (count < 2'd3) writes[count] = '{issued: now_q, lin: 1'b0};
             count = count + 1'b1;
             pending_time_q[c][r] <= now_q;
           end
           if (lin_issue_valid_o && lin_writes && lin_issue_o.ctx == CTX_W'(c) &&
               lin_issue_o.dst.index[REG_W-1:0] == REG_W'(r)) begin
+            if (count < 2'd3) writes[count] = '{issued: now_q, lin: 1'b1};
             count = count + 1'b1;
             pending_time_q[c][r] <= now_q;
           end
           pending_q[c][r] <= count;
+          writes_q[c][r]  <= writes;
         end
         legendre_q[c] <= legendre_q[c] +
             8'(leg_issue_valid_o && leg_ready_i && leg_issue_o.ctx == CTX_W'(c)) -
@@ -317,10 +376,12 @@ module hbv_sched_props
 `ifdef FORMAL
   f_sources_landed : assert property (@(posedge clk_i)
       !rst_ni || stale == '0);
+  f_no_younger_word : assert property (@(posedge clk_i) !rst_ni || too_new == '0);
   f_issue_bound : assert property (@(posedge clk_i) !rst_ni || in_bound);
 `else
   a_sources_landed : assert property (@(posedge clk_i) disable iff (!rst_ni)
       stale == '0);
+  a_no_younger_word : assert property (@(posedge clk_i) disable iff (!rst_ni) too_new == '0);
   a_issue_bound : assert property (@(posedge clk_i) disable iff (!rst_ni) in_bound);
 `endif
 
