@@ -1,8 +1,8 @@
 # hbv_sched, 2 contexts, age and hold limits of 2 cycles, operations without flags
 # bmc: Fp and Fp2 operations on registers 0 to 7, lanes of 2 and ORF_RD_LAT + 6 cycles
 # cover: Fp and Fp2 operations on registers 0 to 7, lanes of LIN_LAT and ORF_RD_LAT + LIN_LAT + 4 cycles
-# mul: MUL, ADD and SUB on registers 0 and 1, lanes of 1 and ORF_RD_LAT + 5 cycles
-# deep: MUL, ADD and SUB on registers 0 and 1, lanes of 1 and ORF_RD_LAT + 5 cycles
+# mul: MUL, ADD and SUB on registers 0 and 1, lanes of 2 and ORF_RD_LAT + 6 cycles
+# deep: MUL, ADD and SUB on registers 0 and 1, lanes of 2 and ORF_RD_LAT + 6 cycles
 [tasks]
 bmc
 mul
@@ -30,8 +30,8 @@ cover: smtbmc bitwuzla
 [script]
 bmc: read_slang -D FORMAL -D SYNTHESIS -G LinLat=2 --top hbv_sched_formal rtl/pkg/hbv_pkg.sv -f rtl/sched/sched.f formal/hbv_sched_props.sv formal/hbv_sched_formal.sv
 cover: read_slang -D FORMAL -D SYNTHESIS --top hbv_sched_formal rtl/pkg/hbv_pkg.sv -f rtl/sched/sched.f formal/hbv_sched_props.sv formal/hbv_sched_formal.sv
-mul: read_slang -D FORMAL -D SYNTHESIS -G LinLat=1 -G Fp2Ops=0 -G NumRegs=2 --top hbv_sched_formal rtl/pkg/hbv_pkg.sv -f rtl/sched/sched.f formal/hbv_sched_props.sv formal/hbv_sched_formal.sv
-deep: read_slang -D FORMAL -D SYNTHESIS -G LinLat=1 -G Fp2Ops=0 -G NumRegs=2 --top hbv_sched_formal rtl/pkg/hbv_pkg.sv -f rtl/sched/sched.f formal/hbv_sched_props.sv formal/hbv_sched_formal.sv
+mul: read_slang -D FORMAL -D SYNTHESIS -G LinLat=2 -G Fp2Ops=0 -G NumRegs=2 --top hbv_sched_formal rtl/pkg/hbv_pkg.sv -f rtl/sched/sched.f formal/hbv_sched_props.sv formal/hbv_sched_formal.sv
+deep: read_slang -D FORMAL -D SYNTHESIS -G LinLat=2 -G Fp2Ops=0 -G NumRegs=2 --top hbv_sched_formal rtl/pkg/hbv_pkg.sv -f rtl/sched/sched.f formal/hbv_sched_props.sv formal/hbv_sched_formal.sv
 prep -top hbv_sched_formal
 async2sync
 setundef -undriven -zero

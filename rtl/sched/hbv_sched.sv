@@ -104,10 +104,15 @@ module hbv_sched
       LinWaitBound;
 
   // The lane requests forward any write of a register in the ORF_FWD cycles after their read.
-  // A younger operation's first write lands at the earliest 2 + LIN_WB_LAT cycles after the
-  // older one's grant, so it must come after the older one's last read and its forward window.
-  // This holds for the operand store's own lanes, not for the shorter lanes of the proofs.
-  if (MulMaxCycles + XPORT_RD_ADDR + ORF_FWD >= 2 + LIN_WB_LAT) begin : g_forward_order_check
+  // A younger operation of the context can be granted on the other lane in the cycle after an
+  // older one, so its first write lands 2 + LinWbLat or 2 + MulWbLat cycles after the older
+  // grant at the earliest. That must come after the older operation's last read and its forward
+  // window. The last slot that reads registers is the second, sent 3 cycles after the grant when
+  // the first one splits its read, and its source b reaches the macros a cycle after source a.
+  localparam int unsigned LastReadCycles = 3 + XPORT_RD_ADDR + 1;  // grant to the last read
+  localparam int unsigned FirstWriteCycles = 2 + ((LinWbLat < MulWbLat) ? LinWbLat : MulWbLat);
+
+  if (LastReadCycles + ORF_FWD >= FirstWriteCycles) begin : g_forward_order_check
     $error("a younger write could reach the forward window of an older read");
   end
 
