@@ -237,26 +237,32 @@ module hbv_sched_props
   endfunction
 
   function automatic logic takes_younger(read_t read, int unsigned k, int unsigned age,
-                                         logic [TimeW-1:0] now, write_t [2:0] writes, logic mul_valid, hbv_wb_t mul,
-                                         logic lin_valid, hbv_wb_t lin);
-    logic mul_lands;
-    logic lin_lands;
+                                         logic [TimeW-1:0] now, logic mul_valid, hbv_wb_t mul,
+                                         write_t mul_write, logic lin_valid, hbv_wb_t lin,
+                                         write_t lin_write);
     if (!read.valid || age > due(k) || (age == due(k) && !WriteThrough)) return 1'b0;
-    mul_lands = mul_valid && mul.wr && mul.ctx == read.ctx && mul.dst == read.index;
-    lin_lands = lin_valid && lin.wr && lin.ctx == read.ctx && lin.dst == read.index;
-    return (mul_lands && younger(read, k, age, now, writes[0])) ||
-        (lin_lands && younger(read, k, age, now, writes[mul_lands ? 1 : 0]));
+    return (mul_valid && mul.wr && mul.ctx == read.ctx && mul.dst == read.index &&
+            younger(read, k, age, now, mul_write)) ||
+        (lin_valid && lin.wr && lin.ctx == read.ctx && lin.dst == read.index &&
+         younger(read, k, age, now, lin_write));
   endfunction
 
+  // the write landing on each port
+  write_t mul_write;
+  write_t lin_write;
+
   always_comb begin
+    logic both;
+    both = mul_wb_valid_i && mul_wb_i.wr && lin_wb_valid_i && lin_wb_i.wr &&
+        mul_wb_i.ctx == lin_wb_i.ctx && mul_wb_i.dst == lin_wb_i.dst;
+    mul_write = writes_q[mul_wb_i.ctx[CtxW-1:0]][mul_wb_i.dst[RegW-1:0]][0];
+    lin_write = writes_q[lin_wb_i.ctx[CtxW-1:0]][lin_wb_i.dst[RegW-1:0]][both ? 1 : 0];
     for (int unsigned k = 0; k < Reads; k++) begin
-      too_new[k] = takes_younger(read_now[k], k, 0, now_q,
-                                 writes_q[read_now[k].ctx][read_now[k].index], mul_wb_valid_i,
-                                 mul_wb_i, lin_wb_valid_i, lin_wb_i);
+      too_new[k] = takes_younger(read_now[k], k, 0, now_q, mul_wb_valid_i, mul_wb_i, mul_write,
+                                 lin_wb_valid_i, lin_wb_i, lin_write);
       for (int unsigned d = 1; d <= LateDue; d++) begin
-        too_new[k] |= takes_younger(read_q[d][k], k, d, now_q,
-                                    writes_q[read_q[d][k].ctx][read_q[d][k].index],
-                                    mul_wb_valid_i, mul_wb_i, lin_wb_valid_i, lin_wb_i);
+        too_new[k] |= takes_younger(read_q[d][k], k, d, now_q, mul_wb_valid_i, mul_wb_i,
+                                    mul_write, lin_wb_valid_i, lin_wb_i, lin_write);
       end
     end
   end
