@@ -523,6 +523,51 @@ Scheduler bookkeeping
   cycles later than before. A flag reader and a second writer of a flag wait
   that much longer.
 
+Margin of the early busy clear
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A copy of the scheduler that clears a busy bit one cycle earlier
+(``ClearAhead`` + 1) passes every scheduler run and both proofs, so we worked
+through the pipeline to see whether that cycle is needed. It is not: the
+copy issues every reader exactly when the design does, and only a new writer
+of a register one cycle sooner, which is safe.
+
+* Readiness is computed from the busy bits a cycle before the grant, and the
+  first slot issues the cycle after the grant. A busy bit cleared in cycle t
+  is first seen by the readiness of cycle t + 1, so the earliest read that
+  can rely on it reaches the macros at t + 3 + ``XPORT_RD_ADDR``. The write
+  lands at t + ``ClearAhead``. A lane operand takes it up to the end of its
+  forward window, and the Legendre operand only up to its read at the macros
+  (before it without write-through). The clear may therefore come as early as
+  ``MacroBypassCycles`` cycles ahead, which is 4 with write-through and 3
+  without, against a ``ClearAhead`` of 3 and 1.
+* Within that bound the clear point changes no source readiness. Every write
+  at or above ``ClearAhead`` holds its busy bit (``a_mul_wb_busy``,
+  ``a_lin_wb_busy``), and a register has at most one such write, because a
+  new writer is granted only once the old write is within two entries of its
+  clear. A busy source is released by a write in the window from
+  ``ClearAhead`` to ``BypassCycles`` (to ``MacroBypassCycles`` for the
+  Legendre operand). Together these make a source free exactly when no write
+  of it lies at or above ``BypassCycles`` (``MacroBypassCycles``) and no
+  granted writer has yet entered the table, whatever ``ClearAhead`` is up to
+  that bound.
+* The destination release window starts at ``ClearAhead``, so the copy grants
+  a new writer one cycle sooner. Its write still lands at least
+  ``LIN_WB_LAT`` + 1 − ``ClearAhead`` = 5 cycles after the old one, beyond
+  any forward window. The old busy bit clears at the latest in the new
+  writer's grant cycle, where the new writer's set takes precedence.
+
+Runs by hand on copies of the tree agree with these bounds. With ``ClearAhead``
++ 2 the random run of ``test-sched`` (seed 1) fails only on a Legendre
+operand, at cycle 2,159. In the build without write-through, ``ClearAhead`` + 2
+passes the six runs of ``test-sched-old-read`` tried (random, both flush
+runs, turn, Fp2 chain, Fp2 hold), and ``ClearAhead`` + 3 fails the random run
+on a Legendre operand and on wrong registers. With ``ClearAhead`` + 1 the
+product turnaround stays at 25 and 27 cycles. We keep ``ClearAhead`` as it
+is: moving it would change when new writers issue, and with it the measured
+figures, for no gain in safety. No proof covers this argument, and no mutant
+row is drawn for the copy, which survives every test.
+
 Pool ownership
 ~~~~~~~~~~~~~~
 
@@ -603,8 +648,13 @@ LOAD of the pair store after a STORE (2 cycles) and the Legendre operand
        the scheduler releases sources one cycle beyond the forward window.
        The proofs ``sched.bmc`` and ``sched.mul`` pass and reach reads of
        linear results in flight, but no read of a multiply result, which
-       only the simulator runs check. An elaboration error stops a build in which a younger
-       write could reach the forward window of an older read.
+       only the simulator runs check. The same check flags a word written
+       by a younger macro-operation. An elaboration error on the unit's own
+       lane latencies stops a build in which a younger write could reach
+       the forward window of an older read. It fires at a linear lane of 1
+       cycle. On a copy with the check as it stood before, which passes that
+       lane, ``sched.bmc`` at 1 cycle finds a counterexample at step 12; the
+       trace was not written out, so the failing property was not named.
    * - L5
      - The scheduler cleared a busy bit at the lane output while the bank was
        written a cycle later, or a new writer's busy bit was cleared by the old
