@@ -135,7 +135,7 @@ master's outstanding limits, which adds no logic. The unit figures of
 | Four-context netlists that layout takes in (the joined unit netlists), the same two runs | pass, pass (73,432 cycles; 73,405 before the transport registers) | pass | `make gl-reset`, `make gl-hash` |
 | Line / branch coverage of `rtl/` over the runs of `make test` | 99.9% (1,739 of 1,740 lines) / 100% (1,201 of 1,201 branches); 912 excluded lines, most of them the microcode listings, whose words the ROM cover points count | at least 90% / 90% | `make coverage` |
 | Cover points of the test plan | 1,689 hit; 16 listed: 14 status and command pairs that cannot occur and 2 G1 words reached only by a key count of 0, which admission refuses | every point hit or listed with its reason | `make coverage` |
-| Formal: proofs and simulator runs of the same properties | 18 proof tasks and 11 simulator runs pass in `make formal`, in 4 min 51 s on two cores; full proofs of the FIFO, the RAM wrapper, the page allocator's grant order, the memory master's outstanding limits and 4 KiB rule (limits set to 2 reads and 2 writes) and the scheduler arbiter's aging bound (16 requesters at age limit 4, 4 at age limit 8), the rest bounded at 7 to 13 cycles. The scheduler proofs reach operand reads of linear results in flight, at linear lanes of 1 and 2 cycles, and no read of a multiply result, which only the simulator runs check. `make formal-deep` runs the scheduler to 16 cycles (3 min). Sizes, depths and times are in Formal checks (`dv/formal`) | every proof passes | `make formal`, `make formal-deep` |
+| Formal: proofs and simulator runs of the same properties | 18 proof tasks and 11 simulator runs pass in `make formal`, in 4 min 51 s on two cores; full proofs of the FIFO, the RAM wrapper, the page allocator's grant order, the memory master's outstanding limits and 4 KiB rule (limits set to 2 reads and 2 writes) and the scheduler arbiter's aging bound (16 requesters at age limit 4, 4 at age limit 8) and the job table's completion, order, abort and held-descriptor checks (2 contexts, 8 ring indices, k-induction), the rest bounded at 7 to 13 cycles. The scheduler proofs reach operand reads of linear results in flight, at a linear lane of 2 cycles, and check that no read takes a word of a younger macro-operation, and no read of a multiply result, which only the simulator runs check. `make formal-deep` runs the scheduler to 16 cycles (3 min) and reaches a VERIFY_AGG commit of the job table at step 61 (10 min under load). Sizes, depths and times are in Formal checks (`dv/formal`) | every proof passes | `make formal`, `make formal-deep` |
 | Mutants (two-core CI run of b94eed7) | 30 rows, 26 killed by their tests, 4 survivors each proved equivalent (M13, M32, M33 by SymbiYosys k-induction at depth 4, M22 by eqy), none waived | every row killed, or proved equivalent, or waived (at most two) | `make mutants` |
 
 (b) measured before the job table was split into its parts.
@@ -266,15 +266,16 @@ above.
 | Synthesis for layout holds 150 ps of the period back | at the full period synthesis judged 2.5 ns out of reach for hbv_fmul alone (807 ps short by its estimate) and built for a longer period, which layout could not repair. The layout's constraint file is the same for both runs, and synthesis reads it with the margin added (`syn/pnr/synth_margin.sdc`) |
 | Whole-chip synthesis meets 2.5 ns only when built with the margin held back | built at the full period, an earlier flat run judged the clock out of reach and missed by 673 ps. Built with 150 ps held back, as the unit runs are, it meets 2.5 ns with 167 ps to spare by the layout estimate; hbv_fmul laid out alone from its unit netlists meets it with 177.5 ps to spare |
 | The whole-chip report files hbv_g1 and hbv_pair paths under `top` | they sit in generate blocks, so their instance names start with `g_g1` and `g_pair`; their slack is in the `top` row (33 ps, ideal clocks before repair) |
-| Formal depths and sizes | the memory master's outstanding limits are proved at 2 reads and 2 writes, not at the product's 8 and 4, and its routing of read data and write responses is bounded at 11 cycles. The scheduler's progress bound (27 cycles in the proofs) is beyond every proof depth. Its operand proofs reach reads of linear results in flight at linear lanes of 1 and 2 cycles (first checked at step 12 of 13) but no read of a multiply result, because with the transport registers the first one is checked at step 18 at the earliest, beyond the 16 cycles of `make formal-deep`. The lane arbiter's aging bound is proved at 16 requesters or at age limit 8, not both, and the proved bound (age limit + requesters − 1 passes) is not tight: a 20-cycle run at 4 requesters and age limit 3 found no case reaching one less. The job table's proof reaches VERIFY jobs only through their aborts, failures and first phases, because their commit at the last barrier lies beyond 11 cycles. At the product's sizes these are checked by the simulator runs only (formal notes of `dv/formal`, Limits) |
+| Formal depths and sizes | the memory master's outstanding limits are proved at 2 reads and 2 writes, not at the product's 8 and 4, and its routing of read data and write responses is bounded at 11 cycles. The scheduler's progress bound (27 cycles in the proofs) is beyond every proof depth. Its operand proofs reach reads of linear results in flight at a linear lane of 2 cycles (first checked at step 12 of 13) but no read of a multiply result, because with the transport registers the first one is checked at step 19 at the earliest, beyond the 16 cycles of `make formal-deep`. The lane arbiter's aging bound is proved at 16 requesters or at age limit 8, not both, and the proved bound (age limit + requesters − 1 passes) is not tight: a 20-cycle run at 4 requesters and age limit 3 found no case reaching one less. The job table's proof is a full proof of the default build at 2 contexts and 8 ring indices, under a host that reuses a ring index only after its completion; sixteen contexts, the 256-entry ring and the builds without G1 or pairing are checked by the simulator runs only. At the product's sizes these are checked by the simulator runs only (Formal checks, Limits) |
 | A verify job checks compressed keys one after another | about 38,000 cycles per compressed key and 180,000 per VERIFY_AGG pair at the top level; no target is set for it, but a 128-key VERIFY_FAST with compressed keys takes about 5.2 million cycles |
 | The job-table unit test has no run with its arrays in macros | none of its arrays is above 4,096 bits in that test's configuration, so such a run would be the run in flops. `make test-jobs-macros` exists outside `make test` |
 | Microcode tables and the simulator's constant evaluation | Verilator 5.052 gives stale words when a helper function of a constant function assigns to its own argument, so the helpers of the sequencer package change a copy. Each unit compares its whole table with run-time calls of its listing at time zero (`a_table_word`) |
 | Top-level tests that infer what the ports cannot show | the context-reuse test infers the new job's context from the other 15 being busy; the stale-pair test relies on the message being read only in the hash phase; the pool test's two 16-page jobs end BUS_ERROR on their first message and their grants are inferred from that read; for a rewrite other than to infinity the test accepts the status of either reading, as the specification allows; the page holder abort test takes a holder's request from the second reading of its last key and its grant from its first message read, and knows that the waiting job's page was the holder's only because the holder held all 16; the pairing abort test places its aborts by the completion timed for the same position in an earlier round, which a later round misses by up to about 1,000 cycles, so it cannot name the cycle of a job's last STORE; the multi-pairing abort test takes the end of a link's hashing as its second message read plus the gap between its two message reads, so it cannot tell whether an abort fell in the Miller loop or the final exponentiation, and it knows that the waiting link took the aborted link's page only because the blocker held the other 15 |
 | A STORE still in a transport register when its job's pages are granted again is shown at unit level only | the operand store's test hits the race (a pool STORE in the column register while its page is granted to another job) and the column assertion checks that no pool write lands in a page its writer does not hold. The top-level page holder abort test passes, but the ports cannot show that a STORE was in transport at the abort, and the next holder writes every word of its slots itself long after its grant, so a stray write there would be overwritten unseen |
 | Aborts that the top-level tests do not aim at | an abort in the cycle of a job's last STORE, which the ports cannot time (the pairing abort test lands within about 1,000 cycles of the commit). A VERIFY_AGG aborted in its multi-pairing while another job waits for its page is tested only outside `make test`, by `make test-top-abort-agg-wait` (about 1.5 million cycles and 9 to 10 min of CPU): a blocker of 114 records holds 15 pages, and links of two records take the 16th in turn, four of them aborted at 10 to 90% of the span from the end of their hashing to the completion timed on the first link. Each aborted link holds one page of two records, so holders of a full page or of several pages were not aborted this way |
-| One cycle of the scheduler's early busy clear is not shown necessary | a copy of the scheduler that clears a busy bit one cycle earlier than the design (`ClearAhead` + 1) passes every scheduler run and both proofs; two to four cycles earlier fail the random run. Either that cycle is slack or the fault breaks something that no check looks at; it was not settled |
-| Checks of the transport timing that were not exercised | the elaboration check that no younger write reaches an older read's forward window was not tried on a copy with a shorter linear lane, and it is written for the product's lanes, not for the shorter lanes of the proofs. The operand check counts writes, so it would not catch a word that is too new. The RAM wrapper's range assertions start after the first clock edge, because the transport registers that drive the ports hold random values until then |
+| The margin of the scheduler's early busy clear is argued, not proved | a copy that clears a busy bit one cycle earlier (`ClearAhead` + 1) passes every scheduler run and both proofs. The design review (Margin of the early busy clear) shows that cycle is slack: readers issue as in the design, and only a new writer of a register goes one cycle sooner, which is safe. Runs by hand on copies agree with the bound it gives (+2 fails on a Legendre operand; without write-through +2 passes and +3 fails). No proof covers it |
+| Limits of the transport timing checks | the younger-word check does not flag writes of the reading operation's own lane since its start, because the ports do not mark where an operation starts, so a younger operation on the same lane is caught only when issued after the reading slot. On a copy with the former forward-order check, `sched.bmc` at a linear lane of 1 cycle failed at step 12, but the failing property was not named. The RAM wrapper's range assertions start after the first clock edge, because the transport registers that drive the ports hold random values until then |
+| Ring index reuse | the job table's checkers follow descriptors by ring index, and the proof and the unit testbench never reuse an index before its completion. The interface specification (Rings) lets the host rewrite an entry once it has been read, so an index can come round while a long VERIFY_AGG of that index runs, and no check covers that case |
 | Layout removes unread registers of hbv_fmul | 4,166 registers that nothing reads are removed by layout; the routed proof lists them unpaired and passes because no output or paired register reads them |
 | The throughput runs measure the good-job baseline in two ways | `make perf` takes its figure from the performance counters (9,381 cycles per completion), `make perf-robust` from its start to the last completion write with another case file (9,368); nothing ties the two together |
 | A long run's log shows no progress | the top-level testbench's output is buffered when it goes to a file and prints progress lines only with `+trace`, so a 127-record run shows nothing until it ends; its binary is instrumented for coverage, as every simulator build is unless `COVERAGE=0` is given |
