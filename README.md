@@ -266,7 +266,7 @@ above.
 | Synthesis for layout holds 150 ps of the period back | at the full period synthesis judged 2.5 ns out of reach for hbv_fmul alone (807 ps short by its estimate) and built for a longer period, which layout could not repair. The layout's constraint file is the same for both runs, and synthesis reads it with the margin added (`syn/pnr/synth_margin.sdc`) |
 | Whole-chip synthesis meets 2.5 ns only when built with the margin held back | built at the full period, an earlier flat run judged the clock out of reach and missed by 673 ps. Built with 150 ps held back, as the unit runs are, it meets 2.5 ns with 167 ps to spare by the layout estimate; hbv_fmul laid out alone from its unit netlists meets it with 177.5 ps to spare |
 | The whole-chip report files hbv_g1 and hbv_pair paths under `top` | they sit in generate blocks, so their instance names start with `g_g1` and `g_pair`; their slack is in the `top` row (33 ps, ideal clocks before repair) |
-| Formal depths and sizes | the memory master's outstanding limits are proved at 2 reads and 2 writes, not at the product's 8 and 4, and its routing of read data and write responses is bounded at 11 cycles. The scheduler's progress bound (27 cycles in the proofs) is beyond every proof depth. Its operand proofs reach reads of linear results in flight at a linear lane of 2 cycles (first checked at step 12 of 13) but no read of a multiply result, because with the transport registers the first one is checked at step 19 at the earliest, beyond the 16 cycles of `make formal-deep`. The lane arbiter's aging bound is proved at 16 requesters or at age limit 8, not both, and the proved bound (age limit + requesters − 1 passes) is not tight: a 20-cycle run at 4 requesters and age limit 3 found no case reaching one less. The job table's proof is a full proof of the default build at 2 contexts and 8 ring indices, under a host that reuses a ring index only after its completion; sixteen contexts, the 256-entry ring and the builds without G1 or pairing are checked by the simulator runs only. At the product's sizes these are checked by the simulator runs only (Formal checks, Limits) |
+| Formal depths and sizes | the memory master's outstanding limits are proved at 2 reads and 2 writes, not at the product's 8 and 4, and its routing of read data and write responses is bounded at 11 cycles. The scheduler's progress bound (27 cycles in the proofs) is beyond every proof depth. Its operand proofs reach reads of linear results in flight at a linear lane of 2 cycles (first checked at step 12 of 13) but no read of a multiply result, because with the transport registers the first one is checked at step 19 at the earliest, beyond the 16 cycles of `make formal-deep`. The lane arbiter's aging bound is proved at 16 requesters or at age limit 8, not both, and the proved bound (age limit + requesters − 1 passes) is not tight: a 20-cycle run at 4 requesters and age limit 3 found no case reaching one less. The job table's proof is a full proof of the default build at 2 contexts and 8 ring indices, under a host that reuses a ring index only after its completion, not at sixteen contexts, the 256-entry ring or the builds without G1 or pairing. At the product's sizes these are checked by the simulator runs only (Formal checks, Limits) |
 | A verify job checks compressed keys one after another | about 38,000 cycles per compressed key and 180,000 per VERIFY_AGG pair at the top level; no target is set for it, but a 128-key VERIFY_FAST with compressed keys takes about 5.2 million cycles |
 | The job-table unit test has no run with its arrays in macros | none of its arrays is above 4,096 bits in that test's configuration, so such a run would be the run in flops. `make test-jobs-macros` exists outside `make test` |
 | Microcode tables and the simulator's constant evaluation | Verilator 5.052 gives stale words when a helper function of a constant function assigns to its own argument, so the helpers of the sequencer package change a copy. Each unit compares its whole table with run-time calls of its listing at time zero (`a_table_word`) |
