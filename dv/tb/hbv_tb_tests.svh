@@ -2020,3 +2020,5 @@ task automatic test_build();
   check_identity("after a job");
   expect_no_error("identification");
 endtask
+
+`include "hbv_tb_tests_spec.svh"

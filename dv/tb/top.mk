@@ -176,3 +176,20 @@ test-top-pool: $(TB_DEFAULT)
 
 test-top-rewrite: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +test=rewrite
+
+# SPECIFICATION CHECKS
+# One run of small checks in groups, each from its own reset. A group that fails on the design is
+# listed in SPEC_KNOWN_FAIL: the main run leaves it out, and it runs alone as a known failure.
+SPEC_KNOWN_FAIL :=
+comma := ,
+empty :=
+space := $(empty) $(empty)
+TOP_TESTS += test-top-spec
+KNOWN_FAIL_TESTS += $(addprefix test-top-spec-,$(SPEC_KNOWN_FAIL))
+$(TB_DEFAULT) $(TB_NO_PAIRING) $(TB_NO_G1) $(TB_LAYOUT) $(TB_LONG): dv/tb/hbv_tb_tests_spec.svh
+
+test-top-spec: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=spec +spec_skip=$(subst $(space),$(comma),$(strip $(SPEC_KNOWN_FAIL)))
+
+test-top-spec-%: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=spec +spec_only=$*
