@@ -2022,3 +2022,4 @@ task automatic test_build();
 endtask
 
 `include "hbv_tb_tests_agg_abort.svh"
+`include "hbv_tb_tests_spec.svh"
