@@ -234,6 +234,7 @@ rank the work rather than predict a time.
 | The other 14 unit testbench builds | 2 to 50 s each, 428 s in all | `make test` |
 | Top-level runs | random mix (an eighth of its list) 372 s, verify 210, verify behind busy jobs 144, pool 127, build without pairing 117, CHECK_G2 83, stale pair 75, aborts in verify 75, context reuse 74, HASH_G2 70, sign bits 70, CHECK_G1 68, verify rejections 57, aborts 56, reset and drain 46, rings 35, registers 29, validation 25, result split 17, rewrites 12 s | `make test-top-<name>` |
 | Top-level runs added since tree dc13f0d (tree c4f5d7f) | page holder abort 255 s, pairing abort 189 s, identification 2 s | `make test-top-abort-pool`, `make test-top-abort-pairing`, `make test-top-build` |
+| Top-level runs added later (tree 50118ca) | specification checks 67 s (157,899 cycles, seed 1) on a shared machine | `make test-top-spec` |
 | Random mix with nine jobs (tree c4f5d7f) | 274 s, 3 ms of simulated time against 4 ms for the eighth of the list | `make test-top-mix` |
 | Unit runs, vector generators and the model's self-check | 255 s in all, the longest the two pairing runs (59 s) and the model (47 s) | `make test` |
 | Mutant proofs | 67 s | `make mutant-proofs` |
@@ -276,6 +277,9 @@ above.
 | The margin of the scheduler's early busy clear is argued, not proved | a copy that clears a busy bit one cycle earlier (`ClearAhead` + 1) passes every scheduler run and both proofs. The design review (Margin of the early busy clear) shows that cycle is slack: readers issue as in the design, and only a new writer of a register goes one cycle sooner, which is safe. Runs by hand on copies agree with the bound it gives (+2 fails on a Legendre operand; without write-through +2 passes and +3 fails). No proof covers it |
 | Limits of the transport timing checks | the younger-word check does not flag writes of the reading operation's own lane since its start, because the ports do not mark where an operation starts, so a younger operation on the same lane is caught only when issued after the reading slot. On a copy with the former forward-order check, `sched.bmc` at a linear lane of 1 cycle failed at step 12, but the failing property was not named. The RAM wrapper's range assertions start after the first clock edge, because the transport registers that drive the ports hold random values until then |
 | Ring index reuse | the job table's checkers follow descriptors by ring index, and the proof and the unit testbench never reuse an index before its completion. The interface specification (Rings) lets the host rewrite an entry once it has been read, so an index can come round while a long VERIFY_AGG of that index runs, and no check covers that case |
+| Host-visible rules without a top-level test | the high-word latch of the 64-bit counters needs 2^32 cycles. An unlock and an admission in one cycle, and the DST commit's copy window, cannot be timed at the ports. An opcode that a build lacks, ahead of BAD_DST and NO_CONSTANTS, is not run in the builds without pairing or G1. PERF_CYCLES after reset is bounded from above only |
+| Specification checks that assume what the specification leaves open | the admission group of `make test-top-spec` expects two queued completions and a descriptor held behind admission (SQ_HEAD 20 entries ahead), which the specification gives only as upper bounds. RESTART of a running queue is expected to do nothing. Reads of write-only registers are checked for their response only |
+| The abort before a bus error does not reach the error | in `make test-top-spec` on seeds 1 to 3 the job stopped reading its message after the abort, so the failing beat was never read. The rule that no later error changes ABORTED was seen only as no BUS_ERROR |
 | Layout removes unread registers of hbv_fmul | 4,166 registers that nothing reads are removed by layout; the routed proof lists them unpaired and passes because no output or paired register reads them |
 | The throughput runs measure the good-job baseline in two ways | `make perf` takes its figure from the performance counters (9,381 cycles per completion), `make perf-robust` from its start to the last completion write with another case file (9,368); nothing ties the two together |
 | A long run's log shows no progress | the top-level testbench's output is buffered when it goes to a file and prints progress lines only with `+trace`, so a 127-record run shows nothing until it ends; its binary is instrumented for coverage, as every simulator build is unless `COVERAGE=0` is given |
