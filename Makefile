@@ -86,11 +86,13 @@ clean:
 
 # MUTANTS
 # Units whose own tests pass; their rows of the mutant table run in CI. The equivalence proofs of
-# the surviving rows run first.
+# the surviving rows run first. MUTANT_ROWS (for example "M17 M32") runs those rows alone, after
+# the proofs of the chosen rows that survive.
 MUTANT_UNITS ?= fmul csr dma xmd parse orf jobs g2 sched seq pair g1 top
+MUTANT_ROWS ?=
 mutants: mutant-proofs
 	@if [ -z "$(strip $(MUTANT_UNITS))" ]; then echo "mutants: no unit has drawn mutants" >&2; exit 1; fi
-	bash dv/mutants/run.sh $(MUTANT_UNITS)
+	bash dv/mutants/run.sh $(if $(strip $(MUTANT_ROWS)),$(MUTANT_ROWS),$(MUTANT_UNITS))
 
 mutant-proofs:
-	PROOF_JOBS=$(JOBS) bash dv/mutants/prove.sh
+	PROOF_JOBS=$(JOBS) bash dv/mutants/prove.sh $(MUTANT_ROWS)

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # Equivalence proofs of the mutants that survive their tests; every proof must pass.
+# usage: prove.sh [ROW..]   (default: every proof; with rows, only the proofs of those rows)
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 root=$PWD
@@ -8,6 +9,17 @@ work=$(realpath -m "${BUILD:-build}")/mutants/proofs
 rm -rf "$work"
 mkdir -p "$work"
 failed=0
+proved=0
+chosen=" $* "
+
+chosen_row() {
+  [[ "$chosen" == "  " || "$chosen" == *" $1 "* ]]
+}
+
+ids=$(grep -v -e '^#' -e '^id' "$table" | cut -f1)
+for id in "$@"; do
+  grep -q -x -F -e "$id" <<< "$ids" || { echo "proofs: no row $id in $table"; exit 1; }
+done
 
 for tool in sby eqy; do
   command -v "$tool" >/dev/null || { echo "proofs: $tool not found"; exit 1; }
@@ -17,8 +29,10 @@ done
 # The invariant that makes the mutant equivalent, proved by k-induction, and a cover trace that
 # shows the properties reached.
 for proof in m13 m32 m33; do
+  chosen_row "${proof^^}" || continue
   if (cd dv/mutants/proofs && sby -f --prefix "$work/$proof" "$proof.sby" prove cover) > "$work/$proof.log" 2>&1; then
     echo "${proof^^} proved: $(grep -h -o 'successful proof by k-induction' "$work/${proof}_prove/logfile.txt")"
+    proved=$((proved + 1))
   else
     echo "${proof^^} proof failed: $work/$proof.log"
     failed=$((failed + 1))
@@ -40,19 +54,32 @@ mutant_copy() {
     "$folder/$(basename "$file")"
 }
 
-folder=$work/m22
-mkdir -p "$folder"
-cp rtl/pkg/hbv_pkg.sv rtl/common/hbv_fifo.sv rtl/jobs/hbv_jobs_pkg.sv rtl/jobs/hbv_jobs_order.sv \
-  dv/mutants/proofs/m22.eqy "$folder/"
-if mutant_copy M22 "$folder/mutant" &&
-   (cd "$folder" && eqy -f -j "${PROOF_JOBS:-2}" m22.eqy > "$work/m22.log" 2>&1) &&
-   grep -q 'Successfully proved designs equivalent' "$work/m22.log"; then
-  echo "M22 proved: $(grep -c 'Proved equivalence of partition' "$work/m22.log") partitions equivalent"
-else
-  echo "M22 proof failed: $work/m22.log"
-  failed=$((failed + 1))
+if chosen_row M22; then
+  folder=$work/m22
+  mkdir -p "$folder"
+  cp rtl/pkg/hbv_pkg.sv rtl/common/hbv_fifo.sv rtl/jobs/hbv_jobs_pkg.sv rtl/jobs/hbv_jobs_order.sv \
+    dv/mutants/proofs/m22.eqy "$folder/"
+  if mutant_copy M22 "$folder/mutant" &&
+     (cd "$folder" && eqy -f -j "${PROOF_JOBS:-2}" m22.eqy > "$work/m22.log" 2>&1) &&
+     grep -q 'Successfully proved designs equivalent' "$work/m22.log"; then
+    echo "M22 proved: $(grep -c 'Proved equivalence of partition' "$work/m22.log") partitions equivalent"
+    proved=$((proved + 1))
+  else
+    echo "M22 proof failed: $work/m22.log"
+    failed=$((failed + 1))
+  fi
 fi
 
 cd "$root"
-echo "mutant proofs: $failed failed"
+
+# A row that says it is proved equivalent but has no proof above fails here.
+claimed=0
+for id in $(awk -F'\t' '$9 ~ /^proved equivalent/ { print $1 }' "$table"); do
+  chosen_row "$id" && claimed=$((claimed + 1))
+done
+if [[ $((proved + failed)) -ne $claimed ]]; then
+  echo "proofs: $claimed chosen rows are proved equivalent by their table entry, $((proved + failed)) proofs ran"
+  failed=$((failed + 1))
+fi
+echo "mutant proofs: $proved proved, $failed failed"
 [[ $failed -eq 0 ]]

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Apply each mutant of the table to a copy of the tree and run its test; a mutant must fail it.
-# usage: run.sh [UNIT..]   (default: every unit in the table)
+# usage: run.sh [UNIT|ROW..]   (default: every row in the table)
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
@@ -12,7 +12,17 @@ parallel=${MUTANT_PARALLEL:-$(nproc)}
 # Every copy compiles through one cache, so only the C++ of the changed module is built anew.
 export CCACHE_DIR=${CCACHE_DIR:-$(realpath -m "${BUILD:-build}")/ccache}
 mkdir -p "$work"
-units=" $* "
+
+# A name is a row id or a unit; one that is neither stops the run before anything is built.
+ids=$(grep -v -e '^#' -e '^id' "$table" | cut -f1)
+table_units=$(grep -v -e '^#' -e '^id' "$table" | cut -f2 | sort -u)
+for name in "$@"; do
+  if ! grep -q -x -F -e "$name" <<< "$ids"$'\n'"$table_units"; then
+    echo "mutants: $name is neither a row id nor a unit of $table"
+    exit 1
+  fi
+done
+chosen=" $* "
 
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 target=$6
@@ -56,7 +66,7 @@ export work build_jobs
 # Rows of top-level tests go first: each builds a whole top-level testbench, and the unit rows
 # fill the other slots meanwhile.
 rows=$(grep -v -e '^#' -e '^id' "$table" | while IFS=$'\t' read -r id unit file line kind old new target survives; do
-  [[ "$units" == "  " || "$units" == *" $unit "* ]] || continue
+  [[ "$chosen" == "  " || "$chosen" == *" $unit "* || "$chosen" == *" $id "* ]] || continue
   printf '%d %s\n' "$([[ $target == test-top-* ]]; echo $?)" "$id"
 done | sort -s -k1,1n | cut -d' ' -f2)
 [[ -n "$rows" ]] || { echo "mutants: no rows selected"; exit 1; }

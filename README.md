@@ -171,7 +171,10 @@ long for CI. The notes give each proof's size, depth and time.
 `make mutants` runs the equivalence proofs of the four surviving mutants, then
 applies each of the 30 rows of `dv/mutants/mutants.tsv` to a copy of the tree
 and runs the row's test. A survivor passes only if its row says it is proved
-equivalent (or waived, which no row is).
+equivalent (or waived, which no row is). Rows can be run alone by naming them
+in `MUTANT_ROWS` (for example `make mutants MUTANT_ROWS="M17 M32"`). Only the
+proofs of the chosen rows then run, and a name that is not a row of the table
+stops the target before anything is built.
 
 ## CI time
 
