@@ -177,12 +177,19 @@ module hbv_tb_top;
 
   always #1.25 clk = ~clk;
 
+  // Output to a file is block-buffered, so it is flushed every 10,000 cycles, and a progress line
+  // every million cycles shows that a long run is alive.
   always @(posedge clk) begin
     cycle++;
     if (trace && cycle % 5000 == 0) begin
       $display("[%0d] clock", cycle);
       $fflush();
     end
+    if (cycle % 1_000_000 == 0) begin
+      $display("[%0d] progress: %0d of %0d completions", cycle, completions_seen,
+               completions_expected);
+    end
+    if (cycle % 10_000 == 0) $fflush();
   end
 
   // WATCHDOG
