@@ -622,11 +622,15 @@ task automatic test_perf_robust();
   real         per_good_alone;
   real         per_good;
   real         drop;
+  longint      cycles[2];
+  longint      done[2];
 
   load_cases("dv/tests/cases/top_robust.cases", RESP_DECERR);
   bring_up();
 
   step("good jobs alone");
+  host.read64(REG_PERF_CYCLES, cycles[0]);
+  host.read64(REG_PERF_COMPLETIONS, done[0]);
   start = cycle;
   while (completions_seen < good_jobs && cycle - start < 20_000_000) begin
     rung = 0;
@@ -639,6 +643,8 @@ task automatic test_perf_robust();
     wait_cycles(256);
     service_completions();
   end
+  host.read64(REG_PERF_CYCLES, cycles[1]);
+  host.read64(REG_PERF_COMPLETIONS, done[1]);
   wait_all(100_000);
   for (int unsigned k = 0; k < good_jobs; k++) begin
     if (expected[k].cpl_aw_cycle > good_last) good_last = expected[k].cpl_aw_cycle;
@@ -648,6 +654,8 @@ task automatic test_perf_robust();
   per_good_alone = real'(good_last - start) / real'(good_jobs);
   $display("perf-robust: %0d good jobs alone, %0d cycles to the last completion", good_jobs,
            good_last - start);
+  $display("figure: cycles per completion %.0f alone by PERF_CYCLES, as make perf reads it (PERF_COMPLETIONS %0d)",
+           real'(cycles[1] - cycles[0]) / real'(good_jobs), done[1] - done[0]);
 
   step("good and malformed jobs");
   posted = 0;
