@@ -51,7 +51,7 @@ make lint test elab coverage formal mutants
 | `make gl-reset`, `make gl-hash` | the same on the four-context netlists that layout takes in |
 | `make eqv`, `make eqv-routed` | equivalence with the RTL of the units of the two layout builds, synthesized as layout takes them; then, for each build, the unit proofs, the joined netlist and the routed netlist against it, one chain (`make eqv-routed-fmul`, `make eqv-routed-top` for one build) |
 | `make perf` | 256 HASH_G2 jobs, 16 in flight, memory ready half of the time |
-| `make perf-robust` | the 256 good jobs alone, then with a malformed job after every good one, in one run |
+| `make perf-robust` | the 256 good jobs alone, then with a malformed job after every good one, in one run. The good jobs alone are also measured by the performance counters, as `make perf` measures its jobs |
 | `make figure-verify-fast` | VERIFY_FAST with 64 AFFINE_TRUSTED keys on an idle engine |
 | `make test-top-verify-full`, `make test-top-mix-full` | the whole verify batch and the whole random mix |
 | `make test-top-verify-agg-127`, `make test-top-verify-agg-127-invalid` | one VERIFY_AGG of 127 records, every record signed or one message changed, on an `-O2` binary |
@@ -60,6 +60,9 @@ make lint test elab coverage formal mutants
 Python 3.11 with the `cryptography` and `galois` packages runs the reference
 model. `.ci/run` installs what is missing (ccache among the apt packages).
 Every simulator build is instrumented for coverage unless `COVERAGE=0` is given.
+The top-level testbench flushes its output every 10,000 cycles and prints the
+cycle and the completions seen every million cycles, so that the log of a long
+run grows while it runs.
 
 ## Features
 
