@@ -287,9 +287,8 @@ above.
 | Specification checks that assume what the specification leaves open | the admission group of `make test-top-spec` expects two queued completions and a descriptor held behind admission (SQ_HEAD 20 entries ahead), which the specification gives only as upper bounds. RESTART of a running queue is expected to do nothing. Reads of write-only registers are checked for their response only |
 | The abort before a bus error does not reach the error | in `make test-top-spec` on seeds 1 to 3 the job stopped reading its message after the abort, so the failing beat was never read. The rule that no later error changes ABORTED was seen only as no BUS_ERROR |
 | Layout removes unread registers of hbv_fmul | 4,166 registers that nothing reads are removed by layout; the routed proof lists them unpaired and passes because no output or paired register reads them |
-| The throughput runs measure the good-job baseline in two ways | `make perf` takes its figure from the performance counters (9,381 cycles per completion), `make perf-robust` from its start to the last completion write with another case file (9,368); nothing ties the two together |
-| A long run's log shows no progress | the top-level testbench's output is buffered when it goes to a file and prints progress lines only with `+trace`, so a 127-record run shows nothing until it ends; its binary is instrumented for coverage, as every simulator build is unless `COVERAGE=0` is given |
-| `make mutants` runs a unit's rows together | there is no option to run one row: a unit name selects all its rows, and `top` selects both M32 and M33 |
+| The throughput baselines of `make perf` and `make perf-robust` come from different case files | `make perf-robust` now prints both figures for its good jobs alone, from the performance counters as `make perf` reads them and from its start to the last completion write, but the 256-job run has not been measured since (a 16-job local run gave 11,178 and 11,164 cycles per completion). `make perf` (9,381) runs other jobs, so the two targets' figures are still not of the same jobs |
+| A long run's log grows only every 10,000 cycles | the top-level testbench flushes its output every 10,000 cycles and prints the cycle and the completions seen every million cycles, so a line that a test prints can reach the log up to 10,000 cycles late. Its binary is instrumented for coverage, as every simulator build is unless `COVERAGE=0` is given |
 | CI time of the present tree not measured | the two-core and eight-core times of the present tree were not measured. The last two-core run (b94eed7) took 98 min, inside the 120-minute limit with 22 min to spare. The CPU time of each build and run of `make test` and `make mutants` is in the CI time section |
 
 ## Release
