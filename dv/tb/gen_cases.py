@@ -1051,6 +1051,29 @@ def abort_pairing_cases(cases):
     cases.close(*job("after_ok", 2))
     cases.close(*job("after_invalid", 3))
 
+# PAGE HOLDER ABORTED WITH ITS STORES IN TRANSPORT
+
+TRANSPORT_ROUNDS = 1
+TRANSPORT_FILLER_RECORDS = 114  # 15 pool pages, so one page is left for the holders
+
+
+def abort_transport_cases(cases):
+    """A VERIFY_AGG that holds 15 pool pages, and for each round a VERIFY_AGG of two records that
+    holds the last page and is aborted in its Miller loop, beside one of two records that waits
+    for that page. Every second waiting job has a second message that differs from the signed one
+    in its last byte. One round fits the CPU time of make test."""
+    affine = txn.KFMT_AFFINE_TRUSTED
+    cases.close(cases.verify_agg("filler", TRANSPORT_FILLER_RECORDS, kfmt=affine,
+                                 sig_override=cases.valid_signature()), Status.INVALID)
+    for k in range(TRANSPORT_ROUNDS):
+        cases.close(cases.verify_agg(f"holder_{k}", 2, kfmt=affine), Status.OK)
+        case = cases.verify_agg(f"next_{k}", 2, kfmt=affine)
+        if k % 2:
+            addr = case.base + cs.PAIR_MSG_OFFSET + cs.PAIR_MSG_STRIDE + 31
+            case.memory.write(addr, bytes([case.memory.read(addr, 1)[0] ^ 1]))
+        cases.close(case, Status.INVALID if k % 2 else Status.OK)
+
+
 def add_abort_points(path):
     """An abort_after line ahead of each spread case's end."""
     lines = []
@@ -1121,6 +1144,7 @@ def main(argv=None):
         ("top_abort_verify.cases", cs.CaseList(args.seed + 19), abort_verify_cases),
         ("top_abort_pool.cases", cs.CaseList(args.seed + 20), abort_pool_cases),
         ("top_abort_pairing.cases", cs.CaseList(args.seed + 21), abort_pairing_cases),
+        ("top_abort_transport.cases", cs.CaseList(args.seed + 22), abort_transport_cases),
     ]
     for name, cases, fill in lists:
         if args.only and name not in args.only:

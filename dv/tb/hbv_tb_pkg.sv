@@ -203,6 +203,25 @@ package hbv_tb_pkg;
 
   burst_event_t burst_events[$];
 
+  // Pool STOREs in the pair store's first column register and flushes, recorded by the pool
+  // write checker while a test watches them
+  typedef struct {
+    longint      cycle;
+    int unsigned slot;
+    int unsigned ctx;
+  } column_event_t;
+
+  typedef struct {
+    longint      cycle;
+    int unsigned ctx;
+  } flush_event_t;
+
+  bit            column_watch = 0;
+  column_event_t column_stores[$];
+  flush_event_t  flush_events[$];
+  longint        pool_stores_on_free = 0;  // pool STOREs dropped because their page was free
+  longint        pool_stores_on_other = 0;  // and because another job held it
+
   // TEST CASES
   // A case file holds the host memory, descriptor and expected outcome of each job.
   typedef struct {

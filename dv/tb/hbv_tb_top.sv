@@ -474,6 +474,7 @@ module hbv_tb_top;
 
   // TESTS
   `include "hbv_tb_tests.svh"
+  `include "hbv_tb_tests_transport.svh"
 
   // SEQUENCE
   string test_name;
@@ -502,7 +503,7 @@ module hbv_tb_top;
     #0.5 rst_n = 1'b0;
     fabric_rst_n = 1'b0;
     reset_dut();
-    if (!(test inside {"regs", "rings", "validate", "hash", "split", "abort", "perf", "no_pairing", "check_g2", "check_g1", "reset_drain", "verify", "verify_agg_127", "verify_figure", "mix", "no_g1", "verify_latency", "perf_robust", "verify_busy", "sign", "reuse", "stale_pair", "pool", "rewrite", "abort_verify", "abort_pool", "abort_pairing", "build"})) begin
+    if (!(test inside {"regs", "rings", "validate", "hash", "split", "abort", "perf", "no_pairing", "check_g2", "check_g1", "reset_drain", "verify", "verify_agg_127", "verify_figure", "mix", "no_g1", "verify_latency", "perf_robust", "verify_busy", "sign", "reuse", "stale_pair", "pool", "rewrite", "abort_verify", "abort_pool", "abort_pairing", "abort_transport", "build"})) begin
       $fatal(1, "unknown test %s", test);
     end
     test_name = test;
@@ -729,6 +730,14 @@ module hbv_tb_top;
     wait (test_go);
     if (test_name == "abort_pairing") begin
       test_abort_pairing();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "abort_transport") begin
+      test_abort_transport();
       end_test();
     end
   end

@@ -2,6 +2,9 @@
 # One testbench binary per build. Each target runs one test of it on the fixed seed.
 TB_FILES := dv/tb/hbv_tb_pkg.sv dv/tb/hbv_tb_mem.sv dv/tb/hbv_tb_host.sv dv/tb/hbv_tb_checker.sv \
 	dv/tb/hbv_tb_top.sv
+TB_INCLUDES := dv/tb/hbv_tb_tests.svh dv/tb/hbv_tb_tests_transport.svh
+# The pool write checker reaches into the pair store, which the build without pairing lacks.
+TB_PAIR_FILES = dv/tb/hbv_tb_pool_writes.sv
 TB_DEFAULT := $(BUILD)/tb/default/hbv_tb_top
 TB_NO_PAIRING := $(BUILD)/tb/no_pairing/hbv_tb_top
 TB_NO_G1 := $(BUILD)/tb/no_g1/hbv_tb_top
@@ -10,7 +13,7 @@ TB_LAYOUT := $(BUILD)/tb/layout/hbv_tb_top
 TOP_TESTS += test-top-hash test-top-split test-top-abort test-top-check-g2 test-top-check-g1 \
 	test-top-regs test-top-validate test-top-reset-drain test-top-no-pairing test-top-rings \
 	test-top-verify test-top-verify-busy test-top-verify-rejections test-top-abort-verify test-top-mix \
-	test-top-abort-pool test-top-abort-pairing test-top-build
+	test-top-abort-pool test-top-abort-pairing test-top-abort-transport test-top-build
 
 # Known failures, each with its reason
 
@@ -23,11 +26,13 @@ known-slow: $(TB_DEFAULT) $(TB_NO_PAIRING)
 
 # The builds without pairing and without G1 each run one short test and keep the default flags.
 $(TB_DEFAULT) $(TB_LAYOUT): SIM_CXX_FLAGS = $(SIM_CXX_FAST)
+$(TB_NO_PAIRING): TB_PAIR_FILES =
 
-$(BUILD)/tb/%/hbv_tb_top: $(TB_FILES) dv/tb/hbv_tb_tests.svh $(RTL_FILES)
+$(BUILD)/tb/%/hbv_tb_top: $(TB_FILES) $(TB_INCLUDES) dv/tb/hbv_tb_pool_writes.sv $(RTL_FILES)
 	@mkdir -p $(BUILD)/tb/$*
 	$(VERILATE) --timescale 1ns/10ps -Idv/tb --top-module hbv_tb_top -Mdir $(BUILD)/tb/$* \
-		-o hbv_tb_top -f rtl/hbv_$*.f $(TB_FILES) $(COV_TOP_FILES) > $(BUILD)/tb/$*/build.log
+		-o hbv_tb_top -f rtl/hbv_$*.f $(TB_FILES) $(TB_PAIR_FILES) $(COV_TOP_FILES) \
+		> $(BUILD)/tb/$*/build.log
 
 test-top-regs: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +test=regs
@@ -89,6 +94,11 @@ test-top-build: $(TB_DEFAULT) $(TB_NO_PAIRING)
 	$(TB_NO_PAIRING) $(SIM_ARGS) +test=build +pairing=0 +watchdog=20000 || status=1; \
 	exit $$status
 
+# Page holders aborted in their Miller loop with a pool STORE in transport, each beside a VERIFY_AGG
+# of two records that waits for the page and runs to completion on it
+test-top-abort-transport: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=abort_transport
+
 # Nine jobs of the mix list, three in each round (jobs r, r + 40 and r + 80 in round r): each of the
 # five commands and an undefined opcode
 test-top-mix: $(TB_DEFAULT)
@@ -99,10 +109,10 @@ test-top-mix: $(TB_DEFAULT)
 # record signed and one whose last message differs from the signed one.
 TB_LONG := $(BUILD)/tb/long/hbv_tb_top
 $(TB_LONG): SIM_CXX_FLAGS = OPT_FAST=-O2 OPT_SLOW= OPT_GLOBAL=-O2 CXXFLAGS=-march=x86-64
-$(TB_LONG): $(TB_FILES) dv/tb/hbv_tb_tests.svh $(RTL_FILES)
+$(TB_LONG): $(TB_FILES) $(TB_INCLUDES) $(TB_PAIR_FILES) $(RTL_FILES)
 	@mkdir -p $(BUILD)/tb/long
 	$(VERILATE) --timescale 1ns/10ps -Idv/tb --top-module hbv_tb_top -Mdir $(BUILD)/tb/long \
-		-o hbv_tb_top -f rtl/hbv_default.f $(TB_FILES) > $(BUILD)/tb/long/build.log
+		-o hbv_tb_top -f rtl/hbv_default.f $(TB_FILES) $(TB_PAIR_FILES) > $(BUILD)/tb/long/build.log
 
 test-top-verify-agg-127: $(TB_LONG)
 	$(TB_LONG) $(SIM_ARGS) +test=verify_agg_127 +case=agg_127_pairs
