@@ -613,8 +613,14 @@ LOAD of the pair store after a STORE (2 cycles) and the Legendre operand
        whose page is granted to another context while the STORE is in its
        transport register is dropped, and random traffic changes owners with
        STOREs in flight. ``test-top-abort-pool`` aborts page holders in their
-       per-pair work and the next jobs complete OK, but nothing shows that a
-       STORE was in a transport register at the abort.
+       per-pair work and the next jobs complete OK. ``test-top-abort-transport``
+       aims the flush of a page holder at a STORE burst of its Miller loop
+       while another job waits for the page: on seed 1 one STORE reaches its
+       column after the release and three after the grant to the waiting job,
+       the owner check drops all four (cover points ``cov_transport.*``), a
+       testbench checker with its own owner table sees no pool write to a page
+       its writer does not hold, and the waiting job completes as the model
+       gives.
    * - L2
      - The added registers lengthen the turnaround, so fewer operations are
        in flight per context and multiplier use could fall below 80%.

@@ -134,6 +134,7 @@ master's outstanding limits, which adds no logic. The unit figures of
 | Equivalence with the RTL of the units of the two layout builds, synthesized as layout takes them | 18 of 18 jobs proved, each with the check of its clock, clear and reset nets: hbv_fmul in five parts (two lanes, the multiply lane with its three products apart, the product alone, the wrapper) and hbv_top in its twelve units (the reset synchronizer among them), each alone, and its glue; 2 to 266 s and at most 2.4 GB each | every job proved | `make eqv` |
 | Routed hbv_fmul against the joined netlist that layout took in, after the unit proofs | proved register by register (69,237 registers paired, 148,166 points) in 33 s, which closes the chain from the RTL to the routed netlist | proved | `make eqv-routed-fmul` |
 | Routed hbv_top against its joined netlist | not run: hbv_top has not been routed from its joined netlist | proved | `make eqv-routed-top` |
+| Abort of a page holder with pool STOREs in transport, another job waiting for the page (seed 1) | one STORE reaches its column after the page's release and three after its grant to the waiting job; the owner check drops all four, a testbench checker of every pool write finds none in a page its writer does not hold, and the waiting job completes OK as the model gives | no pool write in a page its writer does not hold | `make test-top-abort-transport` |
 | Default-build netlist of `make synth` from unknown state: control outputs known in and after reset; one HASH_G2 against the model | pass, pass (73,432 cycles) | pass | `make gl-reset-default`, `make gl-hash-default` |
 | Four-context netlists that layout takes in (the joined unit netlists), the same two runs | pass, pass (73,432 cycles; 73,405 before the transport registers) | pass | `make gl-reset`, `make gl-hash` |
 | Line / branch coverage of `rtl/` over the runs of `make test` | 99.9% (1,739 of 1,740 lines) / 100% (1,201 of 1,201 branches); 912 excluded lines, most of them the microcode listings, whose words the ROM cover points count | at least 90% / 90% | `make coverage` |
@@ -240,7 +241,7 @@ rank the work rather than predict a time.
 | The other 14 unit testbench builds | 2 to 50 s each, 428 s in all | `make test` |
 | Top-level runs | random mix (an eighth of its list) 372 s, verify 210, verify behind busy jobs 144, pool 127, build without pairing 117, CHECK_G2 83, stale pair 75, aborts in verify 75, context reuse 74, HASH_G2 70, sign bits 70, CHECK_G1 68, verify rejections 57, aborts 56, reset and drain 46, rings 35, registers 29, validation 25, result split 17, rewrites 12 s | `make test-top-<name>` |
 | Top-level runs added since tree dc13f0d (tree c4f5d7f) | page holder abort 255 s, pairing abort 189 s, identification 2 s | `make test-top-abort-pool`, `make test-top-abort-pairing`, `make test-top-build` |
-| Top-level runs added later (tree 50118ca) | specification checks 67 s (157,899 cycles, seed 1) on a shared machine | `make test-top-spec` |
+| Top-level runs added later (tree 50118ca) | specification checks 67 s (157,899 cycles, seed 1), page holder aborted with its STOREs in transport 200 s (about 510,000 cycles), both on a shared machine | `make test-top-spec`, `make test-top-abort-transport` |
 | Random mix with nine jobs (tree c4f5d7f) | 274 s, 3 ms of simulated time against 4 ms for the eighth of the list | `make test-top-mix` |
 | Unit runs, vector generators and the model's self-check | 255 s in all, the longest the two pairing runs (59 s) and the model (47 s) | `make test` |
 | Mutant proofs | 67 s | `make mutant-proofs` |
@@ -278,7 +279,7 @@ above.
 | The job-table unit test has no run with its arrays in macros | none of its arrays is above 4,096 bits in that test's configuration, so such a run would be the run in flops. `make test-jobs-macros` exists outside `make test` |
 | Microcode tables and the simulator's constant evaluation | Verilator 5.052 gives stale words when a helper function of a constant function assigns to its own argument, so the helpers of the sequencer package change a copy. Each unit compares its whole table with run-time calls of its listing at time zero (`a_table_word`) |
 | Top-level tests that infer what the ports cannot show | the context-reuse test infers the new job's context from the other 15 being busy; the stale-pair test relies on the message being read only in the hash phase; the pool test's two 16-page jobs end BUS_ERROR on their first message and their grants are inferred from that read; for a rewrite other than to infinity the test accepts the status of either reading, as the specification allows; the page holder abort test takes a holder's request from the second reading of its last key and its grant from its first message read, and knows that the waiting job's page was the holder's only because the holder held all 16; the pairing abort test places its aborts by the completion timed for the same position in an earlier round, which a later round misses by up to about 1,000 cycles, so it cannot name the cycle of a job's last STORE; the multi-pairing abort test takes the end of a link's hashing as its second message read plus the gap between its two message reads, so it cannot tell whether an abort fell in the Miller loop or the final exponentiation, and it knows that the waiting link took the aborted link's page only because the blocker held the other 15 |
-| A STORE still in a transport register when its job's pages are granted again is shown at unit level only | the operand store's test hits the race (a pool STORE in the column register while its page is granted to another job) and the column assertion checks that no pool write lands in a page its writer does not hold. The top-level page holder abort test passes, but the ports cannot show that a STORE was in transport at the abort, and the next holder writes every word of its slots itself long after its grant, so a stray write there would be overwritten unseen |
+| The abort of a page holder with its STOREs in transport is aimed from one sample | `make test-top-abort-transport` aims the flush one cycle before a STORE burst predicted from the gaps of the holder's earlier bursts, and it relies on the allocator giving the holder the lowest free page. On seed 1 it hit all three cover points (one STORE on the released page, three on the waiting job's page, all dropped), with about two cycles of slack for the released-page point, so a change of timing elsewhere can move the burst out of the window. The cover points then fail `make coverage` rather than pass unseen |
 | Aborts that the top-level tests do not aim at | an abort in the cycle of a job's last STORE, which the ports cannot time (the pairing abort test lands within about 1,000 cycles of the commit). A VERIFY_AGG aborted in its multi-pairing while another job waits for its page is tested only outside `make test`, by `make test-top-abort-agg-wait` (about 1.5 million cycles and 9 to 10 min of CPU): a blocker of 114 records holds 15 pages, and links of two records take the 16th in turn, four of them aborted at 10 to 90% of the span from the end of their hashing to the completion timed on the first link. Each aborted link holds one page of two records, so holders of a full page or of several pages were not aborted this way |
 | The margin of the scheduler's early busy clear is argued, not proved | a copy that clears a busy bit one cycle earlier (`ClearAhead` + 1) passes every scheduler run and both proofs. The design review (Margin of the early busy clear) shows that cycle is slack: readers issue as in the design, and only a new writer of a register goes one cycle sooner, which is safe. Runs by hand on copies agree with the bound it gives (+2 fails on a Legendre operand; without write-through +2 passes and +3 fails). No proof covers it |
 | Limits of the transport timing checks | the younger-word check does not flag writes of the reading operation's own lane since its start, because the ports do not mark where an operation starts, so a younger operation on the same lane is caught only when issued after the reading slot. On a copy with the former forward-order check, `sched.bmc` at a linear lane of 1 cycle failed at step 12, but the failing property was not named. The RAM wrapper's range assertions start after the first clock edge, because the transport registers that drive the ports hold random values until then |
