@@ -101,9 +101,10 @@ Built, and tested at unit level and at the top level in the default build:
 Figures are from the simulator on this machine unless marked as synthesis or
 layout. The tree each figure was measured on is given where it is not the
 present one. The top-level simulator figures were measured with the transport
-registers, on the RTL of c873b1e. The present RTL differs from it by one
-comment line in the operand store and an elaboration check of the memory
-master's outstanding limits, which adds no logic. The unit figures of
+registers, on the RTL of c873b1e. The present RTL differs from it by a
+comment line in the operand store and one in the top level, an elaboration
+check of the memory master's outstanding limits and the scheduler's
+elaboration check on its own lane latencies, which add no logic. The unit figures of
 `make test-fmul`, `make test-parse`, `make test-g1`, `make test-pair` and
 `make test-sched` were measured on the present RTL of their units.
 
@@ -137,10 +138,10 @@ master's outstanding limits, which adds no logic. The unit figures of
 | Abort of a page holder with pool STOREs in transport, another job waiting for the page (seed 1) | one STORE reaches its column after the page's release and three after its grant to the waiting job; the owner check drops all four, a testbench checker of every pool write finds none in a page its writer does not hold, and the waiting job completes OK as the model gives | no pool write in a page its writer does not hold | `make test-top-abort-transport` |
 | Default-build netlist of `make synth` from unknown state: control outputs known in and after reset; one HASH_G2 against the model | pass, pass (73,432 cycles) | pass | `make gl-reset-default`, `make gl-hash-default` |
 | Four-context netlists that layout takes in (the joined unit netlists), the same two runs | pass, pass (73,432 cycles; 73,405 before the transport registers) | pass | `make gl-reset`, `make gl-hash` |
-| Line / branch coverage of `rtl/` over the runs of `make test` | 99.9% (1,739 of 1,740 lines) / 100% (1,201 of 1,201 branches); 912 excluded lines, most of them the microcode listings, whose words the ROM cover points count | at least 90% / 90% | `make coverage` |
-| Cover points of the test plan | 1,689 hit; 16 listed: 14 status and command pairs that cannot occur and 2 G1 words reached only by a key count of 0, which admission refuses | every point hit or listed with its reason | `make coverage` |
-| Formal: proofs and simulator runs of the same properties | 18 proof tasks and 11 simulator runs pass in `make formal`, in 4 min 51 s on two cores; full proofs of the FIFO, the RAM wrapper, the page allocator's grant order, the memory master's outstanding limits and 4 KiB rule (limits set to 2 reads and 2 writes) and the scheduler arbiter's aging bound (16 requesters at age limit 4, 4 at age limit 8) and the job table's completion, order, abort and held-descriptor checks (2 contexts, 8 ring indices, k-induction), the rest bounded at 7 to 13 cycles. The scheduler proofs reach operand reads of linear results in flight, at a linear lane of 2 cycles, and check that no read takes a word of a younger macro-operation, and no read of a multiply result, which only the simulator runs check. `make formal-deep` runs the scheduler to 16 cycles (3 min) and reaches a VERIFY_AGG commit of the job table at step 61 (10 min under load). Sizes, depths and times are in Formal checks (`dv/formal`) | every proof passes | `make formal`, `make formal-deep` |
-| Mutants (two-core CI run of b94eed7) | 30 rows, 26 killed by their tests, 4 survivors each proved equivalent (M13, M32, M33 by SymbiYosys k-induction at depth 4, M22 by eqy), none waived | every row killed, or proved equivalent, or waived (at most two) | `make mutants` |
+| Line / branch coverage of `rtl/` over the runs of `make test` | 99.9% (1,804 of 1,805 lines) / 100% (1,241 of 1,241 branches), tree bc0f1e8; 912 excluded lines, most of them the microcode listings, whose words the ROM cover points count | at least 90% / 90% | `make coverage` |
+| Cover points of the test plan | 1,711 hit (tree bc0f1e8); 16 listed: 14 status and command pairs that cannot occur and 2 G1 words reached only by a key count of 0, which admission refuses | every point hit or listed with its reason | `make coverage` |
+| Formal: proofs and simulator runs of the same properties | 18 proof tasks and 11 simulator runs pass in `make formal`, in 9 min 49 s on two cores and 6 min 23 s on six (tree bc0f1e8, both runs sharing the machine); full proofs of the FIFO, the RAM wrapper, the page allocator's grant order, the memory master's outstanding limits and 4 KiB rule (limits set to 2 reads and 2 writes) and the scheduler arbiter's aging bound (16 requesters at age limit 4, 4 at age limit 8) and the job table's completion, order, abort and held-descriptor checks (2 contexts, 8 ring indices, k-induction), the rest bounded at 7 to 13 cycles. The scheduler proofs reach operand reads of linear results in flight, at a linear lane of 2 cycles, and check that no read takes a word of a younger macro-operation, and no read of a multiply result, which only the simulator runs check. `make formal-deep` runs the scheduler to 16 cycles (3 min) and reaches a VERIFY_AGG commit of the job table at step 61 (10 min under load). Sizes, depths and times are in Formal checks (`dv/formal`) | every proof passes | `make formal`, `make formal-deep` |
+| Mutants (six-core CI run of bc0f1e8) | 30 rows, 26 killed by their tests, 4 survivors each proved equivalent (M13, M32, M33 by SymbiYosys k-induction at depth 4, M22 by eqy), none waived | every row killed, or proved equivalent, or waived (at most two) | `make mutants` |
 
 (b) measured before the job table was split into its parts.
 (c) measured on an earlier tree; the unit's RTL has not changed since, but for constants of the package that it does not use.
@@ -185,7 +186,9 @@ stops the target before anything is built.
 
 `.ci/run` on a clean clone with an empty HOME runs the six targets and prints
 one `N passed, N failed` line. It must pass well inside 120 minutes on two
-cores, and we aim at half an hour on the eight cores of this machine. To fit:
+cores, and we aim at half an hour on the eight cores of this machine. The
+present tree meets neither: on two cores it was stopped in `make mutants` after
+122 min, with 14 mutant rows left, and on six cores it took 68 min (4,061 s) (runs below). What has been done to fit:
 
 - the testbenches of the short unit tests are compiled without optimization,
   those of the top level and of the G1 and pairing units at -Os. The map
@@ -249,6 +252,13 @@ rank the work rather than predict a time.
 | Mutant row M33 | 579 s: the testbench without G1 (286 s) and its run (292 s). On tree c4f5d7f, 707 s: 297 s and 410 s | `make mutants` |
 | Mutant row M32 | on `make test-top-hash`, as it was: a fresh default top-level testbench at -Os, because the mutant changes the precompiled header and the cache holds none of its objects (about the 1,045 s above), and the 70 s run; that measurement was stopped during the build. On `make test-top-no-pairing` (tree c4f5d7f): 255 s, the testbench without pairing 202 s and its run 54 s | `make mutants` |
 
+Runs of the present tree (bc0f1e8), each on a clean clone with an empty HOME:
+
+| Run | Time | Result |
+|---|---|---|
+| Two cores (taskset, cores 6 and 7), with the system Python and its virtual environment; the six-core run below used the other cores from 14 min into `make test` on | lint 1 min 20 s, `make test` 93 min (the default top-level testbench was ready after 35 min), elab and coverage within the next 20 s, formal 10 min, then 16 of the 30 mutant rows in 17 min, when the run was stopped at 122 min | over the 120-minute limit |
+| Six cores (taskset, cores 0 to 5), while the two-core run used cores 6 and 7 | lint 1 min, `make test` 35 min, elab and coverage 20 s, formal 6 min 23 s, mutants 26 min | "6 passed, 0 failed" in 4,061 s |
+
 Runs of earlier trees:
 
 | Run | Time | Tree |
@@ -257,6 +267,7 @@ Runs of earlier trees:
 | Six cores (taskset, cores 0 to 5), lint, test, elab, coverage and formal only, while the two-core run and equivalence jobs ran | 25 min (lint 37 s, `make test` 23 min), all passed | 5134ccd |
 | Mutant rows of the memory master, register slave, operand store, job table and page allocator after their watchdogs were sized to their runs, six cores | 3 min in all, every row killed or proved equivalent as its row says | 9ce3670 |
 | Eight cores, landing run | 2,860 s | 79c1135 |
+| Eight cores, landing run | 2,382 s | 5fb7097 |
 
 In the two-core run of b94eed7 the memory-master rows of `make mutants`
 spent most of their time in the testbench's watchdog, which then stood at 140
@@ -290,7 +301,7 @@ above.
 | Layout removes unread registers of hbv_fmul | 4,166 registers that nothing reads are removed by layout; the routed proof lists them unpaired and passes because no output or paired register reads them |
 | The throughput baselines of `make perf` and `make perf-robust` come from different case files | `make perf-robust` now prints both figures for its good jobs alone, from the performance counters as `make perf` reads them and from its start to the last completion write, but the 256-job run has not been measured since (a 16-job local run gave 11,178 and 11,164 cycles per completion). `make perf` (9,381) runs other jobs, so the two targets' figures are still not of the same jobs |
 | A long run's log grows only every 10,000 cycles | the top-level testbench flushes its output every 10,000 cycles and prints the cycle and the completions seen every million cycles, so a line that a test prints can reach the log up to 10,000 cycles late. Its binary is instrumented for coverage, as every simulator build is unless `COVERAGE=0` is given |
-| CI time of the present tree not measured | the two-core and eight-core times of the present tree were not measured. The last two-core run (b94eed7) took 98 min, inside the 120-minute limit with 22 min to spare. The CPU time of each build and run of `make test` and `make mutants` is in the CI time section |
+| CI on two cores is over its limit, and the half-hour aim on eight cores is missed | on two cores `.ci/run` of bc0f1e8 spent 93 min in `make test` and 10 min in `make formal`, 105 min before the 30 mutant rows started, and was stopped at 122 min with 14 rows left (the rows took 38 min on two cores at b94eed7). A six-core run shared the machine for most of that time, so the figure is somewhat high, but the limit is missed either way. `make test` took 54 min on two cores at b94eed7. Since then tests were added to the top-level testbench, whose build took the first 35 min of the two-core `make test` (a build on a loaded machine took about 33 CPU minutes, against 1,045 s on tree dc13f0d), and top-level runs were added to `make test` (page holder abort, pairing abort, STOREs in transport, specification checks). The eight-core time of the present tree was not measured, and six cores took 68 min (4,061 s) |
 
 ## Release
 
