@@ -3,10 +3,11 @@ FORMAL_BUILD = $(BUILD)/formal
 
 # PROOFS
 # Each entry is FILE.TASK of a proof file in dv/formal. The file states the size, the engine and,
-# for a bounded check, the depth.
-FORMAL_PROOFS = fifo.depth1 fifo.depth3 fifo.depth4 ram.write_through ram.no_collision \
-	pages.order pages.owner pages.wait pages.cover dma.prove dma.bmc dma.cover jobs.prove jobs.cover \
-	sched.bmc sched.mul arbiter.requesters arbiter.age
+# for a bounded check, the depth. The longest tasks come first, so that make -j starts them first
+# and the short ones fill the other slots.
+FORMAL_PROOFS = sched.bmc sched.mul jobs.prove dma.prove arbiter.age arbiter.requesters jobs.cover \
+	dma.cover dma.bmc pages.owner pages.wait pages.cover pages.order fifo.depth4 fifo.depth3 \
+	fifo.depth1 ram.write_through ram.no_collision
 
 # Tasks that take too long for CI, run by make formal-deep.
 FORMAL_DEEP = sched.deep jobs.commit
