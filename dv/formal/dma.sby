@@ -15,7 +15,7 @@ timeout 600
 [engines]
 prove: abc pdr
 bmc: abc bmc3
-cover: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS --top hbv_dma_formal rtl/pkg/hbv_pkg.sv -f rtl/dma/dma.f formal/hbv_dma_props.sv formal/hbv_dma_formal.sv

@@ -17,8 +17,9 @@ timeout 600
 commit: timeout 2400
 
 [engines]
+# yices left the induction step of the prove task undecided after 10 minutes.
 prove: smtbmc bitwuzla
-cover: smtbmc bitwuzla
+cover: smtbmc yices
 commit: smtbmc yices
 
 [script]

@@ -22,7 +22,9 @@ timeout 1200
 deep: timeout 10800
 
 [engines]
-bmc: abc bmc3
+# bmc3 with CaDiCaL (-c) takes about a third less time on the last step of the bmc task, and more on
+# the smaller mul model.
+bmc: abc bmc3 -c
 mul: abc bmc3
 deep: abc bmc3
 cover: smtbmc bitwuzla
