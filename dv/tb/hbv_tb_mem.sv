@@ -73,14 +73,15 @@ module hbv_tb_mem
     endcase
   endfunction
 
-  // Oldest burst of a randomly chosen ID, so responses never pass each other within one ID
-  function automatic int pick(ref burst_t queue[$]);
+  // Oldest burst of a randomly chosen ID, so responses never pass each other within one ID. A
+  // held read burst also holds the later bursts of its ID.
+  function automatic int pick(ref burst_t queue[$], input bit reads);
     int candidates[$];
     bit seen[16];
     foreach (queue[i]) begin
       if (!seen[queue[i].id]) begin
         seen[queue[i].id] = 1;
-        candidates.push_back(i);
+        if (!(reads && read_held(queue[i].addr, queue[i].beats))) candidates.push_back(i);
       end
     end
     if (candidates.size() == 0) return -1;
@@ -126,6 +127,7 @@ module hbv_tb_mem
       stall_left = 0;
       r_current = -1;
       b_current = -1;
+      read_hold = 0;
     end else begin
       bit go;
       go = take_cycle();
@@ -195,7 +197,7 @@ module hbv_tb_mem
         b_current = -1;
       end
       if (b_current < 0 && go) begin
-        b_current = pick(write_responses);
+        b_current = pick(write_responses, 0);
         if (b_current >= 0) begin
           bvalid <= 1'b1;
           bid <= write_responses[b_current].id;
@@ -214,6 +216,7 @@ module hbv_tb_mem
         b.aw_cycle = cycle;
         read_bursts.push_back(b);
         reads_outstanding++;
+        if (read_held(araddr, b.beats) && read_hold_ar < 0) read_hold_ar = cycle;
         burst_events.push_back('{addr: araddr, cycle: cycle, is_write: 0});
         if (trace) $display("[%0d] AR id %0d addr %h len %0d", cycle, arid, araddr, arlen);
         if (reads_outstanding > MaxReads) $error("more than %0d read bursts outstanding", MaxReads);
@@ -234,7 +237,7 @@ module hbv_tb_mem
         end
       end
       if ((!rvalid || rready) && go) begin
-        if (r_current < 0) r_current = pick(read_bursts);
+        if (r_current < 0) r_current = pick(read_bursts, 1);
         if (r_current >= 0) begin
           logic [63:0] addr;
           addr = beat_address(read_bursts[r_current].addr, read_bursts[r_current].done);

@@ -174,6 +174,26 @@ package hbv_tb_pkg;
     return RESP_OKAY;
   endfunction
 
+  // READ HOLD
+  // Read bursts that touch the window get no data while the hold is on, so that a register
+  // write can be placed ahead of a chosen beat.
+  bit read_hold = 0;
+  logic [63:0] read_hold_lo = 0;
+  logic [63:0] read_hold_hi = 0;  // exclusive
+  longint read_hold_ar = -1;  // address handshake of the first burst held
+
+  function automatic void hold_reads(logic [63:0] addr, int unsigned bytes);
+    read_hold = 1;
+    read_hold_lo = addr;
+    read_hold_hi = addr + 64'(bytes);
+    read_hold_ar = -1;
+  endfunction
+
+  function automatic bit read_held(logic [63:0] addr, int unsigned beats);
+    logic [63:0] first = addr & ~64'hF;
+    return read_hold && first + 64'(beats * BEAT_BYTES) > read_hold_lo && first < read_hold_hi;
+  endfunction
+
   // MEMORY TIMING
   typedef enum int {
     READY_ALWAYS,

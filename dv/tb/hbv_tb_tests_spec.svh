@@ -5,6 +5,9 @@ localparam longint SPEC_CYCLES = 600_000;
 localparam logic [63:0] SPEC_SQ_BASE = 64'h0000_0001_FFFF_FF80;  // entry 2 carries into the high word
 localparam logic [63:0] SPEC_CQ_BASE = 64'h0000_0002_FFFF_FFE0;  // entry 2 carries into the high word
 localparam int unsigned SPEC_FILLERS = 16;
+localparam longint SPEC_READ_CYCLES = 20_000;  // a 4 KiB message read to its last beat
+localparam longint SPEC_RELEASE_CYCLES = 10_000;  // eight bursts of 256 beats at half rate
+localparam int unsigned SPEC_ABORT_MARGIN = 32;
 
 string       spec_only = "";
 string       spec_skip = "";
@@ -558,39 +561,77 @@ task automatic spec_jobs();
   expect_no_error("jobs with the table locked");
 endtask
 
-// ABORT BEFORE A BUS ERROR
+// ABORT AND BUS ERROR
+// The memory model holds the read burst of the failing beat until the abort has had its write
+// response and a margin, so the error reaches a job that is already aborted. The same job then
+// runs again and is aborted once the failing beat has arrived. The specification does not say how
+// long a job stays in flight after its error, so either status may follow, but the error log must
+// agree with it.
+task automatic wait_beat(logic [63:0] beat, longint limit);
+  longint start = cycle;
+  while (!read_cycle_of.exists(beat) && cycle - start < limit) @(posedge clk);
+endtask
+
 task automatic spec_aborts();
-  job_case_t   job;
+  int unsigned index = find_case("hash_abort_before_error");
+  job_case_t   job = cases[index];
+  logic [63:0] error_beat = job.msg_addr + 64'(job.msg_len) - 64'(BEAT_BYTES);
   longint      posted;
-  longint      issued;
-  logic [63:0] error_beat;
-  bit          found;
+  longint      held;
+  longint      acknowledged;
+  longint      delivered;
   expect_t     result;
   bring_up();
 
-  step("abort during a message read whose last beat fails");
-  job = cases[find_case("hash_abort_before_error")];
-  error_beat = job.msg_addr + 64'(job.msg_len) - 64'(BEAT_BYTES);
+  step("abort while the read of a failing beat is held, then the error response");
+  forget_reads(job.msg_addr, job.msg_len);
+  hold_reads(error_beat, BEAT_BYTES);
+  posted = cycle;
+  submit(index, ST_ABORTED);
+  while (read_hold_ar < 0 && cycle - posted < SPEC_READ_CYCLES) @(posedge clk);
+  held = read_hold_ar;
+  check(held >= 0, $sformatf("%s: no read burst of the failing beat within %0d cycles", job.name,
+                             SPEC_READ_CYCLES));
+  abort(job.tag);
+  acknowledged = cycle;
+  wait_cycles(SPEC_ABORT_MARGIN);
+  read_hold = 0;
+  wait_beat(error_beat, SPEC_RELEASE_CYCLES);
+  delivered = read_cycle_of.exists(error_beat) ? read_cycle_of[error_beat] : -1;
+  check(delivered > acknowledged + SPEC_ABORT_MARGIN, $sformatf(
+        "%s: failing beat %0s after the abort's write response", job.name,
+        delivered < 0 ? "never delivered" : "delivered before its release"));
+  wait_all();
+  expect_no_error("bus error after an abort");
+  host.expect_reg(REG_STICKY, 32'h0, '1, "bus error after an abort");
+  $display("%s, abort first: %s, burst held at %0d, abort acknowledged at %0d, failing beat at %0d",
+           job.name, status_name(expected[job.tag].completed_status), held - posted,
+           acknowledged - posted, delivered < 0 ? -1 : delivered - posted);
+
+  step("abort once the failing beat has arrived");
   forget_reads(job.msg_addr, job.msg_len);
   posted = cycle;
-  submit(find_case(job.name), ST_ABORTED);
-  expected[job.tag].alt_status = ST_BUS_ERROR;
-  wait_burst(job.msg_addr, job.msg_addr + 64'(job.msg_len), 0, posted, 20_000, found);
-  check(found, "message read of hash_abort_before_error");
+  submit(index, ST_BUS_ERROR);
+  expected[job.tag].alt_status = ST_ABORTED;
+  wait_beat(error_beat, SPEC_READ_CYCLES);
+  delivered = read_cycle_of.exists(error_beat) ? read_cycle_of[error_beat] : -1;
+  check(delivered >= 0, $sformatf("%s: failing beat not delivered within %0d cycles", job.name,
+                                  SPEC_READ_CYCLES));
   abort(job.tag);
-  issued = cycle;
+  acknowledged = cycle;
   wait_all();
   result = expected[job.tag];
   if (result.completed_status == ST_BUS_ERROR) begin
-    check(read_cycle_of.exists(error_beat) && read_cycle_of[error_beat] < issued - 4, $sformatf(
-          "hash_abort_before_error: BUS_ERROR, but its failing beat was read %0s the abort at %0d",
-          read_cycle_of.exists(error_beat) ? "after" : "never before", issued));
-    expect_error(EV_ABORT_UNKNOWN_TAG, job.tag, "abort after the job failed");
+    expect_error(EV_ABORT_UNKNOWN_TAG, job.tag, "abort after the job completed BUS_ERROR");
+    host.expect_reg(REG_STICKY, 32'h1 << (EV_ABORT_UNKNOWN_TAG - 1), '1,
+                    "abort after the job completed BUS_ERROR");
+  end else begin
+    host.expect_reg(REG_STICKY, 32'h0, '1, "abort of a job that had its bus error");
   end
-  $display("hash_abort_before_error: %s, abort at %0d, failing beat read at %0d",
-           status_name(result.completed_status), issued - posted,
-           read_cycle_of.exists(error_beat) ? read_cycle_of[error_beat] - posted : -1);
-  expect_no_error("abort before a bus error");
+  expect_no_error("abort after a bus error");
+  $display("%s, error first: %s, failing beat at %0d, abort acknowledged at %0d, completion at %0d",
+           job.name, status_name(result.completed_status), delivered < 0 ? -1 : delivered - posted,
+           acknowledged - posted, result.cpl_aw_cycle - posted);
 endtask
 
 // ABORT IN ADMISSION AND BEHIND IT
