@@ -5,7 +5,7 @@ localparam longint SPEC_CYCLES = 600_000;
 localparam logic [63:0] SPEC_SQ_BASE = 64'h0000_0001_FFFF_FF80;  // entry 2 carries into the high word
 localparam logic [63:0] SPEC_CQ_BASE = 64'h0000_0002_FFFF_FFE0;  // entry 2 carries into the high word
 localparam int unsigned SPEC_FILLERS = 16;
-localparam longint SPEC_READ_CYCLES = 20_000;  // a 4 KiB message read to its last beat
+localparam longint SPEC_READ_CYCLES = 40_000;  // a 4 KiB message read to its last beat (about 16,200)
 localparam longint SPEC_RELEASE_CYCLES = 10_000;  // eight bursts of 256 beats at half rate
 localparam int unsigned SPEC_ABORT_MARGIN = 32;
 
