@@ -23,11 +23,12 @@ SIM_ARGS = +verilator+rand+reset+2 +verilator+seed+$(SEED) $(COV_RUN_ARGS)
 # bounds all compiles together; under plain `make` a build compiles JOBS files at once. The code
 # is built for the generic x86-64 target, never for the build host, and goes through ccache where
 # the machine has one. The cache is shared by every build folder, mutant copies included, so the
-# runtime library and unchanged modules are compiled once. Most testbenches run for seconds, so
-# their C++ is compiled without optimization, in about a quarter of the time it takes at -Os.
-# Builds whose runs take minutes are given SIM_CXX_FAST.
+# runtime library and unchanged modules are compiled once. Testbenches whose runs take seconds are
+# compiled without optimization. Those whose runs take minutes get SIM_CXX_FAST: at -O1 the
+# top-level testbench built in two thirds of the time it took at -Os and ran 2.5% slower, and the
+# G1 and pairing testbenches built and ran faster than at -Os.
 SIM_CXX_FLAGS = OPT_FAST=-O0 OPT_SLOW= OPT_GLOBAL=-O0 CXXFLAGS=-march=x86-64
-SIM_CXX_FAST = OPT_FAST=-Os OPT_SLOW= OPT_GLOBAL=-Os CXXFLAGS=-march=x86-64
+SIM_CXX_FAST = OPT_FAST=-O1 OPT_SLOW= OPT_GLOBAL=-O1 CXXFLAGS=-march=x86-64
 OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
 CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export OBJCACHE CCACHE_DIR

@@ -5,7 +5,7 @@ FMUL_SIM = $(FMUL_BUILD)/obj/tb_hbv_fmul
 
 # The build costs as much more at -O1 as the run saves, and a mutant row, whose build comes
 # mostly from the compiler cache, runs several times faster.
-$(FMUL_SIM): SIM_CXX_FLAGS = $(SIM_CXX_MEDIUM)
+$(FMUL_SIM): SIM_CXX_FLAGS = $(SIM_CXX_FAST)
 $(FMUL_SIM): dv/units/fmul/tb_hbv_fmul.sv $(RTL_FILES)
 	@mkdir -p $(FMUL_BUILD)
 	$(VERILATE) --top-module tb_hbv_fmul -Mdir $(FMUL_BUILD)/obj -o tb_hbv_fmul \

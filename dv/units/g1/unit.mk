@@ -3,12 +3,8 @@ UNIT_TESTS += test-g1
 G1_TB_FILES = rtl/pkg/hbv_pkg.sv $(shell grep -hv '^//' rtl/seq/seq.f rtl/g1/g1.f) \
 	rtl/orf/hbv_const_rom.sv dv/units/map/tb_field_exec.sv dv/units/g1/tb_g1.sv
 
-# The sequencer testbenches run for minutes at -O0. At -O1 they run faster than at -Os and build
-# in much less time.
-SIM_CXX_MEDIUM = OPT_FAST=-O1 OPT_SLOW= OPT_GLOBAL=-O1 CXXFLAGS=-march=x86-64
-
 # The build is a target of its own, so that make -jN starts it with the other builds.
-$(BUILD)/g1/obj/Vtb_g1: SIM_CXX_FLAGS = $(SIM_CXX_MEDIUM)
+$(BUILD)/g1/obj/Vtb_g1: SIM_CXX_FLAGS = $(SIM_CXX_FAST)
 $(BUILD)/g1/obj/Vtb_g1: $(G1_TB_FILES) dv/units/map/tb_ucode_harness.svh
 	@mkdir -p $(BUILD)/g1
 	$(VERILATE) -Idv/units/map --top-module tb_g1 -Mdir $(BUILD)/g1/obj $(G1_TB_FILES)

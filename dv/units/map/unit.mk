@@ -13,7 +13,7 @@ test-seq: $(BUILD)/seq/obj/Vtb_seq rtl/seq/gen_exp_rom.py
 	cmp $(BUILD)/seq/hbv_exp_rom_pkg.sv rtl/seq/hbv_exp_rom_pkg.sv
 	$(BUILD)/seq/obj/Vtb_seq $(SIM_ARGS)
 
-$(BUILD)/map/obj/Vtb_map: SIM_CXX_FLAGS = $(SIM_CXX_MEDIUM)
+$(BUILD)/map/obj/Vtb_map: SIM_CXX_FLAGS = $(SIM_CXX_FAST)
 $(BUILD)/map/obj/Vtb_map: $(MAP_TB_FILES) dv/units/map/tb_ucode_harness.svh
 	@mkdir -p $(BUILD)/map
 	$(VERILATE) -Idv/units/map --top-module tb_map -Mdir $(BUILD)/map/obj $(MAP_TB_FILES)

@@ -4,7 +4,7 @@ PAIR_TB_FILES = rtl/pkg/hbv_pkg.sv $(shell grep -hv '^//' rtl/seq/seq.f rtl/pair
 	rtl/orf/hbv_const_rom.sv dv/units/map/tb_field_exec.sv dv/units/pair/tb_pair.sv
 
 # The build is a target of its own, so that make -jN starts it with the other builds.
-$(BUILD)/pair/obj/Vtb_pair: SIM_CXX_FLAGS = $(SIM_CXX_MEDIUM)
+$(BUILD)/pair/obj/Vtb_pair: SIM_CXX_FLAGS = $(SIM_CXX_FAST)
 $(BUILD)/pair/obj/Vtb_pair: $(PAIR_TB_FILES) dv/units/map/tb_ucode_harness.svh
 	@mkdir -p $(BUILD)/pair
 	$(VERILATE) -Idv/units/map --top-module tb_pair -Mdir $(BUILD)/pair/obj $(PAIR_TB_FILES)

@@ -4,7 +4,7 @@ UNIT_TESTS += test-sched
 
 # At -O1 a build takes a quarter longer than at -O0 and its runs a fifth of the time. In make test
 # the two even out, and the mutant rows, whose builds come mostly from the compiler cache, gain.
-$(BUILD)/sched/write_through/Vtb_sched $(BUILD)/sched/old_read/Vtb_sched: SIM_CXX_FLAGS = $(SIM_CXX_MEDIUM)
+$(BUILD)/sched/write_through/Vtb_sched $(BUILD)/sched/old_read/Vtb_sched: SIM_CXX_FLAGS = $(SIM_CXX_FAST)
 
 # The default build matches the write-through operand store. The second build checks the
 # scheduler timed for an operand store that returns the old word on a same-cycle write.

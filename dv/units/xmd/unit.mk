@@ -4,7 +4,7 @@ XMD_BUILD = $(BUILD)/xmd
 XMD_SIM = $(XMD_BUILD)/obj/tb_xmd
 
 # Both builds take a little longer at -O1 than at -O0, and their runs take a fifth of the time.
-$(XMD_SIM): SIM_CXX_FLAGS = $(SIM_CXX_MEDIUM)
+$(XMD_SIM): SIM_CXX_FLAGS = $(SIM_CXX_FAST)
 $(XMD_SIM): dv/units/xmd/tb_xmd.sv $(RTL_FILES)
 	@mkdir -p $(XMD_BUILD)
 	$(VERILATE) --top-module tb_xmd -Mdir $(XMD_BUILD)/obj -o tb_xmd \
@@ -17,7 +17,7 @@ test-xmd: $(XMD_SIM)
 # The same vectors with the arrays in the register-file macros
 XMD_MACRO_SIM = $(XMD_BUILD)/macros/tb_xmd
 
-$(XMD_MACRO_SIM): SIM_CXX_FLAGS = $(SIM_CXX_MEDIUM)
+$(XMD_MACRO_SIM): SIM_CXX_FLAGS = $(SIM_CXX_FAST)
 $(XMD_MACRO_SIM): dv/units/xmd/tb_xmd.sv $(RTL_FILES)
 	@mkdir -p $(XMD_BUILD)
 	$(VERILATE) --top-module tb_xmd -Mdir $(XMD_BUILD)/macros -o tb_xmd +define+HBV_RAM_MACROS \
