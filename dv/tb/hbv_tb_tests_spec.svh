@@ -564,9 +564,9 @@ endtask
 // ABORT AND BUS ERROR
 // The memory model holds the read burst of the failing beat until the abort has had its write
 // response and a margin, so the error reaches a job that is already aborted. The same job then
-// runs again and is aborted once the failing beat has arrived. The specification does not say how
-// long a job stays in flight after its error, so either status may follow, but the error log must
-// agree with it.
+// runs again and is aborted once the failing beat has arrived. The host starts that write only
+// after it has seen the beat, so its response comes at least three cycles after the beat, when
+// the job has already ended with its error.
 task automatic wait_beat(logic [63:0] beat, longint limit);
   longint start = cycle;
   while (!read_cycle_of.exists(beat) && cycle - start < limit) @(posedge clk);
@@ -612,22 +612,19 @@ task automatic spec_aborts();
   forget_reads(job.msg_addr, job.msg_len);
   posted = cycle;
   submit(index, ST_BUS_ERROR);
-  expected[job.tag].alt_status = ST_ABORTED;
   wait_beat(error_beat, SPEC_READ_CYCLES);
   delivered = read_cycle_of.exists(error_beat) ? read_cycle_of[error_beat] : -1;
   check(delivered >= 0, $sformatf("%s: failing beat not delivered within %0d cycles", job.name,
                                   SPEC_READ_CYCLES));
   abort(job.tag);
   acknowledged = cycle;
+  check(acknowledged > delivered, $sformatf("%s: abort acknowledged at %0d, failing beat at %0d",
+                                            job.name, acknowledged, delivered));
   wait_all();
   result = expected[job.tag];
-  if (result.completed_status == ST_BUS_ERROR) begin
-    expect_error(EV_ABORT_UNKNOWN_TAG, job.tag, "abort after the job completed BUS_ERROR");
-    host.expect_reg(REG_STICKY, 32'h1 << (EV_ABORT_UNKNOWN_TAG - 1), '1,
-                    "abort after the job completed BUS_ERROR");
-  end else begin
-    host.expect_reg(REG_STICKY, 32'h0, '1, "abort of a job that had its bus error");
-  end
+  expect_error(EV_ABORT_UNKNOWN_TAG, job.tag, "abort after the job completed BUS_ERROR");
+  host.expect_reg(REG_STICKY, 32'h1 << (EV_ABORT_UNKNOWN_TAG - 1), '1,
+                  "abort after the job completed BUS_ERROR");
   expect_no_error("abort after a bus error");
   $display("%s, error first: %s, failing beat at %0d, abort acknowledged at %0d, completion at %0d",
            job.name, status_name(result.completed_status), delivered < 0 ? -1 : delivered - posted,
