@@ -24,7 +24,7 @@ chosen=" $* "
 
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 target=$6
-  local copy=$work/$id
+  local copy=$work/$id start=$SECONDS
   rm -rf "$copy"
   mkdir -p "$copy"
   git ls-files -z | xargs -0 cp --parents -t "$copy"
@@ -37,13 +37,13 @@ run_one() {
   [[ $target == test-top-* ]] && limit=${MUTANT_TOP_TIMEOUT:-3600}
   timeout "$limit" make -C "$copy" --no-print-directory -j"$build_jobs" BUILD=build JOBS="$build_jobs" \
     "$target" > "$copy/run.log" 2>&1
-  local status=$?
+  local status=$? took="($((SECONDS - start)) s)"
   if [[ $status -eq 0 ]]; then
-    echo "$id SURVIVED: $file:$line ($target)"
+    echo "$id SURVIVED: $file:$line ($target) $took"
     return 1
   fi
   if [[ $status -eq 124 ]]; then
-    echo "$id wall-clock time-out: $file:$line (not a kill)"
+    echo "$id wall-clock time-out: $file:$line (not a kill) $took"
     return 2
   fi
   # Simulator builds send their output to logs of their own in the copy's build folder, so those
@@ -51,21 +51,26 @@ run_one() {
   local build_error='%Error: Exiting due to|%Error: Command Failed|\.(cpp|h):[0-9]+:[0-9]+: error:'
   if grep -q -E "$build_error" "$copy/run.log" ||
       grep -r -q -s -E "$build_error" --include='*.log' "$copy/build"; then
-    echo "$id build error: $file:$line (not a kill)"
+    echo "$id build error: $file:$line (not a kill) $took"
     return 2
   fi
-  echo "$id killed by $target"
+  echo "$id killed by $target $took"
   rm -rf "$copy"
   return 0
 }
 export -f run_one
 export work build_jobs
 
-# Rows of top-level tests go first: each builds a whole top-level testbench, and the unit rows
-# fill the other slots meanwhile.
+# Rows start longest first, so that no slot is left with one long row at the end. Targets are
+# ranked by the times of their rows on two cores, and a target not ranked here goes last. Rows of
+# one target keep the table's order, and the later ones find the first one's objects in the cache.
+longest_first=" test-top-no-g1 test-top-no-pairing test-sched test-orf test-g1 test-map test-jobs \
+  test-pages test-dma test-csr test-xmd test-parse test-seq test-fmul "
 rows=$(grep -v -e '^#' -e '^id' "$table" | while IFS=$'\t' read -r id unit file line kind old new target survives; do
   [[ "$chosen" == "  " || "$chosen" == *" $unit "* || "$chosen" == *" $id "* ]] || continue
-  printf '%d %s\n' "$([[ $target == test-top-* ]]; echo $?)" "$id"
+  ahead=${longest_first%% $target *}
+  [[ "$ahead" == "$longest_first" ]] && ahead+=" last"
+  printf '%d %s\n' "$(wc -w <<< "$ahead")" "$id"
 done | sort -s -k1,1n | cut -d' ' -f2)
 [[ -n "$rows" ]] || { echo "mutants: no rows selected"; exit 1; }
 
