@@ -35,8 +35,12 @@ run_one() {
   OLD="$old" NEW="$new" LINE="$line" perl -i -pe 'if ($. == $ENV{LINE}) { $_ = $ENV{NEW} . "\n" }' "$copy/$file"
   local limit=${MUTANT_TIMEOUT:-900}
   [[ $target == test-top-* ]] && limit=${MUTANT_TOP_TIMEOUT:-3600}
+  # No run of make test builds the testbench without G1, so the cache holds none of its objects.
+  # Its copies are built without coverage, whose counters slow the build and the run.
+  local coverage=1
+  [[ $target == test-top-no-g1 ]] && coverage=0
   timeout "$limit" make -C "$copy" --no-print-directory -j"$build_jobs" BUILD=build JOBS="$build_jobs" \
-    "$target" > "$copy/run.log" 2>&1
+    COVERAGE=$coverage "$target" > "$copy/run.log" 2>&1
   local status=$? took="($((SECONDS - start)) s)"
   if [[ $status -eq 0 ]]; then
     echo "$id SURVIVED: $file:$line ($target) $took"
