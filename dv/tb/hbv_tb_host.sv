@@ -38,6 +38,72 @@ module hbv_tb_host
     araddr  = 0;
   end
 
+  // PORT DRIVE
+  // The tasks stage a port value and count the drive, and one process per port makes the
+  // nonblocking assignment. The simulator keeps a flag for every nonblocking assignment at every
+  // call site of a task and tests them all on every edge, which took a third of a run. The staged
+  // values start as the ports do, because the simulator may run each process once at time zero.
+  logic [11:0] awaddr_next = 0;
+  logic        awvalid_next = 0;
+  logic [31:0] wdata_next = 0;
+  logic [ 3:0] wstrb_next = 0;
+  logic        wvalid_next = 0;
+  logic [11:0] araddr_next = 0;
+  logic        arvalid_next = 0;
+  int unsigned awaddr_drives = 0;
+  int unsigned awvalid_drives = 0;
+  int unsigned wdata_drives = 0;
+  int unsigned wstrb_drives = 0;
+  int unsigned wvalid_drives = 0;
+  int unsigned araddr_drives = 0;
+  int unsigned arvalid_drives = 0;
+
+  always @(awaddr_drives) awaddr <= awaddr_next;
+  always @(awvalid_drives) awvalid <= awvalid_next;
+  always @(wdata_drives) wdata <= wdata_next;
+  always @(wstrb_drives) wstrb <= wstrb_next;
+  always @(wvalid_drives) wvalid <= wvalid_next;
+  always @(araddr_drives) araddr <= araddr_next;
+  always @(arvalid_drives) arvalid <= arvalid_next;
+
+  function automatic void drive_aw(logic [11:0] addr);
+    awaddr_next  = addr;
+    awvalid_next = 1'b1;
+    awaddr_drives++;
+    awvalid_drives++;
+  endfunction
+
+  function automatic void drive_w(logic [31:0] data);
+    wdata_next  = data;
+    wstrb_next  = 4'hF;
+    wvalid_next = 1'b1;
+    wdata_drives++;
+    wstrb_drives++;
+    wvalid_drives++;
+  endfunction
+
+  function automatic void drive_ar(logic [11:0] addr);
+    araddr_next  = addr;
+    arvalid_next = 1'b1;
+    araddr_drives++;
+    arvalid_drives++;
+  endfunction
+
+  function automatic void drop_awvalid();
+    awvalid_next = 1'b0;
+    awvalid_drives++;
+  endfunction
+
+  function automatic void drop_wvalid();
+    wvalid_next = 1'b0;
+    wvalid_drives++;
+  endfunction
+
+  function automatic void drop_arvalid();
+    arvalid_next = 1'b0;
+    arvalid_drives++;
+  endfunction
+
   // Tasks may be called from parallel processes, so one access runs at a time
   task automatic acquire();
     while (busy) @(posedge clk_i);
@@ -57,21 +123,18 @@ module hbv_tb_host
     bit w_done = 0;
     int unsigned waited = 0;
     acquire();
-    awaddr  <= addr;
-    awvalid <= 1'b1;
-    wdata   <= data;
-    wstrb   <= 4'hF;
-    wvalid  <= 1'b1;
+    drive_aw(addr);
+    drive_w(data);
     while (!(aw_done && w_done) && waited < StallLimit) begin
       @(posedge clk_i);
       waited++;
       if (awvalid && awready) begin
         aw_done = 1;
-        awvalid <= 1'b0;
+        drop_awvalid();
       end
       if (wvalid && wready) begin
         w_done = 1;
-        wvalid <= 1'b0;
+        drop_wvalid();
       end
     end
     if (aw_done && w_done) begin
@@ -97,13 +160,12 @@ module hbv_tb_host
   task automatic read(logic [11:0] addr, output logic [31:0] data);
     int unsigned waited = 0;
     acquire();
-    araddr  <= addr;
-    arvalid <= 1'b1;
+    drive_ar(addr);
     do begin
       @(posedge clk_i);
       waited++;
     end while (!arready && waited < StallLimit);
-    arvalid <= 1'b0;
+    drop_arvalid();
     while (!rvalid && waited < StallLimit) begin
       @(posedge clk_i);
       waited++;
