@@ -42,6 +42,14 @@ def check_g1(cases, name, offset=cs.KEY_OFFSET):
     return case
 
 
+def bad_flags_g2(cases, name):
+    case = check_g2(cases, name)
+    signature = bytearray(cases.valid_signature())
+    signature[0] &= ~enc.FLAG_C & 0xFF
+    case.desc.sig_addr = case.put(cs.SIG_OFFSET, bytes(signature))
+    return case
+
+
 def spec_cases(cases):
     # fields that the opcode does not use, and reserved bytes
     case = check_g2(cases, "g2_unused_fields")
@@ -108,14 +116,19 @@ def spec_cases(cases):
     # jobs that fail after admission and hold their contexts while the completion ring is full,
     # then one descriptor in admission and one behind it
     for name in [f"busy_g2_{k}" for k in range(BUSY_JOBS)] + ["held_admission", "held_fetcher"]:
-        case = check_g2(cases, name)
-        signature = bytearray(cases.valid_signature())
-        signature[0] &= ~enc.FLAG_C & 0xFF
-        case.desc.sig_addr = case.put(cs.SIG_OFFSET, bytes(signature))
-        cases.close(case, Status.BAD_FLAGS)
+        cases.close(bad_flags_g2(cases, name), Status.BAD_FLAGS)
 
     for k in range(FILLERS):
         cases.close(cases.new(f"filler_{k}", FILLER_OPCODE), Status.INVALID)
+
+    # two long jobs whose ring indices come round while they run, and the jobs posted there next,
+    # one under a tag of its own and one under the tag of the long job it replaces
+    long_jobs = [cases.close(cases.verify_fast(f"reuse_long_{k}", [cases.secret()]), Status.OK) for k in range(2)]
+    for name, tag in (("reuse_own_tag", None), ("reuse_same_tag", long_jobs[1].desc.tag)):
+        case = bad_flags_g2(cases, name)
+        if tag is not None:
+            case.desc.tag = tag
+        cases.close(case, Status.BAD_FLAGS)
 
 
 def unlocked_spec_cases(cases):

@@ -77,7 +77,8 @@ module hbv_tb_checker
     check(zeros, $sformatf("completion entry %0d has nonzero reserved bytes", index));
     cq_next = (index + 1) % RING_ENTRIES;
     completions_seen++;
-    select_sharer(tag, 32'(entry[4]));
+    completion_log.push_back('{tag: tag, ring_index: 32'(entry[4]), status: status, aw_cycle: w.aw_cycle});
+    select_sharer(tag, 32'(entry[4]), status);
     if (!expected[tag].pending) begin
       check(0, $sformatf(
             "completion for tag %0d that has no job in flight (status %s)", tag, status_name(status)

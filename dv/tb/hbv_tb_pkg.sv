@@ -390,6 +390,16 @@ package hbv_tb_pkg;
 
   expect_t expected[256];
 
+  // Every counted completion in the order written
+  typedef struct {
+    int unsigned tag;
+    int unsigned ring_index;
+    int unsigned status;
+    longint      aw_cycle;
+  } completion_t;
+
+  completion_t completion_log[$];
+
   // With shared_tags set, a job posted under a tag already in flight waits here until the
   // completion that names its ring index
   bit shared_tags = 0;
@@ -471,18 +481,38 @@ package hbv_tb_pkg;
     end
   endfunction
 
+  function automatic bit allows(expect_t entry, int unsigned status);
+    return status == entry.status || status == entry.alt_status;
+  endfunction
+
   // A completion names the ring index of its descriptor, which picks the job among those that
-  // share its tag. The chosen job moves into expected[tag].
-  function automatic void select_sharer(int unsigned tag, int unsigned ring_index);
-    if (expected[tag].pending && expected[tag].ring_index == ring_index) return;
+  // share its tag. The host may post at a ring index again once SQ_HEAD has passed it, so two
+  // jobs can share both tag and index while the first still runs. The oldest of them whose
+  // expected status matches is taken then, or else the oldest. The chosen job moves into
+  // expected[tag].
+  function automatic void select_sharer(int unsigned tag, int unsigned ring_index,
+                                        int unsigned status);
+    bit     current = expected[tag].pending && expected[tag].ring_index == ring_index;
+    int     chosen = -1;
+    bit     chosen_allows = current && allows(expected[tag], status);
+    longint chosen_cycle = current ? expected[tag].submit_cycle : 0;
     foreach (tag_sharers[i]) begin
-      if (cases[tag_sharers[i].case_index].tag == tag && tag_sharers[i].ring_index == ring_index) begin
-        expect_t chosen = tag_sharers[i];
-        tag_sharers.delete(i);
-        if (expected[tag].pending) tag_sharers.push_back(expected[tag]);
-        expected[tag] = chosen;
-        return;
+      expect_t entry = tag_sharers[i];
+      bit entry_allows = allows(entry, status);
+      if (cases[entry.case_index].tag != tag || entry.ring_index != ring_index) continue;
+      if ((!current && chosen < 0) || (entry_allows && !chosen_allows)
+          || (entry_allows == chosen_allows && entry.submit_cycle < chosen_cycle)) begin
+        chosen = i;
+        chosen_allows = entry_allows;
+        chosen_cycle = entry.submit_cycle;
       end
+    end
+    if (chosen < 0) return;
+    begin
+      expect_t entry = tag_sharers[chosen];
+      tag_sharers.delete(chosen);
+      if (expected[tag].pending) tag_sharers.push_back(expected[tag]);
+      expected[tag] = entry;
     end
   endfunction
 
@@ -490,6 +520,7 @@ package hbv_tb_pkg;
   function automatic void clear_expectations();
     foreach (expected[i]) expected[i].pending = 0;
     tag_sharers.delete();
+    completion_log.delete();
     completions_seen = 0;
     completions_expected = 0;
     cq_next = 0;

@@ -634,6 +634,112 @@ task automatic spec_admission();
   expect_no_error("aborts in admission");
 endtask
 
+// RING INDEX REUSE
+// Two VERIFY_FAST jobs at ring indices 0 and 1 run while a lap of fillers brings SQ_TAIL round.
+// The host then posts at both indices again, a CHECK_G2 under a tag of its own at 0 and one
+// under the tag of the long job at 1, both failing on their flags. Once they have completed, the
+// long jobs are aborted.
+localparam longint REUSE_LAP_CYCLES = 80_000;
+localparam longint REUSE_ABORT_CYCLES = 20_000;
+
+task automatic serve_until_head(int unsigned value, longint limit, string what);
+  logic [31:0] head;
+  longint      start = cycle;
+  do begin
+    wait_cycles(POLL_CYCLES);
+    service_completions();
+    host.read(REG_SQ_HEAD, head);
+  end while (head[7:0] != 8'(value) && cycle - start < limit);
+  check(head[7:0] == 8'(value), $sformatf("%s: SQ_HEAD %0d, expected %0d", what, head[7:0], value));
+endtask
+
+task automatic serve_until_seen(int unsigned count, longint limit, string what);
+  longint start = cycle;
+  while (completions_seen < count && cycle - start < limit) begin
+    wait_cycles(POLL_CYCLES);
+    service_completions();
+  end
+  check(completions_seen >= count, $sformatf("%s: %0d completions, expected %0d", what,
+                                             completions_seen, count));
+endtask
+
+task automatic spec_ring_reuse();
+  job_case_t   long_job[2];
+  job_case_t   own_tag;
+  job_case_t   same_tag;
+  int unsigned filler_order[$];
+  int unsigned filler_seen[$];
+  int unsigned seen;
+  longint      lap_start;
+  bring_up();
+  shared_tags = 1;
+  long_job[0] = cases[find_case("reuse_long_0")];
+  long_job[1] = cases[find_case("reuse_long_1")];
+  own_tag = cases[find_case("reuse_own_tag")];
+  same_tag = cases[find_case("reuse_same_tag")];
+
+  step("ring indices 0 and 1 come round while their VERIFY_FAST jobs run");
+  post(find_case(long_job[0].name), ST_ABORTED);
+  post(find_case(long_job[1].name), ST_ABORTED);
+  while (sq_tail != RING_ENTRIES - 1) begin
+    filler_order.push_back(sq_tail);
+    post(next_filler());
+  end
+  doorbell();
+  serve_until_head(RING_ENTRIES - 1, REUSE_LAP_CYCLES, "first lap");
+
+  lap_start = cycle;
+  filler_order.push_back(sq_tail);
+  post(next_filler());
+  post(find_case(own_tag.name));
+  post(find_case(same_tag.name));
+  filler_order.push_back(sq_tail);
+  post(next_filler());
+  doorbell();
+  serve_until_head(3, REUSE_ABORT_CYCLES, "second lap");
+  serve_until_seen(completions_expected - 2, REUSE_ABORT_CYCLES, "fillers and the reused indices");
+
+  // The long jobs must still run, or the indices did not come round under them. Only the CHECK_G2
+  // at index 1 has completed under the tag and index of a long job.
+  for (int unsigned k = 0; k < 2; k++) begin
+    int unsigned named = 0;
+    foreach (completion_log[i]) begin
+      if (completion_log[i].tag == long_job[k].tag && completion_log[i].ring_index == k) named++;
+    end
+    check(first_read(SQ_BASE + 64'(k * DESC_BYTES), lap_start) >= 0, $sformatf(
+          "ring index %0d not fetched again", k));
+    check(named == k, $sformatf("%0d completions name tag %0d and ring index %0d before the abort, expected %0d",
+                                named, long_job[k].tag, k, k));
+  end
+
+  step("abort of the long jobs");
+  abort(long_job[0].tag);
+  abort(long_job[1].tag);
+  wait_all(REUSE_ABORT_CYCLES);
+
+  // Rejected descriptors leave admission in ring order
+  foreach (completion_log[i]) begin
+    if (completion_log[i].status == ST_INVALID) filler_seen.push_back(completion_log[i].ring_index);
+  end
+  check(filler_seen.size() == filler_order.size(), $sformatf(
+        "%0d INVALID completions for %0d fillers", filler_seen.size(), filler_order.size()));
+  foreach (filler_order[k]) begin
+    if (k < filler_seen.size() && filler_seen[k] != filler_order[k]) begin
+      check(0, $sformatf("INVALID completion %0d names ring index %0d, expected %0d", k, filler_seen[k],
+                         filler_order[k]));
+      break;
+    end
+  end
+  seen = completions_seen;
+  wait_cycles(2000);
+  check(completions_seen == seen, "completion after every descriptor had one");
+  host.expect_reg(REG_CQ_TAIL, cq_next, '1, "CQ_TAIL after the reused indices");
+  host.expect_reg(REG_SQ_HEAD, sq_tail, '1, "SQ_HEAD after the reused indices");
+  expect_bit(REG_STATUS, STATUS_IDLE, 1, "reused indices");
+  expect_no_error("reused indices");
+  shared_tags = 0;
+endtask
+
 // SEQUENCE
 task automatic test_spec();
   void'($value$plusargs("spec_only=%s", spec_only));
@@ -679,6 +785,10 @@ task automatic test_spec();
   if (spec_group("admission")) begin
     spec_start("admission", "dv/tests/cases/top_spec.cases");
     spec_admission();
+  end
+  if (spec_group("ring_reuse")) begin
+    spec_start("ring_reuse", "dv/tests/cases/top_spec.cases");
+    spec_ring_reuse();
   end
   $display("spec checks: %0d cycles", cycle);
 endtask
