@@ -123,7 +123,9 @@ def spec_cases(cases):
 
     # two long jobs whose ring indices come round while they run, and the jobs posted there next,
     # one under a tag of its own and one under the tag of the long job it replaces
-    long_jobs = [cases.close(cases.verify_fast(f"reuse_long_{k}", [cases.secret()]), Status.OK) for k in range(2)]
+    long_jobs = [cases.verify_fast(f"reuse_long_{k}", [cases.secret()]) for k in range(2)]
+    for case in long_jobs:
+        cases.close(case, Status.OK)
     for name, tag in (("reuse_own_tag", None), ("reuse_same_tag", long_jobs[1].desc.tag)):
         case = bad_flags_g2(cases, name)
         if tag is not None:

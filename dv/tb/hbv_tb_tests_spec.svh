@@ -639,8 +639,8 @@ endtask
 // The host then posts at both indices again, a CHECK_G2 under a tag of its own at 0 and one
 // under the tag of the long job at 1, both failing on their flags. Once they have completed, the
 // long jobs are aborted.
-localparam longint REUSE_LAP_CYCLES = 80_000;
-localparam longint REUSE_ABORT_CYCLES = 20_000;
+localparam longint REUSE_LAP_CYCLES = 20_000;  // the lap takes about 4,100 cycles
+localparam longint REUSE_TAIL_CYCLES = 5_000;  // the rest about 400
 
 task automatic serve_until_head(int unsigned value, longint limit, string what);
   logic [31:0] head;
@@ -696,8 +696,8 @@ task automatic spec_ring_reuse();
   filler_order.push_back(sq_tail);
   post(next_filler());
   doorbell();
-  serve_until_head(3, REUSE_ABORT_CYCLES, "second lap");
-  serve_until_seen(completions_expected - 2, REUSE_ABORT_CYCLES, "fillers and the reused indices");
+  serve_until_head(3, REUSE_TAIL_CYCLES, "second lap");
+  serve_until_seen(completions_expected - 2, REUSE_TAIL_CYCLES, "fillers and the reused indices");
 
   // The long jobs must still run, or the indices did not come round under them. Only the CHECK_G2
   // at index 1 has completed under the tag and index of a long job.
@@ -708,14 +708,15 @@ task automatic spec_ring_reuse();
     end
     check(first_read(SQ_BASE + 64'(k * DESC_BYTES), lap_start) >= 0, $sformatf(
           "ring index %0d not fetched again", k));
-    check(named == k, $sformatf("%0d completions name tag %0d and ring index %0d before the abort, expected %0d",
-                                named, long_job[k].tag, k, k));
+    check(named == k, $sformatf(
+          "%0d completions name tag %0d and ring index %0d before the abort, expected %0d", named,
+          long_job[k].tag, k, k));
   end
 
   step("abort of the long jobs");
   abort(long_job[0].tag);
   abort(long_job[1].tag);
-  wait_all(REUSE_ABORT_CYCLES);
+  wait_all(REUSE_TAIL_CYCLES);
 
   // Rejected descriptors leave admission in ring order
   foreach (completion_log[i]) begin
