@@ -530,7 +530,8 @@ task automatic spec_jobs();
   end
   foreach (cases[i]) begin
     if (!has_prefix(cases[i].name, "busy_") && !has_prefix(cases[i].name, "held_")
-        && !has_prefix(cases[i].name, "filler_") && !has_prefix(cases[i].name, "hash_abort_")) begin
+        && !has_prefix(cases[i].name, "filler_") && !has_prefix(cases[i].name, "hash_abort_")
+        && !has_prefix(cases[i].name, "reuse_")) begin
       post(unsigned'(i));
     end
   end
