@@ -73,9 +73,9 @@ module hbv_tb_host
     awvalid_drives++;
   endfunction
 
-  function automatic void drive_w(logic [31:0] data);
+  function automatic void drive_w(logic [31:0] data, logic [3:0] strobes = 4'hF);
     wdata_next  = data;
-    wstrb_next  = 4'hF;
+    wstrb_next  = strobes;
     wvalid_next = 1'b1;
     wdata_drives++;
     wstrb_drives++;

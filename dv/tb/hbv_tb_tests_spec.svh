@@ -50,7 +50,7 @@ endtask
 
 // REGISTER PORT HANDSHAKES
 // The host model drives both write channels together and always takes responses at once, so
-// these accesses drive its outputs directly.
+// these accesses drive its outputs one channel at a time and hold its response ready low.
 task automatic lite_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strobes,
                           bit data_first, int unsigned gap, int unsigned hold);
   bit          aw_done = 0;
@@ -63,35 +63,23 @@ task automatic lite_write(logic [11:0] addr, logic [31:0] data, logic [3:0] stro
                                 gap);
   host.acquire();
   host.bready <= 1'b0;
-  if (data_first) begin
-    host.wdata  <= data;
-    host.wstrb  <= strobes;
-    host.wvalid <= 1'b1;
-  end else begin
-    host.awaddr  <= addr;
-    host.awvalid <= 1'b1;
-  end
+  if (data_first) host.drive_w(data, strobes);
+  else host.drive_aw(addr);
   while (!(aw_done && w_done) && waited < 200) begin
     @(posedge clk);
     waited++;
     if (s_axil_awvalid && s_axil_awready) begin
       aw_done = 1;
-      host.awvalid <= 1'b0;
+      host.drop_awvalid();
     end
     if (s_axil_wvalid && s_axil_wready) begin
       w_done = 1;
-      host.wvalid <= 1'b0;
+      host.drop_wvalid();
     end
     if (!second && waited >= gap) begin
       second = 1;
-      if (data_first) begin
-        host.awaddr  <= addr;
-        host.awvalid <= 1'b1;
-      end else begin
-        host.wdata  <= data;
-        host.wstrb  <= strobes;
-        host.wvalid <= 1'b1;
-      end
+      if (data_first) host.drive_aw(addr);
+      else host.drive_w(data, strobes);
     end
   end
   check(aw_done && w_done, $sformatf("%s: address %0s, data %0s", what, aw_done ? "taken" : "waiting",
@@ -108,10 +96,9 @@ task automatic lite_write(logic [11:0] addr, logic [31:0] data, logic [3:0] stro
   end
   check(held, $sformatf("%s: write response withdrawn or changed while bready was low", what));
   check(resp == RESP_OKAY, $sformatf("%s: response %0d", what, resp));
-  host.awvalid <= 1'b0;
-  host.wvalid  <= 1'b0;
-  host.wstrb   <= 4'hF;
-  host.bready  <= 1'b1;
+  host.drop_awvalid();
+  host.drop_wvalid();
+  host.bready <= 1'b1;
   wait_cycles(3);
   check(!s_axil_bvalid, $sformatf("%s: write response still valid after it was taken", what));
   host.busy = 0;
@@ -123,13 +110,12 @@ task automatic lite_read(logic [11:0] addr, int unsigned hold, output logic [31:
   logic [1:0]  resp;
   host.acquire();
   host.rready  <= 1'b0;
-  host.araddr  <= addr;
-  host.arvalid <= 1'b1;
+  host.drive_ar(addr);
   do begin
     @(posedge clk);
     waited++;
   end while (!s_axil_arready && waited < 200);
-  host.arvalid <= 1'b0;
+  host.drop_arvalid();
   while (!s_axil_rvalid && waited < 400) begin
     @(posedge clk);
     waited++;
