@@ -294,13 +294,14 @@ above.
 | Aborts that the top-level tests do not aim at | an abort in the cycle of a job's last STORE, which the ports cannot time (the pairing abort test lands within about 1,000 cycles of the commit). A VERIFY_AGG aborted in its multi-pairing while another job waits for its page is tested only outside `make test`, by `make test-top-abort-agg-wait` (about 1.5 million cycles and 9 to 10 min of CPU): a blocker of 114 records holds 15 pages, and links of two records take the 16th in turn, four of them aborted at 10 to 90% of the span from the end of their hashing to the completion timed on the first link. Each aborted link holds one page of two records, so holders of a full page or of several pages were not aborted this way |
 | The margin of the scheduler's early busy clear is argued, not proved | a copy that clears a busy bit one cycle earlier (`ClearAhead` + 1) passes every scheduler run and both proofs. The design review (Margin of the early busy clear) shows that cycle is slack: readers issue as in the design, and only a new writer of a register goes one cycle sooner, which is safe. Runs by hand on copies agree with the bound it gives (+2 fails on a Legendre operand; without write-through +2 passes and +3 fails). No proof covers it |
 | Limits of the transport timing checks | the younger-word check does not flag writes of the reading operation's own lane since its start, because the ports do not mark where an operation starts, so a younger operation on the same lane is caught only when issued after the reading slot. On a copy with the former forward-order check, `sched.bmc` at a linear lane of 1 cycle failed at step 12, but the failing property was not named. The RAM wrapper's range assertions start after the first clock edge, because the transport registers that drive the ports hold random values until then |
-| Ring index reuse | the job table's checkers follow descriptors by ring index, and the proof and the unit testbench never reuse an index before its completion. The interface specification (Rings) lets the host rewrite an entry once it has been read, so an index can come round while a long VERIFY_AGG of that index runs, and no check covers that case |
+| Ring index reuse is shown only up to an abort | the ring reuse group of `make test-top-spec` posts two VERIFY_FAST jobs at ring indices 0 and 1, takes the ring round with 253 descriptors rejected at admission, rewrites both indices (one with the same tag) and checks every completion, then aborts the two long jobs about 4,000 cycles in. No job runs to its own completion or result write after its index was rewritten, so a job that read a field of its rewritten slot again would go unseen there. The job table's proof and its unit testbench never reuse an index before its completion. Two jobs with the same tag, ring index and expected status cannot be told apart by the checker, as by a host. The group's order check of the rejected completions relies on admission in ring order, which the interface specification (Rings) implies without stating it |
 | Host-visible rules without a top-level test | the high-word latch of the 64-bit counters needs 2^32 cycles. An unlock and an admission in one cycle, and the DST commit's copy window, cannot be timed at the ports. An opcode that a build lacks, ahead of BAD_DST and NO_CONSTANTS, is not run in the builds without pairing or G1. PERF_CYCLES after reset is bounded from above only |
 | Specification checks that assume what the specification leaves open | the admission group of `make test-top-spec` expects two queued completions and a descriptor held behind admission (SQ_HEAD 20 entries ahead), which the specification gives only as upper bounds. RESTART of a running queue is expected to do nothing. Reads of write-only registers are checked for their response only |
-| The abort before a bus error does not reach the error | in `make test-top-spec` on seeds 1 to 3 the job stopped reading its message after the abort, so the failing beat was never read. The rule that no later error changes ABORTED was seen only as no BUS_ERROR |
+| An abort in the cycle a read error ends its job | the interface specification (Abort) gives the rule: an ABORT whose write response first becomes valid before the job ends (two cycles after its first error beat) aborts it, one in that cycle meets the end of the job, which wins without a log entry, and a later one logs ABORT_UNKNOWN_TAG. A host cannot tell that an abort of the middle case was seen. The aborts group of `make test-top-spec` holds the failing read until the abort is in, and aborts after the error beat, but no top-level test reaches the two cycles between, which only the job table's unit testbench does with its same-cycle collisions |
 | Layout removes unread registers of hbv_fmul | 4,166 registers that nothing reads are removed by layout; the routed proof lists them unpaired and passes because no output or paired register reads them |
 | The throughput baselines of `make perf` and `make perf-robust` come from different case files | `make perf-robust` now prints both figures for its good jobs alone, from the performance counters as `make perf` reads them and from its start to the last completion write, but the 256-job run has not been measured since (a 16-job local run gave 11,178 and 11,164 cycles per completion). `make perf` (9,381) runs other jobs, so the two targets' figures are still not of the same jobs |
 | A long run's log grows only every 10,000 cycles | the top-level testbench flushes its output every 10,000 cycles and prints the cycle and the completions seen every million cycles, so a line that a test prints can reach the log up to 10,000 cycles late. Its binary is instrumented for coverage, as every simulator build is unless `COVERAGE=0` is given |
+| The build without G1 runs in CI only in a mutant copy | `make test-top-no-g1` is outside `make test`. CI runs it on the copy of mutant row M33 alone, built without coverage, whose change is proved equivalent to the design. No coverage of that build is measured |
 | CI on two cores is over its limit, and the half-hour aim on eight cores is missed | on two cores `.ci/run` of bc0f1e8 spent 93 min in `make test` and 10 min in `make formal`, 105 min before the 30 mutant rows started, and was stopped at 122 min with 14 rows left (the rows took 38 min on two cores at b94eed7). A six-core run shared the machine for most of that time, so the figure is somewhat high, but the limit is missed either way. `make test` took 54 min on two cores at b94eed7. Since then tests were added to the top-level testbench, whose build took the first 35 min of the two-core `make test` (a build on a loaded machine took about 33 CPU minutes, against 1,045 s on tree dc13f0d), and top-level runs were added to `make test` (page holder abort, pairing abort, STOREs in transport, specification checks). The eight-core time of the present tree was not measured, and six cores took 68 min (4,061 s) |
 
 ## Release
