@@ -24,7 +24,7 @@ SIM_ARGS = +verilator+rand+reset+2 +verilator+seed+$(SEED) $(COV_RUN_ARGS)
 # is built for the generic x86-64 target, never for the build host, and goes through ccache where
 # the machine has one. The cache is shared by every build folder, mutant copies included, so the
 # runtime library and unchanged modules are compiled once. Testbenches whose runs take seconds are
-# compiled without optimization. Those whose runs take minutes get SIM_CXX_FAST: at -O1 the
+# compiled without optimization. Those whose runs take minutes get SIM_CXX_FAST. At -O1 the
 # top-level testbench built in two thirds of the time it took at -Os and ran 2.5% slower, and the
 # G1 and pairing testbenches built and ran faster than at -Os.
 SIM_CXX_FLAGS = OPT_FAST=-O0 OPT_SLOW= OPT_GLOBAL=-O0 CXXFLAGS=-march=x86-64

@@ -498,11 +498,11 @@ job in one cycle resolve in favor of the completion.
 
 A job whose read gets SLVERR or DECERR ends with BUS_ERROR two cycles after the
 first such beat is accepted. An ABORT whose write response first becomes valid
-before that cycle aborts the job instead. One whose response first becomes valid
-in that cycle meets the end of the job, which wins without a log entry, and a
-later one logs ABORT_UNKNOWN_TAG. Error responses are taken one per cycle. When
-several jobs get them within a few cycles, a job can end later by one cycle for
-each error taken ahead of its own.
+before that cycle aborts the job instead. When the response first becomes valid
+in that cycle, the job still ends with BUS_ERROR and the abort logs nothing. A
+later response logs ABORT_UNKNOWN_TAG. Error responses are taken one per cycle.
+When several jobs get them within a few cycles, a job can end later by one cycle
+for each error taken ahead of its own.
 
 Constant table
 --------------

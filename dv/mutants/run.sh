@@ -35,8 +35,8 @@ run_one() {
   OLD="$old" NEW="$new" LINE="$line" perl -i -pe 'if ($. == $ENV{LINE}) { $_ = $ENV{NEW} . "\n" }' "$copy/$file"
   local limit=${MUTANT_TIMEOUT:-900}
   [[ $target == test-top-* ]] && limit=${MUTANT_TOP_TIMEOUT:-3600}
-  # No run of make test builds the testbench without G1, so the cache holds none of its objects.
-  # Its copies are built without coverage, whose counters slow the build and the run.
+  # Copies of the testbench without G1 are built without coverage, whose counters slow the build
+  # and the run. No run of make test builds that testbench, so the cache holds none of its objects.
   local coverage=1
   [[ $target == test-top-no-g1 ]] && coverage=0
   timeout "$limit" make -C "$copy" --no-print-directory -j"$build_jobs" BUILD=build JOBS="$build_jobs" \

@@ -661,9 +661,9 @@ endtask
 
 // RING INDEX REUSE
 // Two VERIFY_FAST jobs at ring indices 0 and 1 run while a lap of fillers brings SQ_TAIL round.
-// The host then posts at both indices again, a CHECK_G2 under a tag of its own at 0 and one
-// under the tag of the long job at 1, both failing on their flags. Once they have completed, the
-// long jobs are aborted.
+// The host then posts a CHECK_G2 at each index again, under a tag of its own at 0 and under the
+// tag of the long job at 1, and both fail on their flags. Once they have completed, the long
+// jobs are aborted.
 localparam longint REUSE_LAP_CYCLES = 20_000;  // the lap takes about 4,100 cycles
 localparam longint REUSE_TAIL_CYCLES = 5_000;  // the rest about 400
 
