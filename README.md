@@ -297,7 +297,7 @@ above.
 | Ring index reuse is shown only up to an abort | the ring reuse group of `make test-top-spec` posts two VERIFY_FAST jobs at ring indices 0 and 1, takes the ring round with 253 descriptors rejected at admission, rewrites both indices (one with the same tag) and checks every completion, then aborts the two long jobs about 4,000 cycles in. No job runs to its own completion or result write after its index was rewritten, so a job that read a field of its rewritten slot again would go unseen there. The job table's proof and its unit testbench never reuse an index before its completion. Two jobs with the same tag, ring index and expected status cannot be told apart by the checker, as by a host. The group's order check of the rejected completions relies on admission in ring order, which the interface specification (Rings) implies without stating it |
 | Host-visible rules without a top-level test | the high-word latch of the 64-bit counters needs 2^32 cycles. An unlock and an admission in one cycle, and the DST commit's copy window, cannot be timed at the ports. An opcode that a build lacks, ahead of BAD_DST and NO_CONSTANTS, is not run in the builds without pairing or G1. PERF_CYCLES after reset is bounded from above only |
 | Specification checks that assume what the specification leaves open | the admission group of `make test-top-spec` expects two queued completions and a descriptor held behind admission (SQ_HEAD 20 entries ahead), which the specification gives only as upper bounds. RESTART of a running queue is expected to do nothing. Reads of write-only registers are checked for their response only |
-| An abort in the cycle a read error ends its job | the interface specification (Abort) gives the rule: an ABORT whose write response first becomes valid before the job ends (two cycles after its first error beat) aborts it, one in that cycle meets the end of the job, which wins without a log entry, and a later one logs ABORT_UNKNOWN_TAG. A host cannot tell that an abort of the middle case was seen. The aborts group of `make test-top-spec` holds the failing read until the abort is in, and aborts after the error beat, but no top-level test reaches the two cycles between, which only the job table's unit testbench does with its same-cycle collisions |
+| An abort in the cycle a read error ends its job | the interface specification (Abort) gives the rule: an ABORT whose write response first becomes valid before the job ends (two cycles after its first error beat) aborts it, with one in that cycle the job still ends with BUS_ERROR and the abort logs nothing, and a later one logs ABORT_UNKNOWN_TAG. A host cannot tell that an abort of the middle case was seen. The aborts group checks only that its abort came after the failing beat, so an abort two cycles after it would fail there with a message about the missing log entry. The aborts group of `make test-top-spec` holds the failing read until the abort is in, and aborts after the error beat, but no top-level test reaches the two cycles between, which only the job table's unit testbench does with its same-cycle collisions |
 | Layout removes unread registers of hbv_fmul | 4,166 registers that nothing reads are removed by layout; the routed proof lists them unpaired and passes because no output or paired register reads them |
 | The throughput baselines of `make perf` and `make perf-robust` come from different case files | `make perf-robust` now prints both figures for its good jobs alone, from the performance counters as `make perf` reads them and from its start to the last completion write, but the 256-job run has not been measured since (a 16-job local run gave 11,178 and 11,164 cycles per completion). `make perf` (9,381) runs other jobs, so the two targets' figures are still not of the same jobs |
 | A long run's log grows only every 10,000 cycles | the top-level testbench flushes its output every 10,000 cycles and prints the cycle and the completions seen every million cycles, so a line that a test prints can reach the log up to 10,000 cycles late. Its binary is instrumented for coverage, as every simulator build is unless `COVERAGE=0` is given |
