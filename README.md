@@ -138,10 +138,10 @@ elaboration check on its own lane latencies, which add no logic. The unit figure
 | Abort of a page holder with pool STOREs in transport, another job waiting for the page (seed 1) | one STORE reaches its column after the page's release and three after its grant to the waiting job; the owner check drops all four, a testbench checker of every pool write finds none in a page its writer does not hold, and the waiting job completes OK as the model gives | no pool write in a page its writer does not hold | `make test-top-abort-transport` |
 | Default-build netlist of `make synth` from unknown state: control outputs known in and after reset; one HASH_G2 against the model | pass, pass (73,432 cycles) | pass | `make gl-reset-default`, `make gl-hash-default` |
 | Four-context netlists that layout takes in (the joined unit netlists), the same two runs | pass, pass (73,432 cycles; 73,405 before the transport registers) | pass | `make gl-reset`, `make gl-hash` |
-| Line / branch coverage of `rtl/` over the runs of `make test` | 99.9% (1,804 of 1,805 lines) / 100% (1,241 of 1,241 branches), tree bc0f1e8; 912 excluded lines, most of them the microcode listings, whose words the ROM cover points count | at least 90% / 90% | `make coverage` |
-| Cover points of the test plan | 1,711 hit (tree bc0f1e8); 16 listed: 14 status and command pairs that cannot occur and 2 G1 words reached only by a key count of 0, which admission refuses | every point hit or listed with its reason | `make coverage` |
-| Formal: proofs and simulator runs of the same properties | 18 proof tasks and 11 simulator runs pass in `make formal`, in 9 min 49 s on two cores and 6 min 23 s on six (tree bc0f1e8, both runs sharing the machine); full proofs of the FIFO, the RAM wrapper, the page allocator's grant order, the memory master's outstanding limits and 4 KiB rule (limits set to 2 reads and 2 writes) and the scheduler arbiter's aging bound (16 requesters at age limit 4, 4 at age limit 8) and the job table's completion, order, abort and held-descriptor checks (2 contexts, 8 ring indices, k-induction), the rest bounded at 7 to 13 cycles. The scheduler proofs reach operand reads of linear results in flight, at a linear lane of 2 cycles, and check that no read takes a word of a younger macro-operation, and no read of a multiply result, which only the simulator runs check. `make formal-deep` runs the scheduler to 16 cycles (3 min) and reaches a VERIFY_AGG commit of the job table at step 61 (10 min under load). Sizes, depths and times are in Formal checks (`dv/formal`) | every proof passes | `make formal`, `make formal-deep` |
-| Mutants (six-core CI run of bc0f1e8) | 30 rows, 26 killed by their tests, 4 survivors each proved equivalent (M13, M32, M33 by SymbiYosys k-induction at depth 4, M22 by eqy), none waived | every row killed, or proved equivalent, or waived (at most two) | `make mutants` |
+| Line / branch coverage of `rtl/` over the runs of `make test` | 99.9% (1,804 of 1,805 lines) / 100% (1,241 of 1,241 branches), tree 3fce6df; 912 excluded lines, most of them the microcode listings, whose words the ROM cover points count | at least 90% / 90% | `make coverage` |
+| Cover points of the test plan | 1,694 hit (tree 3fce6df); 16 listed: 14 status and command pairs that cannot occur and 2 G1 words reached only by a key count of 0, which admission refuses | every point hit or listed with its reason | `make coverage` |
+| Formal: proofs and simulator runs of the same properties | 18 proof tasks and 11 simulator runs pass in `make formal`, in 273 s on two cores and 281 s on six (tree 3fce6df, the two CI runs sharing the machine); full proofs of the FIFO, the RAM wrapper, the page allocator's grant order, the memory master's outstanding limits and 4 KiB rule (limits set to 2 reads and 2 writes) and the scheduler arbiter's aging bound (16 requesters at age limit 4, 4 at age limit 8) and the job table's completion, order, abort and held-descriptor checks (2 contexts, 8 ring indices, k-induction), the rest bounded at 7 to 13 cycles. The scheduler proofs reach operand reads of linear results in flight, at a linear lane of 2 cycles, and check that no read takes a word of a younger macro-operation, and no read of a multiply result, which only the simulator runs check. `make formal-deep` runs the scheduler to 16 cycles (3 min) and reaches a VERIFY_AGG commit of the job table at step 61 (10 min under load). Sizes, depths and times are in Formal checks (`dv/formal`) | every proof passes | `make formal`, `make formal-deep` |
+| Mutants (two-core and six-core CI runs of 3fce6df) | 30 rows, 26 killed by their tests, 4 survivors each proved equivalent (M13, M32, M33 by SymbiYosys k-induction at depth 4, M22 by eqy), none waived | every row killed, or proved equivalent, or waived (at most two) | `make mutants` |
 
 (b) measured before the job table was split into its parts.
 (c) measured on an earlier tree; the unit's RTL has not changed since, but for constants of the package that it does not use.
@@ -184,32 +184,47 @@ stops the target before anything is built.
 
 ## CI time
 
-`.ci/run` on a clean clone with an empty HOME runs the six targets and prints
-one `N passed, N failed` line. It must pass well inside 120 minutes on two
-cores, and we aim at half an hour on the eight cores of this machine. The
-present tree meets neither: on two cores it was stopped in `make mutants` after
-122 min, with 14 mutant rows left, and on six cores it took 68 min (4,061 s) (runs below). What has been done to fit:
+`.ci/run` on a clean clone with an empty HOME runs the six targets, prints the
+time of each and one `N passed, N failed` line. It must pass well inside 120
+minutes on two cores, and we aim at half an hour on the eight cores of this
+machine. On two cores the present tree took 4,276 s (71 min). On the eight
+cores of this machine it took 1,690 s (28 min), within the half-hour aim. The
+two-core run shared the machine with a six-core run for its first 36 minutes,
+so its figure is somewhat high.
 
-- the testbenches of the short unit tests are compiled without optimization,
-  those of the top level and of the G1 and pairing units at -Os. The map
-  unit's testbench is compiled without optimization too, because its build
-  took 84 s at -Os for a run of 3 s, and 26 s without for a run of 20 s
-  (tree c4f5d7f, `make test-map`). The G1 unit's stays at -Os, because
-  without optimization its build took 43 s and its run 150 s on that tree,
-  against 158 s and 19 s at -Os on tree dc13f0d;
-- the microcode words are covergroup bins rather than cover properties;
+What keeps it short:
+
+- The host model drives each signal of the register port from one process of
+  its own. Its register tasks are inlined at about 1,800 call sites, and with a
+  nonblocking assignment to the port at each site the simulator kept about
+  8,300 commit flags and tested every one of them at every clock edge, which
+  was about a third of each top-level run. With the change, `make
+  test-top-hash` took 76 s of CPU instead of 117 s and `make
+  test-top-abort-pool` 288 s instead of 428 s (tree fc40bdb, loaded machine),
+  with the same logs and the same coverage files.
+- Testbenches whose runs take minutes are compiled at -O1 (`SIM_CXX_FAST` in
+  the Makefile): the top-level testbench and the G1, pairing, map, scheduler,
+  multiplier and XMD testbenches. The others are compiled without
+  optimization. On tree fc40bdb the top-level testbench took 873 s of CPU to
+  build at -O1 on a loaded machine against 1,320 s at -Os on an idle one, and
+  `make test-top-rewrite` ran 2.5% longer. The G1 testbench took 89 s to build
+  and 20 s to run at -O1, against 221 s and 38 s at -Os, and the pairing
+  testbench 112 s and 70 s against 235 s and 111 s. We also tried compiling
+  the top-level testbench's own coroutines without optimization: it cut the
+  build by more than half but made the runs 17% longer, so it was not kept.
 - `make test` lists the top-level tests first, the longest of them ahead
-  (`LONG_TESTS` in the Makefile). Make passes over a test whose testbench is
-  still being built, so the unit tests fill the cores while the top-level
-  testbenches are built, and the long top-level runs start as soon as theirs
-  is ready, rather than after the short ones. Every simulator build is a
-  target of its own (the G1 and pairing testbenches were built in their
-  tests' recipes), because make starts a test whose recipe builds its
-  testbench only in a later pass, after the top-level runs;
-- the mutant rows run one per core, and the two top-level rows run on the
-  testbenches without pairing (M32) and without G1 (M33), which are compiled
-  without optimization. M32's line is the same in every build;
-- two top-level tests run part of their batch in CI, and their full forms are
+  (`LONG_TESTS` in the Makefile). Under `make -j2` the simulator builds take
+  both job slots until they are done, so the long top-level runs start first
+  once their testbench is ready.
+- `make formal` starts the two scheduler tasks first. `sched.bmc` runs bmc3
+  with CaDiCaL, and the covers of the job table and the memory master run on
+  yices. On two cores of a loaded machine the target took 6 min 1 s, against
+  7 min 19 s before.
+- `make mutants` starts its rows longest first and gives each row's time.
+  Most rows find their objects in the cache that `make test` filled. The copy
+  of M33, the only row whose testbench `make test` does not build, is built
+  without coverage.
+- Two top-level tests run part of their batch in CI, and their full forms are
   targets of their own.
 
 | Target outside CI | What it adds to the form in CI |
@@ -229,51 +244,36 @@ hit by another test. Its nine jobs take each of the five commands and an
 undefined opcode: HASH_G2 with a bus error, CHECK_G1 OK, CHECK_G2 OK and
 BAD_FLAGS, VERIFY_FAST INVALID twice, and VERIFY_AGG OK and INVALID.
 
-We measured the CPU time (user and system) of every build and run of
-`make test` on tree dc13f0d and of `make mutants` on tree 973ae2d, with an
-empty compiler cache at the start, as in CI. The machine was shared, and the
-same build took up to a third less CPU time in a quieter hour, so the figures
-rank the work rather than predict a time.
+Runs of the present tree (3fce6df), each on a clean clone with an empty HOME
+and the system Python with its virtual environment. Only README and comment
+commits follow it.
 
-| Work | CPU time | Measured by |
+| Run | Time per check | Result |
 |---|---|---|
-| All of `make test` | 4,447 s. On tree c4f5d7f with the nine mix jobs, 4,428 s, of which the default top-level testbench took 894 s | `make test` |
-| Top-level testbench, default build, -Os | 1,045 s (57 s of it the simulator's front end) | `make test` |
-| Top-level testbench without pairing, no optimization | 287 s | `make test` |
-| Unit testbenches: pairing, G1, scheduler, map, operand store (three builds) | 166, 158, 126, 110 and 93 s | `make test` |
-| The other 14 unit testbench builds | 2 to 50 s each, 428 s in all | `make test` |
-| Top-level runs | random mix (an eighth of its list) 372 s, verify 210, verify behind busy jobs 144, pool 127, build without pairing 117, CHECK_G2 83, stale pair 75, aborts in verify 75, context reuse 74, HASH_G2 70, sign bits 70, CHECK_G1 68, verify rejections 57, aborts 56, reset and drain 46, rings 35, registers 29, validation 25, result split 17, rewrites 12 s | `make test-top-<name>` |
-| Top-level runs added since tree dc13f0d (tree c4f5d7f) | page holder abort 255 s, pairing abort 189 s, identification 2 s | `make test-top-abort-pool`, `make test-top-abort-pairing`, `make test-top-build` |
-| Top-level runs added later (tree 50118ca) | specification checks 67 s (157,899 cycles, seed 1), page holder aborted with its STOREs in transport 200 s (about 510,000 cycles), both on a shared machine | `make test-top-spec`, `make test-top-abort-transport` |
-| Random mix with nine jobs (tree c4f5d7f) | 274 s, 3 ms of simulated time against 4 ms for the eighth of the list | `make test-top-mix` |
-| Unit runs, vector generators and the model's self-check | 255 s in all, the longest the two pairing runs (59 s) and the model (47 s) | `make test` |
-| Mutant proofs | 67 s | `make mutant-proofs` |
-| Mutant rows of the units (28 rows) | 5 to 138 s each, 1,077 s in all. The copies find the unchanged objects in the cache, so most rows cost the simulator's front end, the C++ of the mutated module and the run. The two G1 rows, the map row and one scheduler row rebuilt most of their testbench (91 to 129 s) | `make mutants` |
-| Mutant row M33 | 579 s: the testbench without G1 (286 s) and its run (292 s). On tree c4f5d7f, 707 s: 297 s and 410 s | `make mutants` |
-| Mutant row M32 | on `make test-top-hash`, as it was: a fresh default top-level testbench at -Os, because the mutant changes the precompiled header and the cache holds none of its objects (about the 1,045 s above), and the 70 s run; that measurement was stopped during the build. On `make test-top-no-pairing` (tree c4f5d7f): 255 s, the testbench without pairing 202 s and its run 54 s | `make mutants` |
+| Two cores (taskset, cores 6 and 7); the six-core run below used the other cores for its first 36 min | lint 69 s, test 2,956 s, elab 3 s, coverage 3 s, formal 273 s, mutants 951 s | "6 passed, 0 failed" in 4,276 s (71 min) |
+| Six cores (taskset, cores 0 to 5), beside the two-core run | lint 42 s, test 1,011 s, elab 4 s, coverage 2 s, formal 281 s, mutants 778 s (M33 alone took 740 s) | "6 passed, 0 failed" in 2,139 s |
+| Eight cores (tree 6cececb, which adds README and comment commits to 3fce6df), alone on the machine | lint 24 s, test 788 s, elab 2 s, coverage 3 s, formal 209 s, mutants 651 s | "6 passed, 0 failed" in 1,690 s |
 
-Runs of the present tree (bc0f1e8), each on a clean clone with an empty HOME:
-
-| Run | Time | Result |
-|---|---|---|
-| Two cores (taskset, cores 6 and 7), with the system Python and its virtual environment; the six-core run below used the other cores from 14 min into `make test` on | lint 1 min 20 s, `make test` 93 min (the default top-level testbench was ready after 35 min), elab and coverage within the next 20 s, formal 10 min, then 16 of the 30 mutant rows in 17 min, when the run was stopped at 122 min | over the 120-minute limit |
-| Six cores (taskset, cores 0 to 5), while the two-core run used cores 6 and 7 | lint 1 min, `make test` 35 min, elab and coverage 20 s, formal 6 min 23 s, mutants 26 min | "6 passed, 0 failed" in 4,061 s |
+On tree 9d94f3c, which differs from 3fce6df only in the README and the CI
+script, the top-level testbench's build at -O1 took 1,183 s of CPU (384 s on
+eight cores of an idle machine). Most of `make test` is now the top-level runs,
+and the simulator spends them mostly in the design. A profile of `make
+test-top-hash`, taken before the host model's change, put about 13% in the
+sequencers' per-context arrays, which are written element by element in
+loops, and about 11% in the scheduler's sixteen ready checks. On eight cores
+`make mutants` lasts about as long as its row M33, which builds and runs the
+testbench without G1 without optimization.
 
 Runs of earlier trees:
 
 | Run | Time | Tree |
 |---|---|---|
-| Two cores (taskset, cores 6 and 7), while a validation run, equivalence jobs and layout used the other six | lint 3 min, `make test` 54 min, elab and coverage 2 min, formal 3 min, mutants 38 min: 98 min in all, "6 passed, 0 failed" | b94eed7 |
-| Six cores (taskset, cores 0 to 5), lint, test, elab, coverage and formal only, while the two-core run and equivalence jobs ran | 25 min (lint 37 s, `make test` 23 min), all passed | 5134ccd |
-| Mutant rows of the memory master, register slave, operand store, job table and page allocator after their watchdogs were sized to their runs, six cores | 3 min in all, every row killed or proved equivalent as its row says | 9ce3670 |
+| Two cores, beside a six-core run | stopped at 122 min with 14 mutant rows left (`make test` 93 min, formal 10 min) | bc0f1e8 |
+| Six cores, beside that two-core run | 4,061 s | bc0f1e8 |
+| Eight cores, landing run | 2,786 s | fc40bdb |
 | Eight cores, landing run | 2,860 s | 79c1135 |
 | Eight cores, landing run | 2,382 s | 5fb7097 |
-
-In the two-core run of b94eed7 the memory-master rows of `make mutants`
-spent most of their time in the testbench's watchdog, which then stood at 140
-times the length of the run. The unit watchdogs now stand at five to ten times
-their runs, and the memory-master rows took 9 to 39 s each in the measurement
-above.
+| Two cores, beside other work | 98 min | b94eed7 |
 
 ## Known issues
 
@@ -302,7 +302,6 @@ above.
 | The throughput baselines of `make perf` and `make perf-robust` come from different case files | `make perf-robust` now prints both figures for its good jobs alone, from the performance counters as `make perf` reads them and from its start to the last completion write, but the 256-job run has not been measured since (a 16-job local run gave 11,178 and 11,164 cycles per completion). `make perf` (9,381) runs other jobs, so the two targets' figures are still not of the same jobs |
 | A long run's log grows only every 10,000 cycles | the top-level testbench flushes its output every 10,000 cycles and prints the cycle and the completions seen every million cycles, so a line that a test prints can reach the log up to 10,000 cycles late. Its binary is instrumented for coverage, as every simulator build is unless `COVERAGE=0` is given |
 | The build without G1 runs in CI only in a mutant copy | `make test-top-no-g1` is outside `make test`. CI runs it on the copy of mutant row M33 alone, built without coverage, whose change is proved equivalent to the design. No coverage of that build is measured |
-| CI on two cores is over its limit, and the half-hour aim on eight cores is missed | on two cores `.ci/run` of bc0f1e8 spent 93 min in `make test` and 10 min in `make formal`, 105 min before the 30 mutant rows started, and was stopped at 122 min with 14 rows left (the rows took 38 min on two cores at b94eed7). A six-core run shared the machine for most of that time, so the figure is somewhat high, but the limit is missed either way. `make test` took 54 min on two cores at b94eed7. Since then tests were added to the top-level testbench, whose build took the first 35 min of the two-core `make test` (a build on a loaded machine took about 33 CPU minutes, against 1,045 s on tree dc13f0d), and top-level runs were added to `make test` (page holder abort, pairing abort, STOREs in transport, specification checks). The eight-core time of the present tree was not measured, and six cores took 68 min (4,061 s) |
 
 ## Release
 
