@@ -178,12 +178,12 @@ Byte strobes are ignored, so every write is a full-word write.
      - CONST_CTRL
      - RW
      - 0
-     - [0] LOCK
+     - [0] LOCK, [1] G2_COMPLETE (RO), [2] G1_COMPLETE (RO)
    * - 0x084
      - CONST_INDEX
      - RW
      - 0
-     - [6:0] table entry, 64 to 127
+     - [7:0] table entry, 64 to 191
    * - 0x088
      - CONST_DATA
      - WO
@@ -216,8 +216,9 @@ Byte strobes are ignored, so every write is a full-word write.
      - 64-bit counters, low word first. Reading the low word latches the high word.
 
 BUILD also gives the version of this specification that the block follows.
-This is version 1.0, so BUILD.VERSION_MAJOR reads 1 and BUILD.VERSION_MINOR
-reads 0. Bits 15 to 10 of BUILD read 0.
+This is version 1.1, so BUILD.VERSION_MAJOR reads 1 and BUILD.VERSION_MINOR
+reads 1. Bits 15 to 10 of BUILD read 0. Version 1.1 adds HASH_G1, the G1 part
+of the constant table and the infinity encoding of a hash result.
 
 Rings
 -----
@@ -257,7 +258,7 @@ All fields are little-endian. Reserved bytes are ignored.
      - Meaning
    * - 0
      - opcode
-     - 0x01 HASH_G2, 0x02 VERIFY_FAST, 0x03 VERIFY_AGG, 0x04 CHECK_G1, 0x05 CHECK_G2
+     - 0x01 HASH_G2, 0x02 VERIFY_FAST, 0x03 VERIFY_AGG, 0x04 CHECK_G1, 0x05 CHECK_G2, 0x06 HASH_G1
    * - 1
      - tag
      - Returned in the completion, used by ABORT
@@ -284,7 +285,7 @@ All fields are little-endian. Reserved bytes are ignored.
      - Signature (CHECK_G2, VERIFY_FAST, VERIFY_AGG)
    * - 32 to 39
      - out_addr
-     - Result (HASH_G2)
+     - Result (HASH_G2, HASH_G1)
    * - 40 to 63
      - reserved
      -
@@ -352,6 +353,17 @@ HASH_G2
   cofactor clearing, using expand_message_xmd over SHA-256 and the DST of the
   slot. It writes the affine result as 192 bytes at ``out_addr``: x.c1, x.c0,
   y.c1, y.c0, 48 bytes each, big-endian, flag bits clear.
+HASH_G1
+  Hashes the message to G1 for the minimal-signature variant: expand_message_xmd
+  over SHA-256 to 128 bytes with the DST of the slot, two field elements, the
+  simplified SWU map onto the isogenous curve, the 11-isogeny, the sum of the
+  two images and cofactor clearing by h_eff = 0xd201000000010001. It writes the
+  affine result as 96 bytes at ``out_addr``: x then y, 48 bytes each,
+  big-endian, flag bits clear. The descriptor fields are those of HASH_G2.
+
+A hash whose result is the point at infinity writes the infinity encoding
+instead of the coordinates: the first byte is 0x40 (I set) and every other byte
+of the 96 or 192 is 0. The job completes with OK.
 CHECK_G1
   Decompresses the 48-byte key at ``key_addr`` and checks that it lies in G1.
 CHECK_G2
@@ -430,13 +442,14 @@ inputs hold more than one fault may complete with the status of any of them.
      - The host aborted the job
    * - 11
      - NO_CONSTANTS
-     - The job hashes and the constant table is unlocked
+     - The job uses the loaded constants and the table is unlocked, or the
+       part of the table that the job uses is incomplete
 
 Descriptor fields are checked at admission, in the order of the table below,
 and only where the opcode uses them. A count or kfmt out of range gives
 INVALID. An opcode that the build lacks also gives INVALID, ahead of the DST
 and constant checks. The build without the pairing lacks VERIFY_FAST and
-VERIFY_AGG. The build without G1 lacks CHECK_G1 and VERIFY_FAST, and it takes
+VERIFY_AGG. The build without G1 lacks CHECK_G1, VERIFY_FAST and HASH_G1, and it takes
 VERIFY_AGG only with AFFINE_TRUSTED keys, so a VERIFY_AGG with COMPRESSED keys
 gives INVALID there.
 
@@ -449,12 +462,12 @@ gives INVALID there.
      - msg_len (BAD_LENGTH)
      - dst_slot (BAD_DST)
      - constants locked (NO_CONSTANTS)
-   * - HASH_G2
+   * - HASH_G2, HASH_G1
      - no
      - no
      - at most 4096
      - yes
-     - yes
+     - yes (HASH_G1: the G1 part)
    * - VERIFY_FAST
      - 0 or 1
      - 1 to 128
@@ -487,8 +500,8 @@ Abort
 Writing a tag to ABORT aborts every job in flight with that tag that has not
 reached its point of no return. Such a job completes with ABORTED, and no later
 error changes that. A job reaches its point of no return when its field work
-has finished and the block starts the write of its result (only HASH_G2 writes
-a result). After that the abort has no effect, and the job completes with OK
+has finished and the block starts the write of its result (only HASH_G2 and
+HASH_G1 write a result). After that the abort has no effect, and the job completes with OK
 or, if a write response is SLVERR or DECERR, with BUS_ERROR. An abort of a tag that matches no such job logs
 ABORT_UNKNOWN_TAG and has no other effect. An abort also reaches the one
 descriptor that has been fetched and waits in admission for a free context,
@@ -508,11 +521,14 @@ for each error taken ahead of its own.
 Constant table
 --------------
 
-The constant table has 128 entries of 384 bits. Entries 0 to 63 are fixed.
-Entries 64 to 127 are loaded by the host in Montgomery form (the value times
+The constant table has 192 entries of 384 bits. Entries 0 to 63 are fixed.
+Entries 64 to 191 are loaded by the host in Montgomery form (the value times
 2^384 modulo p), each as twelve 32-bit writes to CONST_DATA after its index is
-written to CONST_INDEX, least significant word first. An Fp2 value takes two
-entries, c0 at the even index and c1 at the odd one.
+written to CONST_INDEX, least significant word first. An Fp2 value takes two entries, c0 at
+the even index and c1 at the odd one. The loaded entries form two parts, the
+G2 part (entries 64 to 99, used by HASH_G2, VERIFY_FAST and VERIFY_AGG) and the
+G1 part (entries 128 to 184, used by HASH_G1). The other loaded entries are
+reserved: they can be written and no job reads them.
 
 .. list-table::
    :header-rows: 1
@@ -533,21 +549,48 @@ entries, c0 at the even index and c1 at the odd one.
      - y numerator, k(3,0) to k(3,3)
    * - 90 to 95
      - y denominator, k(4,0) to k(4,2) (monic, degree 3)
-   * - 96 to 111
-     - constants of sqrt_ratio derived from Z
-   * - 112 to 127
+   * - 96 to 99
+     - constants of sqrt_ratio derived from Z, c6 (96, 97) and c7 (98, 99)
+   * - 100 to 127
+     - reserved
+   * - 128
+     - A' of the G1 isogenous curve
+   * - 129
+     - B' of the G1 isogenous curve
+   * - 130
+     - Z of the G1 simplified SWU map
+   * - 131
+     - c2 = √(−Z) of sqrt_ratio
+   * - 132 to 143
+     - x numerator of the 11-isogeny, k(1,0) to k(1,11)
+   * - 144 to 153
+     - x denominator, k(2,0) to k(2,9) (monic, degree 10)
+   * - 154 to 169
+     - y numerator, k(3,0) to k(3,15)
+   * - 170 to 184
+     - y denominator, k(4,0) to k(4,14) (monic, degree 15)
+   * - 185 to 191
      - reserved
 
 The table is unlocked after reset. Writes to CONST_DATA are accepted only while
 it is unlocked, and a refused write sets STICKY.CONST_WRITE_REFUSED. The twelfth
-word of an entry below 64 is refused in the same way, and the fixed entry keeps
-its value. Writing 1 to CONST_CTRL.LOCK locks the table. Writing 0 unlocks it,
-which is refused (STICKY.UNLOCK_REFUSED) while a job is in flight or a
-descriptor is being validated, or while a fetched descriptor waits for
-admission. A job that needs the loaded constants (HASH_G2, VERIFY_FAST,
-VERIFY_AGG) and is admitted while the table is unlocked completes with
-NO_CONSTANTS. An unlock and an admission in the same cycle resolve in favor of
+word of an entry below 64 or above 191 is refused in the same way, and a fixed
+entry keeps its value. Writing 1 to CONST_CTRL.LOCK locks the table. Writing 0
+unlocks it, which is refused (STICKY.UNLOCK_REFUSED) while a job is in flight
+or a descriptor is being validated, or while a fetched descriptor waits for
+admission. An unlock and an admission in the same cycle resolve in favor of
 the admission, so the unlock is refused.
+
+Each loaded entry has a written bit. A reset and every accepted unlock clear
+all of them, and the accepted twelfth word of an entry sets its bit. An entry
+whose index was written but whose twelfth word was not stays unwritten. When
+the table is locked, CONST_CTRL.G2_COMPLETE records whether every entry of the
+G2 part is written, and CONST_CTRL.G1_COMPLETE whether every entry of the G1
+part is written. Both read 0 while the table is unlocked. A job that uses the
+loaded constants completes with NO_CONSTANTS if it is admitted while the table
+is unlocked, or while the part it uses is incomplete. HASH_G2, VERIFY_FAST and
+VERIFY_AGG use the G2 part and HASH_G1 the G1 part, so a table locked with only
+the G2 part written serves every job but HASH_G1.
 
 Domain-separation tags
 ----------------------

@@ -307,7 +307,7 @@ ENTRIES = [
 
 
 def package_indices():
-    pattern = re.compile(r"localparam\s+logic\s+\[CONST_W-1:0\]\s+(C_\w+)\s*=\s*7'd(\d+);")
+    pattern = re.compile(r"localparam\s+logic\s+\[CONST_W-1:0\]\s+(C_\w+)\s*=\s*\d+'d(\d+);")
     return {m.group(1): int(m.group(2)) for m in pattern.finditer(PKG_FILE.read_text())}
 
 
@@ -352,7 +352,7 @@ def render_sv(table):
         name, offset, form, stored = table[index]
         if stored == 0:
             continue
-        label = name if offset == 0 else f"{name} + 7'd{offset}"
+        label = name if offset == 0 else f"{name} + 8'd{offset}"
         lines.append(f"      {label}:")
         lines.append(f"      data_o = {FP_W}'h{stored:096x};  // {form}")
     lines += [

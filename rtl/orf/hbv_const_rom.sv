@@ -22,17 +22,17 @@ module hbv_const_rom
       data_o = 384'h0381be097f0bb4e16140b1fcfb1e54b7b10330b7c0a95bc66f7ee9ce4a6e8b59dcb8009a43480020447600000027552e;  // mont
       C_B_G2:
       data_o = 384'h09d645513d83de7e8ec9733bbf78ab2fb1d37ebee6ba24d7478fe97a6b0a807f53cc0032fc34000aaa270000000cfff3;  // mont
-      C_B_G2 + 7'd1:
+      C_B_G2 + 8'd1:
       data_o = 384'h09d645513d83de7e8ec9733bbf78ab2fb1d37ebee6ba24d7478fe97a6b0a807f53cc0032fc34000aaa270000000cfff3;  // mont
       C_B3_G2:
       data_o = 384'h0381be097f0bb4e16140b1fcfb1e54b7b10330b7c0a95bc66f7ee9ce4a6e8b59dcb8009a43480020447600000027552e;  // mont
-      C_B3_G2 + 7'd1:
+      C_B3_G2 + 8'd1:
       data_o = 384'h0381be097f0bb4e16140b1fcfb1e54b7b10330b7c0a95bc66f7ee9ce4a6e8b59dcb8009a43480020447600000027552e;  // mont
-      C_PSI_X + 7'd1:
+      C_PSI_X + 8'd1:
       data_o = 384'h14e56d3f1564853a14e4f04fe2db9068a20d1b8c7e88102450880866309b7e2c2af322533285a5d5890dc9e4867545c3;  // mont
       C_PSI_Y:
       data_o = 384'h0bd592fc7d825ec81d794e4fac7cf0b992ad2afd19103e18382844c88b6237324294213d86c181833e2f585da55c9ad1;  // mont
-      C_PSI_Y + 7'd1:
+      C_PSI_Y + 8'd1:
       data_o = 384'h0e2b7eedbbfd87d22da2596696cebc1dd1ca2087da74d4a72f088dd86b4ebef1dc17dec12a927e7c7bcfa7a25aa30fda;  // mont
       C_PSI2_X:
       data_o = 384'h18f020655463874103f97d6e83d050d28eb60ebe01bacb9e587042afd3851b955dab22461fcda5d2cd03c9e48671f071;  // mont
@@ -46,45 +46,45 @@ module hbv_const_rom
       data_o = 384'h0bbc3efc5008a26a0e1c8c3fad0059c051ac582950405194dd595f13570725ce8c22631a7918fd8ebaac93d50ce72271;  // mont
       C_FROB:
       data_o = 384'h08f2220fb0fb66eb1ce393ea5daace4da35baecab2dc29ee97e83cccd117228fc6695f92b50a831307089552b319d465;  // mont
-      C_FROB + 7'd1:
+      C_FROB + 8'd1:
       data_o = 384'h110eefda88847faf2e3813cbe5a0de89c11b9cba40a8e8d0cf4895d42599d3945842a06bfc497cecb2f66aad4ce5d646;  // mont
-      C_FROB + 7'd3:
+      C_FROB + 8'd3:
       data_o = 384'h18f020655463874103f97d6e83d050d28eb60ebe01bacb9e587042afd3851b955dab22461fcda5d2cd03c9e48671f071;  // mont
-      C_FROB + 7'd4:
+      C_FROB + 8'd4:
       data_o = 384'h0e2b7eedbbfd87d22da2596696cebc1dd1ca2087da74d4a72f088dd86b4ebef1dc17dec12a927e7c7bcfa7a25aa30fda;  // mont
-      C_FROB + 7'd5:
+      C_FROB + 8'd5:
       data_o = 384'h0e2b7eedbbfd87d22da2596696cebc1dd1ca2087da74d4a72f088dd86b4ebef1dc17dec12a927e7c7bcfa7a25aa30fda;  // mont
-      C_FROB + 7'd6:
+      C_FROB + 8'd6:
       data_o = 384'h14e56d3f1564853a14e4f04fe2db9068a20d1b8c7e88102450880866309b7e2c2af322533285a5d5890dc9e4867545c3;  // mont
-      C_FROB + 7'd8:
+      C_FROB + 8'd8:
       data_o = 384'h171da0fd6cf8eebd4a85ed50f4798a6b7525cf528d50fe95c6f0caa53c65e181a2813e53df9d018f82d83cf50dbce43f;  // mont
-      C_FROB + 7'd9:
+      C_FROB + 8'd9:
       data_o = 384'h02e370eccc86f7dd0095ba654ed2226bef517c3266341429a04007fbba4b14a27c2ac1aad1b6fe703726c30af242c66c;  // mont
-      C_FROB + 7'd10:
+      C_FROB + 8'd10:
       data_o = 384'h0110f184e51c5f5947222a47bf7b5c04d5c13cc6f1ca47210ec08ff1232bda8ec100ddb891865a2cecfb361b798dba3a;  // mont
-      C_FROB + 7'd12:
+      C_FROB + 8'd12:
       data_o = 384'h051ba4ab241b61603636b76660701c6ec26a2ff874fd029b16a8ca3ac61577f7f3b8ddab7ece5a2a30f1361b798a64e8;  // mont
-      C_FROB + 7'd14:
+      C_FROB + 8'd14:
       data_o = 384'h040ab3263eff0206ef148d1ea0f4c069eca8f3318332bb7a07e83a49a2e99d6932b7fff2ed47fffd43f5fffffffcaaae;  // mont
-      C_FROB + 7'd16:
+      C_FROB + 8'd16:
       data_o = 384'h18f020655463874103f97d6e83d050d28eb60ebe01bacb9e587042afd3851b955dab22461fcda5d2cd03c9e48671f071;  // mont
-      C_FROB + 7'd18:
+      C_FROB + 8'd18:
       data_o = 384'h14e56d3f1564853a14e4f04fe2db9068a20d1b8c7e88102450880866309b7e2c2af322533285a5d5890dc9e4867545c3;  // mont
-      C_FROB + 7'd20:
+      C_FROB + 8'd20:
       data_o = 384'h0bd592fc7d825ec81d794e4fac7cf0b992ad2afd19103e18382844c88b6237324294213d86c181833e2f585da55c9ad1;  // mont
-      C_FROB + 7'd21:
+      C_FROB + 8'd21:
       data_o = 384'h0e2b7eedbbfd87d22da2596696cebc1dd1ca2087da74d4a72f088dd86b4ebef1dc17dec12a927e7c7bcfa7a25aa30fda;  // mont
-      C_FROB + 7'd23:
+      C_FROB + 8'd23:
       data_o = 384'h15f65ec3fa80e4935c071a97a256ec6d77ce5853705257455f48985753c758baebf4000bc40c0002760900000002fffd;  // mont
-      C_FROB + 7'd24:
+      C_FROB + 8'd24:
       data_o = 384'h0bd592fc7d825ec81d794e4fac7cf0b992ad2afd19103e18382844c88b6237324294213d86c181833e2f585da55c9ad1;  // mont
-      C_FROB + 7'd25:
+      C_FROB + 8'd25:
       data_o = 384'h0bd592fc7d825ec81d794e4fac7cf0b992ad2afd19103e18382844c88b6237324294213d86c181833e2f585da55c9ad1;  // mont
-      C_FROB + 7'd26:
+      C_FROB + 8'd26:
       data_o = 384'h040ab3263eff0206ef148d1ea0f4c069eca8f3318332bb7a07e83a49a2e99d6932b7fff2ed47fffd43f5fffffffcaaae;  // mont
-      C_FROB + 7'd28:
+      C_FROB + 8'd28:
       data_o = 384'h0e2b7eedbbfd87d22da2596696cebc1dd1ca2087da74d4a72f088dd86b4ebef1dc17dec12a927e7c7bcfa7a25aa30fda;  // mont
-      C_FROB + 7'd29:
+      C_FROB + 8'd29:
       data_o = 384'h0bd592fc7d825ec81d794e4fac7cf0b992ad2afd19103e18382844c88b6237324294213d86c181833e2f585da55c9ad1;  // mont
       default: data_o = '0;
     endcase

@@ -21,18 +21,20 @@ module hbv_orf_const
 
   logic loaded_we;
 
-  assign loaded_we = wr_valid_i && wr_i.index[CONST_W-1];
+  assign loaded_we = wr_valid_i && (wr_i.index >= CONST_W'(CONST_LOADED_BASE));
 
   for (genvar port = 0; port < ReadPorts; port++) begin : g_port
     logic fixed_re;
     logic loaded_re;
+    logic is_loaded;
     fp_t  rom_data;
     fp_t  rom_q;
     fp_t  loaded_data;
     logic loaded_q;
 
-    assign fixed_re  = re_i[port] && !index_i[port][CONST_W-1];
-    assign loaded_re = re_i[port] && index_i[port][CONST_W-1];
+    assign is_loaded = index_i[port] >= CONST_W'(CONST_LOADED_BASE);
+    assign fixed_re  = re_i[port] && !is_loaded;
+    assign loaded_re = re_i[port] && is_loaded;
 
     // FIXED PART
     hbv_const_rom u_rom (
@@ -42,7 +44,7 @@ module hbv_orf_const
 
     always_ff @(posedge clk_i) begin
       if (fixed_re) rom_q <= rom_data;
-      if (re_i[port]) loaded_q <= index_i[port][CONST_W-1];
+      if (re_i[port]) loaded_q <= is_loaded;
     end
 
     // LOADED PART, one copy per port
@@ -55,10 +57,10 @@ module hbv_orf_const
     ) u_loaded (
         .clk_i  (clk_i),
         .we_i   (loaded_we),
-        .waddr_i(wr_i.index[LoadedW-1:0]),
+        .waddr_i(LoadedW'(wr_i.index - CONST_W'(CONST_LOADED_BASE))),
         .wdata_i(wr_i.data),
         .re_i   (loaded_re),
-        .raddr_i(index_i[port][LoadedW-1:0]),
+        .raddr_i(LoadedW'(index_i[port] - CONST_W'(CONST_LOADED_BASE))),
         .rdata_o(loaded_data)
     );
 

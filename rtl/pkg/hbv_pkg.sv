@@ -39,7 +39,7 @@ package hbv_pkg;
 
   // VERSION
   localparam int unsigned VERSION_MAJOR = 1;
-  localparam int unsigned VERSION_MINOR = 0;
+  localparam int unsigned VERSION_MINOR = 1;
 
   // SIZES
   localparam int unsigned MAX_CONTEXTS = 16;
@@ -49,9 +49,10 @@ package hbv_pkg;
   localparam int unsigned REG_W = 6;
   localparam int unsigned NUM_BANKS = 4;
   localparam int unsigned BANK_W = 2;
-  localparam int unsigned NUM_CONSTS = 128;
-  localparam int unsigned CONST_W = 7;
-  localparam int unsigned CONST_LOADED_BASE = 64;  // entries 64..127 are host loaded
+  localparam int unsigned NUM_CONSTS = 192;
+  localparam int unsigned CONST_W = 8;
+  localparam int unsigned CONST_LOADED_BASE = 64;  // entries 64..191 are host loaded
+  localparam int unsigned CONST_LOADED = NUM_CONSTS - CONST_LOADED_BASE;
   localparam int unsigned LB_SLOTS = 16;
   localparam int unsigned LB_SLOT_W = 4;
   localparam int unsigned NUM_FLAGS = 8;
@@ -127,33 +128,49 @@ package hbv_pkg;
   localparam int unsigned ORF_PORT_W = 3;
 
   // FIXED CONSTANT TABLE (Montgomery form unless marked raw)
-  localparam logic [CONST_W-1:0] C_ZERO = 7'd0;
-  localparam logic [CONST_W-1:0] C_MONT_ONE = 7'd1;
-  localparam logic [CONST_W-1:0] C_R2 = 7'd2;  // raw R^2 mod p
-  localparam logic [CONST_W-1:0] C_R2_2P256 = 7'd3;  // raw 2^256 R^2 mod p
-  localparam logic [CONST_W-1:0] C_RAW_ONE = 7'd4;  // raw 1, leaves Montgomery form
-  localparam logic [CONST_W-1:0] C_B_G1 = 7'd5;  // 4
-  localparam logic [CONST_W-1:0] C_B3_G1 = 7'd6;  // 12
-  localparam logic [CONST_W-1:0] C_B_G2 = 7'd8;  // Fp2 pair 4(1+i)
-  localparam logic [CONST_W-1:0] C_B3_G2 = 7'd10;  // Fp2 pair 12(1+i)
-  localparam logic [CONST_W-1:0] C_PSI_X = 7'd12;  // Fp2 pair
-  localparam logic [CONST_W-1:0] C_PSI_Y = 7'd14;  // Fp2 pair
-  localparam logic [CONST_W-1:0] C_PSI2_X = 7'd16;  // Fp
-  localparam logic [CONST_W-1:0] C_PSI2_Y = 7'd17;  // Fp
-  localparam logic [CONST_W-1:0] C_BETA = 7'd18;  // cube root of unity in Fp
-  localparam logic [CONST_W-1:0] C_G1_X = 7'd20;
-  localparam logic [CONST_W-1:0] C_G1_Y = 7'd21;
-  localparam logic [CONST_W-1:0] C_FROB = 7'd32;  // Fp12 Frobenius coefficients, 32..63
+  localparam logic [CONST_W-1:0] C_ZERO = 8'd0;
+  localparam logic [CONST_W-1:0] C_MONT_ONE = 8'd1;
+  localparam logic [CONST_W-1:0] C_R2 = 8'd2;  // raw R^2 mod p
+  localparam logic [CONST_W-1:0] C_R2_2P256 = 8'd3;  // raw 2^256 R^2 mod p
+  localparam logic [CONST_W-1:0] C_RAW_ONE = 8'd4;  // raw 1, leaves Montgomery form
+  localparam logic [CONST_W-1:0] C_B_G1 = 8'd5;  // 4
+  localparam logic [CONST_W-1:0] C_B3_G1 = 8'd6;  // 12
+  localparam logic [CONST_W-1:0] C_B_G2 = 8'd8;  // Fp2 pair 4(1+i)
+  localparam logic [CONST_W-1:0] C_B3_G2 = 8'd10;  // Fp2 pair 12(1+i)
+  localparam logic [CONST_W-1:0] C_PSI_X = 8'd12;  // Fp2 pair
+  localparam logic [CONST_W-1:0] C_PSI_Y = 8'd14;  // Fp2 pair
+  localparam logic [CONST_W-1:0] C_PSI2_X = 8'd16;  // Fp
+  localparam logic [CONST_W-1:0] C_PSI2_Y = 8'd17;  // Fp
+  localparam logic [CONST_W-1:0] C_BETA = 8'd18;  // cube root of unity in Fp
+  localparam logic [CONST_W-1:0] C_G1_X = 8'd20;
+  localparam logic [CONST_W-1:0] C_G1_Y = 8'd21;
+  localparam logic [CONST_W-1:0] C_FROB = 8'd32;  // Fp12 Frobenius coefficients, 32..63
 
   // LOADED CONSTANT TABLE (host writes Montgomery form)
-  localparam logic [CONST_W-1:0] C_SWU_A = 7'd64;  // Fp2 pair A'
-  localparam logic [CONST_W-1:0] C_SWU_B = 7'd66;  // Fp2 pair B'
-  localparam logic [CONST_W-1:0] C_SWU_Z = 7'd68;  // Fp2 pair Z
-  localparam logic [CONST_W-1:0] C_ISO_XNUM = 7'd70;  // 4 Fp2, k_(1,0..3)
-  localparam logic [CONST_W-1:0] C_ISO_XDEN = 7'd78;  // 2 Fp2, k_(2,0..1), monic
-  localparam logic [CONST_W-1:0] C_ISO_YNUM = 7'd82;  // 4 Fp2, k_(3,0..3)
-  localparam logic [CONST_W-1:0] C_ISO_YDEN = 7'd90;  // 3 Fp2, k_(4,0..2), monic
-  localparam logic [CONST_W-1:0] C_SQRT_C = 7'd96;  // Z-derived sqrt_ratio constants, 96..111
+  localparam logic [CONST_W-1:0] C_SWU_A = 8'd64;  // Fp2 pair A'
+  localparam logic [CONST_W-1:0] C_SWU_B = 8'd66;  // Fp2 pair B'
+  localparam logic [CONST_W-1:0] C_SWU_Z = 8'd68;  // Fp2 pair Z
+  localparam logic [CONST_W-1:0] C_ISO_XNUM = 8'd70;  // 4 Fp2, k_(1,0..3)
+  localparam logic [CONST_W-1:0] C_ISO_XDEN = 8'd78;  // 2 Fp2, k_(2,0..1), monic
+  localparam logic [CONST_W-1:0] C_ISO_YNUM = 8'd82;  // 4 Fp2, k_(3,0..3)
+  localparam logic [CONST_W-1:0] C_ISO_YDEN = 8'd90;  // 3 Fp2, k_(4,0..2), monic
+  localparam logic [CONST_W-1:0] C_SQRT_C = 8'd96;  // Z-derived sqrt_ratio constants, 96..111
+
+  // G1 part of the loaded table, Fp values, leading ones of the denominators implied
+  localparam logic [CONST_W-1:0] C_G1_SWU_A = 8'd128;
+  localparam logic [CONST_W-1:0] C_G1_SWU_B = 8'd129;
+  localparam logic [CONST_W-1:0] C_G1_SWU_Z = 8'd130;
+  localparam logic [CONST_W-1:0] C_G1_SQRT_C2 = 8'd131;  // sqrt(-Z)
+  localparam logic [CONST_W-1:0] C_G1_ISO_XNUM = 8'd132;  // k_(1,0..11)
+  localparam logic [CONST_W-1:0] C_G1_ISO_XDEN = 8'd144;  // k_(2,0..9), monic degree 10
+  localparam logic [CONST_W-1:0] C_G1_ISO_YNUM = 8'd154;  // k_(3,0..15)
+  localparam logic [CONST_W-1:0] C_G1_ISO_YDEN = 8'd170;  // k_(4,0..14), monic degree 15
+
+  // Parts of the loaded table: a job that uses a part needs every entry of it written.
+  localparam int unsigned CONST_G2_FIRST = 64;
+  localparam int unsigned CONST_G2_LAST = 99;
+  localparam int unsigned CONST_G1_FIRST = 128;
+  localparam int unsigned CONST_G1_LAST = 184;
 
   // STATUS
   typedef enum logic [3:0] {
@@ -177,7 +194,8 @@ package hbv_pkg;
     OPC_VERIFY_FAST = 8'h02,
     OPC_VERIFY_AGG  = 8'h03,
     OPC_CHECK_G1    = 8'h04,
-    OPC_CHECK_G2    = 8'h05
+    OPC_CHECK_G2    = 8'h05,
+    OPC_HASH_G1     = 8'h06
   } hbv_opcode_e;
 
   localparam logic [7:0] KFMT_COMPRESSED = 8'd0;
@@ -489,8 +507,18 @@ package hbv_pkg;
     RT_PAIR_FINAL    = 5'd11,
     RT_G2_CLEAR_PAIR = 5'd12,  // g2: cofactor clearing, affine, STORE as Q of the pair
     RT_G1_PAIR_KEY   = 5'd13,  // g1: one key checked, STORE as P of the pair
-    RT_G2_SIG_PAIR   = 5'd14   // g2: signature subgroup check, STORE Q and P = -g1 of the pair
+    RT_G2_SIG_PAIR   = 5'd14,  // g2: signature subgroup check, STORE Q and P = -g1 of the pair
+    RT_MAP_G1        = 5'd15,  // map: hash_to_field, two SWU maps over Fp, 11-isogeny
+    RT_G1_HASH_OUT   = 5'd16   // g1: sum of the images, cofactor clearing, affine, STORE out
   } hbv_routine_e;
+
+  // Hand-off of a HASH_G1 context from the map unit to the G1 unit: the two isogeny images in
+  // homogeneous projective coordinates on E1, (X : Y : Z) in registers n, n + 1 and n + 2, the
+  // identity as (0 : 1 : 0).
+  localparam int unsigned HASH_G1_IMAGE0 = 0;
+  localparam int unsigned HASH_G1_IMAGE1 = 24;
+  localparam int unsigned HASH_G1_LB_WORDS = 4;  // load-buffer slots 0..3 hold the expansion
+  localparam int unsigned HASH_G2_LB_WORDS = 8;
 
   typedef struct packed {
     logic [CTX_W-1:0]       ctx;
@@ -601,12 +629,14 @@ package hbv_pkg;
     logic [AXI_ADDR_W-1:0] msg_addr;
     logic [MSG_LEN_W-1:0]  msg_len;
     logic [DST_SLOT_W-1:0] dst_slot;
+    logic                  g1;  // 128 bytes for hash to G1, else 256
   } hbv_xmd_start_t;
 
   typedef struct packed {
     logic [CTX_W-1:0]      ctx;
     logic [GEN_W-1:0]      gen;
     logic [AXI_ADDR_W-1:0] out_addr;
+    logic                  g1;  // 96 bytes (x, y), else 192
   } hbv_out_req_t;
 
   typedef struct packed {
@@ -673,7 +703,7 @@ package hbv_pkg;
 
   // ERROR LOG CODES
   localparam logic [7:0] LOG_UNLOCK_REFUSED = 8'h01;
-  localparam logic [7:0] LOG_CONST_WRITE_REFUSED = 8'h02;  // info[6:0] entry
+  localparam logic [7:0] LOG_CONST_WRITE_REFUSED = 8'h02;  // info[7:0] entry
   localparam logic [7:0] LOG_DST_COMMIT_REFUSED = 8'h03;  // info[2:0] slot
   localparam logic [7:0] LOG_SQ_FETCH_ERROR = 8'h04;  // info[7:0] ring index
   localparam logic [7:0] LOG_CQ_WRITE_ERROR = 8'h05;  // info[7:0] ring index
