@@ -171,6 +171,9 @@ package hbv_pkg;
   localparam int unsigned CONST_G2_LAST = 99;
   localparam int unsigned CONST_G1_FIRST = 128;
   localparam int unsigned CONST_G1_LAST = 184;
+  localparam int unsigned CONST_PARTS = 2;  // bits of the part-complete record
+  localparam int unsigned CONST_PART_G2 = 0;
+  localparam int unsigned CONST_PART_G1 = 1;
 
   // STATUS
   typedef enum logic [3:0] {
