@@ -168,7 +168,7 @@ def directed_cases(cases):
     case, _ = cases.hash_job("hash_result_write_error")
     case.memory.write_errors.append((case.desc.out_addr + 176, 16))
     cases.close(case, Status.BUS_ERROR)
-    for opcode in (0x00, 0x06, 0xFF):
+    for opcode in (0x00, 0x07, 0xFF):
         case = cases.new(f"opcode_{opcode:02x}", opcode, msg_len=32)
         cases.close(case, Status.INVALID)
 

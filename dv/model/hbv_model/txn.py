@@ -1,10 +1,12 @@
 from dataclasses import dataclass, field as dc_field
 
 from . import consts as cs
+from . import consts_g1 as cg
 from . import encoding as enc
 from .curve import G1, g1_aggregate_tree
 from .encoding import DecodeError, Status
 from .hash_to_curve import hash_to_g2
+from .hash_to_g1 import hash_to_g1
 from .pairing import verify_pairs
 
 # ENCODINGS FROM THE PACKAGE
@@ -14,10 +16,11 @@ OPC_VERIFY_FAST = 0x02
 OPC_VERIFY_AGG = 0x03
 OPC_CHECK_G1 = 0x04
 OPC_CHECK_G2 = 0x05
+OPC_HASH_G1 = 0x06
 
 OPCODE_NAMES = {
     OPC_HASH_G2: "HASH_G2", OPC_VERIFY_FAST: "VERIFY_FAST", OPC_VERIFY_AGG: "VERIFY_AGG",
-    OPC_CHECK_G1: "CHECK_G1", OPC_CHECK_G2: "CHECK_G2",
+    OPC_CHECK_G1: "CHECK_G1", OPC_CHECK_G2: "CHECK_G2", OPC_HASH_G1: "HASH_G1",
 }
 
 KFMT_COMPRESSED = 0
@@ -34,13 +37,14 @@ G1_COMPRESSED_BYTES = 48
 G1_AFFINE_BYTES = 96
 G2_COMPRESSED_BYTES = 96
 RESULT_BYTES = 192
+RESULT_BYTES_G1 = 96
 BEAT_BYTES = 16
 
 # Opcodes of each build, and the key formats that its VERIFY_AGG takes. The build without
 # G1 cannot decompress or aggregate keys, so it runs VERIFY_AGG on trusted affine keys only.
 BUILDS = {
-    "default": {OPC_HASH_G2, OPC_VERIFY_FAST, OPC_VERIFY_AGG, OPC_CHECK_G1, OPC_CHECK_G2},
-    "no_pairing": {OPC_HASH_G2, OPC_CHECK_G1, OPC_CHECK_G2},
+    "default": {OPC_HASH_G2, OPC_VERIFY_FAST, OPC_VERIFY_AGG, OPC_CHECK_G1, OPC_CHECK_G2, OPC_HASH_G1},
+    "no_pairing": {OPC_HASH_G2, OPC_CHECK_G1, OPC_CHECK_G2, OPC_HASH_G1},
     "no_g1": {OPC_HASH_G2, OPC_VERIFY_AGG, OPC_CHECK_G2},
 }
 AGG_KEY_FORMATS = {
@@ -49,7 +53,43 @@ AGG_KEY_FORMATS = {
     "no_g1": {KFMT_AFFINE_TRUSTED},
 }
 
-NEEDS_CONSTANTS = {OPC_HASH_G2, OPC_VERIFY_FAST, OPC_VERIFY_AGG}
+# Part of the loaded table that each opcode uses
+PART_G2 = "G2"
+PART_G1 = "G1"
+CONST_PARTS = {
+    PART_G2: range(cs.CONST_G2_FIRST, cs.CONST_G2_LAST + 1),
+    PART_G1: range(cs.CONST_G1_FIRST, cs.CONST_G1_LAST + 1),
+}
+NEEDS_CONSTANTS = {OPC_HASH_G2: PART_G2, OPC_VERIFY_FAST: PART_G2, OPC_VERIFY_AGG: PART_G2, OPC_HASH_G1: PART_G1}
+HASH_OPCODES = (OPC_HASH_G2, OPC_HASH_G1)
+
+# CONSTANT TABLE STATE
+
+
+@dataclass
+class TableState:
+    """Lock and written bits of the loaded table. written is the set of loaded entries whose
+    twelfth word was accepted since the last unlock, or None for every entry."""
+
+    locked: bool = True
+    written: frozenset = None
+
+    def part_complete(self, part):
+        if not self.locked:
+            return False
+        if self.written is None:
+            return True
+        return all(index in self.written for index in CONST_PARTS[part])
+
+    def __int__(self):
+        return int(self.locked)
+
+
+def table_state(consts_locked):
+    """A TableState from one, or from a bool that means locked with every entry written."""
+    if isinstance(consts_locked, TableState):
+        return consts_locked
+    return TableState(locked=bool(consts_locked))
 
 # DESCRIPTORS AND RECORDS
 
@@ -208,13 +248,17 @@ def _validate(desc, dst_table, consts_locked, build):
         raise JobFailed(Status.INVALID, "key count out of range")
     if desc.opcode == OPC_VERIFY_AGG and not 1 <= desc.count <= MAX_PAIRS:
         raise JobFailed(Status.INVALID, "pair count out of range")
-    if desc.opcode in (OPC_HASH_G2, OPC_VERIFY_FAST) and desc.msg_len > MSG_MAX_BYTES:
+    if desc.opcode in (OPC_HASH_G2, OPC_VERIFY_FAST, OPC_HASH_G1) and desc.msg_len > MSG_MAX_BYTES:
         raise JobFailed(Status.BAD_LENGTH, "message longer than 4096 bytes")
     if desc.opcode in NEEDS_CONSTANTS:
         if desc.dst_slot >= DST_SLOTS or desc.dst_slot not in dst_table:
             raise JobFailed(Status.BAD_DST, "DST slot above 7 or not committed")
-        if not consts_locked:
+        state = table_state(consts_locked)
+        if not state.locked:
             raise JobFailed(Status.NO_CONSTANTS, "constant table unlocked")
+        part = NEEDS_CONSTANTS[desc.opcode]
+        if not state.part_complete(part):
+            raise JobFailed(Status.NO_CONSTANTS, f"{part} part of the constant table incomplete")
 
 
 def _key_bytes(kfmt):
@@ -231,13 +275,17 @@ def _key(memory, addr, kfmt):
     return _decode(enc.decode_g1_key, data, kfmt == KFMT_AFFINE_TRUSTED)
 
 
-def _run(desc, memory, dst_table, table):
-    if desc.opcode == OPC_HASH_G2:
+def _run(desc, memory, dst_table, table, g1_table):
+    if desc.opcode in HASH_OPCODES:
         msg = _read(memory, desc.msg_addr, desc.msg_len)
-        point = hash_to_g2(msg, dst_table[desc.dst_slot], table)
-        result = enc.g2_uncompressed(point)
+        dst = dst_table[desc.dst_slot]
+        # At infinity both encoders give 0x40 followed by zeros.
+        if desc.opcode == OPC_HASH_G2:
+            result = enc.g2_uncompressed(hash_to_g2(msg, dst, table))
+        else:
+            result = enc.g1_uncompressed(hash_to_g1(msg, dst, g1_table))
         try:
-            memory.check_write(desc.out_addr, RESULT_BYTES)
+            memory.check_write(desc.out_addr, len(result))
         except BusError as error:
             raise JobFailed(Status.BUS_ERROR, str(error)) from error
         return [(desc.out_addr, result)]
@@ -279,26 +327,38 @@ def _run(desc, memory, dst_table, table):
     return []
 
 
-def run_job(desc, memory, dst_table, consts_locked=True, table=None, build="default"):
-    """Completion status and result writes of one descriptor (bytes or Descriptor)."""
+def loaded_tables(table=None, g1_table=None):
+    """The G2 and G1 constants. table may also be a dict of loaded entries (index to Montgomery
+    value, as in the loaded table file), which then gives both parts."""
+    if isinstance(table, dict):
+        return cs.LoadedConstants.from_entries(table), g1_table or cg.G1Constants.from_entries(table)
+    return table or cs.derive(), g1_table or cg.derive()
+
+
+def run_job(desc, memory, dst_table, consts_locked=True, table=None, build="default", g1_table=None):
+    """Completion status and result writes of one descriptor (bytes or Descriptor).
+
+    consts_locked is a bool (locked with every entry written, or unlocked) or a TableState.
+    """
     if isinstance(desc, (bytes, bytearray)):
         desc = Descriptor.unpack(bytes(desc))
     if isinstance(memory, dict):
         memory = HostMemory.from_regions(memory)
-    table = table or cs.derive()
+    table, g1_table = loaded_tables(table, g1_table)
     try:
         _validate(desc, dst_table, consts_locked, build)
-        writes = _run(desc, memory, dst_table, table)
+        writes = _run(desc, memory, dst_table, table, g1_table)
     except JobFailed as failure:
         return Outcome(failure.status, [], failure.reason)
     return Outcome(Status.OK, writes)
 
 
-def run_job_rewritten(desc, before, after, dst_table, consts_locked=True, table=None, build="default"):
+def run_job_rewritten(desc, before, after, dst_table, consts_locked=True, table=None, build="default",
+                      g1_table=None):
     """Statuses allowed for a job whose inputs the host rewrites between two readings. Either
     reading may decide, but an infinity encoding in either reading of an input completes the job
     with INFINITY. Returns the statuses as a sorted list, one entry when the outcome is fixed."""
-    outcomes = [run_job(desc, memory, dst_table, consts_locked, table, build) for memory in (before, after)]
+    outcomes = [run_job(desc, memory, dst_table, consts_locked, table, build, g1_table) for memory in (before, after)]
     statuses = {outcome.status for outcome in outcomes}
     # A decode failure names its status first, which tells an infinity encoding from an aggregate
     # that sums to infinity.
