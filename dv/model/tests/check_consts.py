@@ -195,7 +195,7 @@ def test_package_field_constants(rng):
     assert values["P_NEG_INV"] == -pow(P, -1, fd.MONT_R) % fd.MONT_R
     assert values["HALF_P"] == fd.HALF_P
     fixed = {name.split()[0]: index for index, name, _ in cs.fixed_entries()}
-    for name, index in re.findall(r"localparam logic \[CONST_W-1:0\] (C_\w+) = 7'd(\d+);", text):
+    for name, index in re.findall(r"localparam logic \[CONST_W-1:0\] (C_\w+) = \d+'d(\d+);", text):
         if name in fixed:
             assert fixed[name] == int(index), name
         elif name + ".c0" in fixed:
