@@ -69,9 +69,10 @@ module hbv_csr #(
     output logic                      abort_valid_o,
     output logic [hbv_pkg::TAG_W-1:0] abort_tag_o,
 
-    input  logic                          jobs_busy_i,
-    output logic                          const_locked_o,
-    output logic [hbv_pkg::DST_SLOTS-1:0] dst_valid_o,
+    input  logic                            jobs_busy_i,
+    output logic                            const_locked_o,
+    output logic [hbv_pkg::CONST_PARTS-1:0] const_complete_o,
+    output logic [  hbv_pkg::DST_SLOTS-1:0] dst_valid_o,
 
     input logic        log_valid_i,
     input logic [ 7:0] log_code_i,
@@ -319,17 +320,29 @@ module hbv_csr #(
   logic [         CONST_W-1:0] const_index_q;
   logic [                 3:0] const_word_q;
   logic [FP_W-AXIL_DATA_W-1:0] const_stage_q;
-  logic                        unlock_refused;
-  logic                        const_refused;
+  logic                        const_write;
   logic                        const_last;
+  logic                        const_loaded;
+  logic                        const_refused;
+  logic                        const_accepted;
+  logic                        lock_write;
+  logic                        unlock_write;
+  logic                        unlock_refused;
+  logic                        unlock_accepted;
 
-  assign unlock_refused = wr_hit(
-      write_en, write_addr, RegConstCtrl
-  ) && !write_data[0] && lock_q && tables_busy;
+  // A write of 0 to an unlocked table is neither refused nor accepted, so it leaves the written
+  // bits alone.
+  assign lock_write = wr_hit(write_en, write_addr, RegConstCtrl) && write_data[0];
+  assign unlock_write = wr_hit(write_en, write_addr, RegConstCtrl) && !write_data[0];
+  assign unlock_refused = unlock_write && lock_q && tables_busy;
+  assign unlock_accepted = unlock_write && lock_q && !tables_busy;
+
+  assign const_write = wr_hit(write_en, write_addr, RegConstData);
   assign const_last = const_word_q == 4'(ConstWords - 1);
-  assign const_refused = wr_hit(
-      write_en, write_addr, RegConstData
-  ) && (lock_q || (const_last && (const_index_q < CONST_W'(CONST_LOADED_BASE))));
+  assign const_loaded = (32'(const_index_q) >= CONST_LOADED_BASE) &&
+      (32'(const_index_q) < NUM_CONSTS);
+  assign const_refused = const_write && (lock_q || (const_last && !const_loaded));
+  assign const_accepted = const_write && !lock_q && const_last && const_loaded;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -338,24 +351,19 @@ module hbv_csr #(
       const_word_q     <= '0;
       const_wr_valid_o <= 1'b0;
     end else begin
-      const_wr_valid_o <= 1'b0;
-      if (wr_hit(write_en, write_addr, RegConstCtrl)) begin
-        if (write_data[0]) lock_q <= 1'b1;
-        else if (!tables_busy) lock_q <= 1'b0;
-      end
+      const_wr_valid_o <= const_accepted;
+      if (lock_write) lock_q <= 1'b1;
+      else if (unlock_accepted) lock_q <= 1'b0;
       if (wr_hit(write_en, write_addr, RegConstIndex)) begin
         const_index_q <= write_data[CONST_W-1:0];
         const_word_q  <= '0;
       end
-      if (wr_hit(write_en, write_addr, RegConstData) && !lock_q) begin
-        const_word_q <= const_last ? '0 : const_word_q + 1'b1;
-        if (const_last && !const_refused) const_wr_valid_o <= 1'b1;
-      end
+      if (const_write && !lock_q) const_word_q <= const_last ? '0 : const_word_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (wr_hit(write_en, write_addr, RegConstData) && !lock_q) begin
+    if (const_write && !lock_q) begin
       for (int unsigned i = 0; i < ConstWords - 1; i++) begin
         if (const_word_q == 4'(i)) const_stage_q[i*AXIL_DATA_W+:AXIL_DATA_W] <= write_data;
       end
@@ -367,6 +375,48 @@ module hbv_csr #(
   end
 
   assign const_locked_o = lock_q;
+
+  // WRITTEN ENTRIES AND PART RECORD
+  // The record is taken from the written bits as they stand after the edge at which the lock
+  // takes effect, so an entry completed at that edge counts.
+  localparam int unsigned LoadedW = $clog2(CONST_LOADED);
+  localparam int unsigned G2First = CONST_G2_FIRST - CONST_LOADED_BASE;
+  localparam int unsigned G2Last = CONST_G2_LAST - CONST_LOADED_BASE;
+  localparam int unsigned G1First = CONST_G1_FIRST - CONST_LOADED_BASE;
+  localparam int unsigned G1Last = CONST_G1_LAST - CONST_LOADED_BASE;
+
+  logic [CONST_LOADED-1:0] written_q;
+  logic [CONST_LOADED-1:0] written_next;
+  logic [     LoadedW-1:0] const_entry;
+  logic [ CONST_PARTS-1:0] complete_q;
+  logic [ CONST_PARTS-1:0] complete_next;
+
+  assign const_entry = LoadedW'(const_index_q - CONST_W'(CONST_LOADED_BASE));
+
+  always_comb begin
+    written_next = written_q;
+    if (unlock_accepted) written_next = '0;
+    if (const_accepted) written_next[const_entry] = 1'b1;
+  end
+
+  always_comb begin
+    complete_next                = '0;
+    complete_next[CONST_PART_G2] = &written_next[G2Last:G2First];
+    complete_next[CONST_PART_G1] = &written_next[G1Last:G1First];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q  <= '0;
+      complete_q <= '0;
+    end else begin
+      written_q <= written_next;
+      if (unlock_accepted) complete_q <= '0;
+      else if (lock_write) complete_q <= complete_next;
+    end
+  end
+
+  assign const_complete_o = complete_q;
 
   // DST TABLE
   logic [7:0] dst_stage_len;
@@ -594,7 +644,8 @@ module hbv_csr #(
       RegSticky: read_data = 32'(sticky_q);
       RegErrlog: read_data = log_valid ? {1'b1, log_head.code, log_head.info} : '0;
       RegErrlogCount: read_data = 32'(log_count);
-      RegConstCtrl: read_data = 32'(lock_q);
+      RegConstCtrl:
+      read_data = {29'd0, complete_q[CONST_PART_G1], complete_q[CONST_PART_G2], lock_q};
       RegConstIndex: read_data = 32'(const_index_q);
       RegDstStageLen: read_data = 32'(dst_stage_len);
       RegDstValid: read_data = 32'(dst_valid_o);
@@ -651,6 +702,53 @@ module hbv_csr #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_error |-> !fetch_event_q);
   a_cpl_event_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_error |-> !cpl_event_q);
+
+  // Written bits and part record
+  logic [CONST_LOADED-1:0] written_last_q;
+  logic [CONST_LOADED-1:0] written_port;
+  logic [ CONST_PARTS-1:0] complete_last_q;
+  logic [ CONST_PARTS-1:0] complete_now;
+  logic                    lock_last_q;
+  logic                    unlock_last_q;
+  logic                    record_event_q;
+
+  always_ff @(posedge clk_i) begin
+    written_last_q  <= written_q;
+    complete_last_q <= complete_q;
+    lock_last_q     <= lock_q;
+    unlock_last_q   <= unlock_accepted;
+    record_event_q  <= lock_write || unlock_accepted;
+  end
+
+  assign written_port = const_wr_valid_o ?
+      CONST_LOADED'(1) << (32'(const_wr_o.index) - CONST_LOADED_BASE) : '0;
+
+  always_comb begin
+    complete_now                = '0;
+    complete_now[CONST_PART_G2] = &written_q[G2Last:G2First];
+    complete_now[CONST_PART_G1] = &written_q[G1Last:G1First];
+  end
+
+  a_written_by_last_word :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (written_q & ~written_last_q & ~written_port) == '0 && (written_port & ~written_q) == '0);
+  a_written_cleared_at_unlock :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (written_last_q & ~written_q) != '0 |-> written_q == '0 && unlock_last_q);
+  a_written_stable_while_locked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lock_q && lock_last_q |-> written_q == written_last_q);
+  a_record_at_lock_or_unlock :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      complete_q != complete_last_q |-> record_event_q);
+  a_record_zero_unlocked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !lock_q |-> complete_q == '0);
+  a_record_of_written_bits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lock_q |-> complete_q == complete_now);
+  a_loaded_write_in_table :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      const_wr_valid_o |-> 32'(const_wr_o.index) >= CONST_LOADED_BASE &&
+          32'(const_wr_o.index) < NUM_CONSTS);
 `endif
 
 endmodule
