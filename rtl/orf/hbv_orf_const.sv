@@ -16,25 +16,39 @@ module hbv_orf_const
     output fp_t  [ReadPorts-1:0]              rdata_o
 );
 
-  localparam int unsigned LoadedEntries = NUM_CONSTS - CONST_LOADED_BASE;
-  localparam int unsigned LoadedW = $clog2(LoadedEntries);
+  localparam int unsigned LoadedW = $clog2(CONST_LOADED);
 
-  logic loaded_we;
+  // INDEX DECODE
+  // The fixed part is 00xxxxxx and the loaded part 01xxxxxx and 10xxxxxx, so the RAM address,
+  // index - 64, is the top index bit over the low six bits and needs no subtractor.
+  if (CONST_LOADED_BASE != 2 ** (CONST_W - 2) || NUM_CONSTS != 3 * CONST_LOADED_BASE)
+  begin : g_layout_unsupported
+    $error("hbv_orf_const: the index decode needs entries 64..191 loaded of an 8-bit index");
+  end
 
-  assign loaded_we = wr_valid_i && (wr_i.index >= CONST_W'(CONST_LOADED_BASE));
+  logic                              loaded_we;
+  logic [  LoadedW-1:0]              write_address;
+  logic [ReadPorts-1:0]              read_fixed;
+  logic [ReadPorts-1:0][LoadedW-1:0] read_address;
+
+  assign loaded_we     = wr_valid_i && (wr_i.index[CONST_W-1] != wr_i.index[CONST_W-2]);
+  assign write_address = {wr_i.index[CONST_W-1], wr_i.index[LoadedW-2:0]};
+
+  for (genvar port = 0; port < ReadPorts; port++) begin : g_decode
+    assign read_fixed[port]   = index_i[port][CONST_W-1:CONST_W-2] == 2'b00;
+    assign read_address[port] = {index_i[port][CONST_W-1], index_i[port][LoadedW-2:0]};
+  end
 
   for (genvar port = 0; port < ReadPorts; port++) begin : g_port
     logic fixed_re;
     logic loaded_re;
-    logic is_loaded;
     fp_t  rom_data;
     fp_t  rom_q;
     fp_t  loaded_data;
     logic loaded_q;
 
-    assign is_loaded = index_i[port] >= CONST_W'(CONST_LOADED_BASE);
-    assign fixed_re  = re_i[port] && !is_loaded;
-    assign loaded_re = re_i[port] && is_loaded;
+    assign fixed_re  = re_i[port] && read_fixed[port];
+    assign loaded_re = re_i[port] && !read_fixed[port];
 
     // FIXED PART
     hbv_const_rom u_rom (
@@ -44,7 +58,7 @@ module hbv_orf_const
 
     always_ff @(posedge clk_i) begin
       if (fixed_re) rom_q <= rom_data;
-      if (re_i[port]) loaded_q <= is_loaded;
+      if (re_i[port]) loaded_q <= !read_fixed[port];
     end
 
     // LOADED PART, one copy per port
@@ -52,15 +66,15 @@ module hbv_orf_const
     // part, for jobs admitted while it was locked. Unlock is refused while any job is in flight.
     hbv_ram_1r1w #(
         .Width      (FP_W),
-        .Depth      (LoadedEntries),
+        .Depth      (CONST_LOADED),
         .NoCollision(1'b1)
     ) u_loaded (
         .clk_i  (clk_i),
         .we_i   (loaded_we),
-        .waddr_i(LoadedW'(wr_i.index - CONST_W'(CONST_LOADED_BASE))),
+        .waddr_i(write_address),
         .wdata_i(wr_i.data),
         .re_i   (loaded_re),
-        .raddr_i(LoadedW'(index_i[port] - CONST_W'(CONST_LOADED_BASE))),
+        .raddr_i(read_address[port]),
         .rdata_o(loaded_data)
     );
 
@@ -69,9 +83,22 @@ module hbv_orf_const
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  for (genvar port = 0; port < ReadPorts; port++) begin : g_port_checks
+    a_read_in_table :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        re_i[port] |-> 32'(index_i[port]) < NUM_CONSTS);
+    a_read_address :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        re_i[port] && !read_fixed[port] |->
+        32'(read_address[port]) == 32'(index_i[port]) - CONST_LOADED_BASE);
+  end
+
   a_write_loaded_part :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_valid_i |-> 32'(wr_i.index) >= CONST_LOADED_BASE);
+      wr_valid_i |-> 32'(wr_i.index) >= CONST_LOADED_BASE && 32'(wr_i.index) < NUM_CONSTS);
+  a_write_address :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      loaded_we |-> 32'(write_address) == 32'(wr_i.index) - CONST_LOADED_BASE);
 `endif
 
 endmodule
