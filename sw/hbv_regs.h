@@ -52,7 +52,7 @@
 #define HBV_BUILD_VERSION_MAJOR_SHIFT 24u
 
 #define HBV_VERSION_MAJOR 1u
-#define HBV_VERSION_MINOR 0u
+#define HBV_VERSION_MINOR 1u
 
 #define HBV_CTRL_ENABLE (1u << 0)
 #define HBV_CTRL_DRAIN  (1u << 1)
@@ -97,11 +97,17 @@
 #define HBV_ERRLOG_INFO(entry)  ((uint32_t)(entry) & 0xFFFFFFu)
 #define HBV_ERRLOG_DEPTH        16u
 
-#define HBV_CONST_CTRL_LOCK     (1u << 0)
-#define HBV_CONST_INDEX_MASK    0x7Fu
-#define HBV_CONST_LOADED_FIRST  64u
-#define HBV_CONST_LOADED_LAST   127u
-#define HBV_CONST_WORDS         12u
+#define HBV_CONST_CTRL_LOCK        (1u << 0)
+#define HBV_CONST_CTRL_G2_COMPLETE (1u << 1)
+#define HBV_CONST_CTRL_G1_COMPLETE (1u << 2)
+#define HBV_CONST_INDEX_MASK       0xFFu
+#define HBV_CONST_LOADED_FIRST     64u
+#define HBV_CONST_LOADED_LAST      191u
+#define HBV_CONST_G2_FIRST         64u
+#define HBV_CONST_G2_LAST          99u
+#define HBV_CONST_G1_FIRST         128u
+#define HBV_CONST_G1_LAST          184u
+#define HBV_CONST_WORDS            12u
 
 #define HBV_DST_SLOTS       8u
 #define HBV_DST_MAX_BYTES   255u
@@ -121,6 +127,7 @@
 #define HBV_OP_VERIFY_AGG  0x03u
 #define HBV_OP_CHECK_G1    0x04u
 #define HBV_OP_CHECK_G2    0x05u
+#define HBV_OP_HASH_G1     0x06u
 
 #define HBV_KFMT_COMPRESSED     0u
 #define HBV_KFMT_AFFINE_TRUSTED 1u

@@ -176,6 +176,8 @@ def read_spec(path):
         "const_words": r"each as (\w+) 32-bit writes",
         "const_entries": r"constant table has (\d+) entries",
         "version": r"BUILD\.VERSION_MAJOR reads (\d+) and BUILD\.VERSION_MINOR reads (\d+)",
+        "const_g2_part": r"G2 part \(entries (\d+) to (\d+)",
+        "const_g1_part": r"G1 part \(entries (\d+) to (\d+)",
     }
     for key, pattern in facts.items():
         match = re.search(pattern, " ".join(text.split()))
@@ -455,6 +457,16 @@ class Checker:
         self.expect("RTL CONST_LOADED_BASE", params["CONST_LOADED_BASE"], first)
         self.expect("RTL NUM_CONSTS", params["NUM_CONSTS"], spec["const_entries"][0])
         self.expect("specification, last loaded entry", last, spec["const_entries"][0] - 1)
+        self.expect("RTL CONST_W", (1 << params["CONST_W"]) - 1,
+                    field_mask(self.spec["fields"]["CONST_INDEX"][0]))
+        for part in ("G2", "G1"):
+            part_first, part_last = spec[f"const_{part.lower()}_part"]
+            for end, value in (("FIRST", part_first), ("LAST", part_last)):
+                self.expect(f"header HBV_CONST_{part}_{end}", self.define(f"HBV_CONST_{part}_{end}"),
+                            value)
+                self.expect(f"RTL CONST_{part}_{end}", params.get(f"CONST_{part}_{end}"), value)
+            self.expect(f"specification, {part} part within the loaded entries",
+                        first is not None and first <= part_first <= part_last <= last, True)
         self.expect("header HBV_CONST_WORDS", self.define("HBV_CONST_WORDS"), spec["const_words"][0])
         self.expect("RTL FP_W / AXIL_DATA_W", params["FP_W"] // params["AXIL_DATA_W"],
                     spec["const_words"][0])
