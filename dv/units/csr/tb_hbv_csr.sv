@@ -54,6 +54,7 @@ module tb_hbv_csr;
   logic          [      TAG_W-1:0] abort_tag;
   logic                            jobs_busy;
   logic                            const_locked;
+  logic          [CONST_PARTS-1:0] const_complete;
   logic          [  DST_SLOTS-1:0] dst_valid;
   logic                            log_valid;
   logic          [            7:0] log_code;
@@ -150,6 +151,7 @@ module tb_hbv_csr;
       .abort_tag_o     (abort_tag),
       .jobs_busy_i     (jobs_busy),
       .const_locked_o  (const_locked),
+      .const_complete_o(const_complete),
       .dst_valid_o     (dst_valid),
       .log_valid_i     (log_valid),
       .log_code_i      (log_code),
@@ -532,13 +534,34 @@ module tb_hbv_csr;
   int unsigned passed = 0;
   int unsigned failed = 0;
 
+  // CASE WATCHDOG
+  // Each case is armed with a cycle limit of about three times its cycles on seed 1.
+  longint unsigned cycle_count = 0;
+  longint unsigned case_start = 0;
+  longint unsigned case_limit = 0;
+  string           case_name = "";
+
+  always @(posedge clk) begin
+    cycle_count++;
+    if (case_limit != 0 && cycle_count - case_start > case_limit) begin
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog: %s ran past %0d cycles", case_name, case_limit);
+    end
+  end
+
+  task automatic arm_watchdog(string name, longint unsigned limit);
+    case_name  = name;
+    case_start = cycle_count;
+    case_limit = limit;
+  endtask
+
   task automatic report(string name, int unsigned errors_before);
     if (errors == errors_before) begin
       passed++;
-      $display("PASS %s", name);
+      $display("PASS %s (%0d cycles)", name, cycle_count - case_start);
     end else begin
       failed++;
-      $display("FAIL %s", name);
+      $display("FAIL %s (%0d cycles)", name, cycle_count - case_start);
     end
   endtask
 
@@ -580,10 +603,10 @@ module tb_hbv_csr;
         PERF_CYCLES
     };
     expect_reg(ID, 32'h4842_4c53, "ID");
-    expect_reg(BUILD, 32'h0100_0310, "BUILD");
+    expect_reg(BUILD, 32'h0101_0310, "BUILD");
     reg_read(BUILD, build_value);
-    if (build_value[31:24] != 8'd1 || build_value[23:16] != 8'd0)
-      error($sformatf("BUILD gives version %0d.%0d, expected 1.0", build_value[31:24],
+    if (build_value[31:24] != 8'd1 || build_value[23:16] != 8'd1)
+      error($sformatf("BUILD gives version %0d.%0d, expected 1.1", build_value[31:24],
                       build_value[23:16]));
     expect_reg(STATUS, 32'h11, "STATUS after reset");
     expect_reg(IRQ_COALESCE, 32'h1, "IRQ_COALESCE after reset");
@@ -603,7 +626,7 @@ module tb_hbv_csr;
     expect_reg(IRQ_COALESCE, 32'hffff_00ff, "IRQ_COALESCE fields");
     expect_reg(IRQ_ENABLE, 32'h3, "IRQ_ENABLE fields");
     expect_reg(DST_STAGE_LEN, 32'h25, "DST_STAGE_LEN");
-    expect_reg(CONST_INDEX, 32'h41, "CONST_INDEX");
+    expect_reg(CONST_INDEX, 32'hc1, "CONST_INDEX");
     for (int unsigned i = 0; i < 8; i++) begin
       logic [11:0] a;
       logic [31:0] old_value;
@@ -645,7 +668,7 @@ module tb_hbv_csr;
     cycles(2);
     if (const_seen.size() != 1)
       error($sformatf("%0d constant writes, expected 1", const_seen.size()));
-    else if (const_seen[0].index != 7'd71 || const_seen[0].data != value) error("constant entry");
+    else if (const_seen[0].index != 8'd71 || const_seen[0].data != value) error("constant entry");
     reg_write(CONST_INDEX, 32'd12);
     for (int unsigned i = 0; i < 12; i++) reg_write(CONST_DATA, value[32*i+:32]);
     cycles(2);
@@ -680,6 +703,233 @@ module tb_hbv_csr;
     expect_reg(CONST_CTRL, 32'h0, "CONST_CTRL unlocked");
     clear_events();
     report("constant table lock and refusals", e);
+  endtask
+
+  // WRITTEN ENTRIES AND PART RECORD
+  // The model sets an entry's bit for every twelfth word it writes to an unlocked table.
+  bit              written_model  [NUM_CONSTS];
+  longint unsigned last_word_cycle = 0;
+  longint unsigned lock_cycle = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_csr.const_accepted) last_word_cycle = cycle_count;
+    if (rst_n && u_csr.lock_write) lock_cycle = cycle_count;
+  end
+
+  task automatic clear_written_model();
+    foreach (written_model[i]) written_model[i] = 1'b0;
+  endtask
+
+  task automatic write_entry(int unsigned index, int unsigned words);
+    reg_write(CONST_INDEX, 32'(index));
+    for (int unsigned w = 0; w < words; w++) reg_write(CONST_DATA, $urandom);
+    if (words == 12 && index >= CONST_LOADED_BASE && index < NUM_CONSTS) begin
+      written_model[index] = 1'b1;
+    end
+  endtask
+
+  // An entry equal to short_entry gets eleven words only.
+  task automatic write_entries(int unsigned first, int unsigned last, int unsigned short_entry);
+    for (int unsigned i = first; i <= last; i++) write_entry(i, (i == short_entry) ? 11 : 12);
+  endtask
+
+  task automatic check_written(string what);
+    for (int unsigned i = CONST_LOADED_BASE; i < NUM_CONSTS; i++) begin
+      if (u_csr.written_q[i-CONST_LOADED_BASE] !== written_model[i]) begin
+        error($sformatf("%s: written bit of entry %0d is %b", what, i,
+                        u_csr.written_q[i-CONST_LOADED_BASE]));
+        return;
+      end
+    end
+  endtask
+
+  // CONST_CTRL as {G1_COMPLETE, G2_COMPLETE, LOCK}, also checked on the ports.
+  task automatic expect_record(logic [2:0] value, string what);
+    expect_reg(CONST_CTRL, 32'(value), what);
+    if (const_locked !== value[0] || const_complete[CONST_PART_G2] !== value[1] ||
+        const_complete[CONST_PART_G1] !== value[2]) begin
+      error($sformatf("%s: lock %b and record %b on the ports", what, const_locked,
+                      const_complete));
+    end
+  endtask
+
+  task automatic lock_expecting(logic g1_complete, logic g2_complete, string what);
+    check_written(what);
+    reg_write(CONST_CTRL, 32'h1);
+    expect_record({g1_complete, g2_complete, 1'b1}, what);
+  endtask
+
+  task automatic unlock_table();
+    reg_write(CONST_CTRL, 32'h0);
+    clear_written_model();
+    expect_record(3'b000, "unlocked");
+    check_written("unlocked");
+  endtask
+
+  // The twelfth word and the lock go out back to back, the lock's address and data presented
+  // while the word's response is still pending.
+  task automatic last_word_then_lock();
+    int unsigned sent = 0;
+    int unsigned responses = 0;
+    int unsigned n = 0;
+    bready  <= 1'b1;
+    awvalid <= 1'b1;
+    wvalid  <= 1'b1;
+    awaddr  <= CONST_DATA;
+    wdata   <= $urandom;
+    wstrb   <= 4'hf;
+    while (responses < 2) begin
+      @(posedge clk);
+      if (bvalid && bready) responses++;
+      if (awvalid && awready && wvalid && wready) begin
+        sent++;
+        awaddr  <= CONST_CTRL;
+        wdata   <= 32'h1;
+        awvalid <= sent < 2;
+        wvalid  <= sent < 2;
+      end else if (awvalid && (awready || wready)) begin
+        error("address and data of one write taken apart");
+      end
+      if (++n == 100) begin
+        error("back-to-back writes not answered");
+        break;
+      end
+    end
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    bready  <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic test_const_parts();
+    int unsigned e = errors;
+    int unsigned entry;
+    int unsigned refused[$];
+    logic [383:0] value;
+    logic [31:0] count;
+    clear_events();
+    clear_written_model();
+    check_written("after the unlock of the previous case");
+
+    // nothing written
+    lock_expecting(1'b0, 1'b0, "lock with nothing written");
+    unlock_table();
+
+    // accepted and refused indices
+    const_seen.delete();
+    foreach (value[i]) value[i] = 1'($urandom);
+    reg_write(CONST_INDEX, 32'd191);
+    for (int unsigned w = 0; w < 12; w++) reg_write(CONST_DATA, value[32*w+:32]);
+    written_model[191] = 1'b1;
+    write_entry(128, 12);
+    write_entry(160, 12);
+    cycles(2);
+    if (const_seen.size() != 3) error($sformatf("%0d writes at 128..191", const_seen.size()));
+    else if (const_seen[0].index != 8'd191 || const_seen[0].data != value)
+      error("entry 191 written wrong");
+    else if (const_seen[1].index != 8'd128 || const_seen[2].index != 8'd160)
+      error("entries 128 and 160 written at the wrong index");
+    expect_reg(STICKY, 32'h0, "writes at 128..191");
+    refused = '{192, 192 + $urandom_range(1, 62), 255, 63, 0};
+    foreach (refused[i]) write_entry(refused[i], 12);
+    cycles(2);
+    if (const_seen.size() != 3) error("entry outside 64..191 written");
+    expect_reg(STICKY, 32'h2, "entries outside 64..191");
+    reg_read(ERRLOG_COUNT, count);
+    if (count != 32'(refused.size())) error($sformatf("%0d refusals logged", count));
+    foreach (refused[i]) begin
+      expect_log(LOG_CONST_WRITE_REFUSED[6:0], 24'(refused[i]), "entry outside 64..191");
+    end
+    clear_events();
+    lock_expecting(1'b0, 1'b0, "three G1 entries written");
+    unlock_table();
+
+    // G2 part alone, a refused unlock, a lock again and an accepted unlock
+    write_entries(CONST_G2_FIRST, CONST_G2_LAST, 0);
+    lock_expecting(1'b0, 1'b1, "G2 part alone");
+    jobs_busy = 1'b1;
+    reg_write(CONST_CTRL, 32'h0);
+    jobs_busy = 1'b0;
+    expect_record(3'b011, "refused unlock keeps the record");
+    check_written("refused unlock keeps the written bits");
+    expect_reg(STICKY, 32'h1, "refused unlock");
+    clear_events();
+    reg_write(CONST_CTRL, 32'h1);
+    expect_record(3'b011, "second lock");
+    unlock_table();
+    lock_expecting(1'b0, 1'b0, "lock after the unlock cleared the bits");
+    unlock_table();
+
+    // G1 part alone, then both parts with every reserved entry
+    write_entries(CONST_G1_FIRST, CONST_G1_LAST, 0);
+    lock_expecting(1'b1, 1'b0, "G1 part alone");
+    unlock_table();
+    write_entries(CONST_LOADED_BASE, NUM_CONSTS - 1, 0);
+    lock_expecting(1'b1, 1'b1, "every loaded entry");
+    unlock_table();
+    write_entries(CONST_G2_LAST + 1, CONST_G1_FIRST - 1, 0);
+    write_entries(CONST_G1_LAST + 1, NUM_CONSTS - 1, 0);
+    lock_expecting(1'b0, 1'b0, "reserved entries alone");
+    unlock_table();
+
+    // one entry of a part short of its last word
+    entry = $urandom_range(CONST_G2_FIRST, CONST_G2_LAST);
+    write_entries(CONST_G2_FIRST, CONST_G2_LAST, entry);
+    write_entries(CONST_G1_FIRST, CONST_G1_LAST, 0);
+    lock_expecting(1'b1, 1'b0, $sformatf("G2 entry %0d short", entry));
+    unlock_table();
+    entry = $urandom_range(CONST_G1_FIRST, CONST_G1_LAST);
+    write_entries(CONST_G2_FIRST, CONST_G2_LAST, 0);
+    write_entries(CONST_G1_FIRST, CONST_G1_LAST, entry);
+    lock_expecting(1'b0, 1'b1, $sformatf("G1 entry %0d short", entry));
+    unlock_table();
+    write_entries(CONST_G1_FIRST, CONST_G1_LAST - 1, 0);
+    write_entry(CONST_G1_LAST, 11);
+    lock_expecting(1'b0, 1'b0, "last G1 entry short, then the lock");
+    unlock_table();
+
+    // a write of 0 to an unlocked table
+    write_entries(CONST_G2_FIRST, CONST_G2_LAST, 0);
+    reg_write(CONST_CTRL, 32'h0);
+    expect_reg(STICKY, 32'h0, "write of 0 while unlocked");
+    lock_expecting(1'b0, 1'b1, "write of 0 while unlocked keeps the bits");
+    unlock_table();
+
+    // the lock right behind the twelfth word of the last G1 entry
+    write_entries(CONST_G1_FIRST, CONST_G1_LAST - 1, 0);
+    write_entry(CONST_G1_LAST, 11);
+    last_word_then_lock();
+    written_model[CONST_G1_LAST] = 1'b1;
+    if (lock_cycle != last_word_cycle + 2) begin
+      error($sformatf("lock %0d cycles after the last word, expected 2",
+                      lock_cycle - last_word_cycle));
+    end
+    check_written("lock behind the last word");
+    expect_record(3'b101, "lock behind the last word");
+    unlock_table();
+
+    // The G2 part stays written for the unlock race.
+    write_entries(CONST_G2_FIRST, CONST_G2_LAST, 0);
+    expect_reg(STICKY, 32'h0, "no refusal");
+    clear_events();
+    report("constant table written bits and part record", e);
+  endtask
+
+  task automatic test_reset_clears();
+    int unsigned e = errors;
+    write_entries(CONST_G2_FIRST, CONST_G2_LAST, 0);
+    write_entries(CONST_G1_FIRST, CONST_G1_LAST, 0);
+    check_written("before reset");
+    cycles(2);
+    rst_n = 1'b0;
+    cycles(3);
+    if (const_complete != '0 || const_locked) error("record or lock in reset");
+    rst_n = 1'b1;
+    clear_written_model();
+    check_written("after reset");
+    expect_record(3'b000, "after reset");
+    lock_expecting(1'b0, 1'b0, "lock after reset");
+    report("reset clears the written bits", e);
   endtask
 
   task automatic test_dst();
@@ -993,11 +1243,13 @@ module tb_hbv_csr;
     int unsigned e = errors;
     clear_events();
     reg_write(CONST_CTRL, 32'h1);
+    expect_record(3'b011, "G2 part locked");
     desc_accept_pct = 0;
     post(1);
     while (!desc_valid) @(posedge clk);
     reg_write(CONST_CTRL, 32'h0);
     if (!const_locked) error("unlocked while a descriptor is on offer");
+    expect_record(3'b011, "record kept by the refused unlock");
     reg_write(DST_COMMIT, 32'd1);
     expect_reg(DST_VALID, 32'h88, "commit while a descriptor is on offer");
     expect_reg(STICKY, 32'h5, "refusals");
@@ -1005,6 +1257,7 @@ module tb_hbv_csr;
     run_jobs(1);
     reg_write(CONST_CTRL, 32'h0);
     if (const_locked) error("unlock refused after the job");
+    expect_record(3'b000, "record cleared by the unlock");
     clear_events();
     report("unlock and commit against admission", e);
   endtask
@@ -1050,20 +1303,38 @@ module tb_hbv_csr;
     if (awready || wready || arready || irq) error("register port active in reset");
     rst_n = 1'b1;
 
+    arm_watchdog("register access", 1_000);
     test_registers();
+    arm_watchdog("constant table lock and refusals", 1_200);
     test_constants();
+    arm_watchdog("constant table written bits and part record", 140_000);
+    test_const_parts();
+    arm_watchdog("DST staging, commit and refusals", 1_000);
     test_dst();
+    arm_watchdog("ring fetch and completion", 3_000);
     test_rings();
+    arm_watchdog("descriptor fetch error and restart", 2_500);
     test_fetch_error();
+    arm_watchdog("completion write error and restart", 3_000);
     test_write_error();
+    arm_watchdog("full completion ring", 2_000);
     test_full_ring();
+    arm_watchdog("completion writes behind a long write", 2_000);
     test_write_contention();
+    arm_watchdog("full submission ring and both rings wrapping", 18_000);
     test_ring_wrap();
+    arm_watchdog("interrupt coalescing by count and timer", 2_500);
     test_coalescing();
+    arm_watchdog("error log", 500);
     test_errlog();
+    arm_watchdog("performance counters", 500);
     test_counters();
+    arm_watchdog("unlock and commit against admission", 500);
     test_unlock_race();
+    arm_watchdog("drain", 1_000);
     test_drain();
+    arm_watchdog("reset clears the written bits", 20_000);
+    test_reset_clears();
 
     if (u_mem.errors != 0) begin
       $display("memory model reported %0d errors", u_mem.errors);
@@ -1074,9 +1345,9 @@ module tb_hbv_csr;
     $finish;
   end
 
-  // The whole run ends at about 24,000 time units, so a hang stops at ten times that.
+  // The whole run ends at about 128,000 time units, so a hang stops at ten times that.
   initial begin
-    #250_000;
+    #1_300_000;
     $display("%0d passed, %0d failed", passed, failed + 1);
     $fatal(1, "watchdog");
   end
