@@ -165,6 +165,7 @@ module tb_orf;
   int unsigned resets;
   int unsigned pool_stores;
   int unsigned owner_drops;  // current generation, page not held
+  int unsigned upper_const_reads[2];  // entries 128..191 on the multiply and linear ports
 
   task automatic fail(string what);
     failed++;
@@ -650,7 +651,13 @@ module tb_orf;
       for (int slot = 0; slot < LB_SLOTS; slot++) lb_set[flush_ctx][slot] = 1'b0;
     end
     if (const_wr_valid) const_model[const_wr.index] = const_wr.data;
+    if (rd.mul_valid && upper_const(rd.mul.src_a, rd.mul.src_b)) upper_const_reads[0]++;
+    if (rd.lin_valid && upper_const(rd.lin.src_a, rd.lin.src_b)) upper_const_reads[1]++;
   endtask
+
+  function automatic bit upper_const(hbv_opnd_t a, hbv_opnd_t b);
+    return (a.space == SPACE_CONST && a.index >= 128) || (b.space == SPACE_CONST && b.index >= 128);
+  endfunction
 
   // The model and the checks run once per cycle at the falling edge, where the inputs
   // driven after the rising edge and the outputs of the cycle are both settled.
@@ -764,6 +771,28 @@ module tb_orf;
     end
   endtask
 
+  // The edges of the loaded part and of its upper half are written again and then read on both
+  // ports, each next to the fixed entries at either end.
+  task automatic loaded_part_edges();
+    int loaded[5] = '{CONST_LOADED_BASE, 127, 128, CONST_G1_LAST, NUM_CONSTS - 1};
+    int reads[7] = '{0, CONST_LOADED_BASE - 1, CONST_LOADED_BASE, 127, 128, CONST_G1_LAST,
+                     NUM_CONSTS - 1};
+    foreach (loaded[i]) begin
+      const_wr_valid = 1'b1;
+      const_wr.index = CONST_W'(loaded[i]);
+      const_wr.data  = random_fp();
+      step();
+    end
+    step();
+    foreach (reads[i]) begin
+      mul_issue_valid = 1'b1;
+      mul_issue = mul_slot(2, MUL_AB, make_opnd(SPACE_CONST, reads[i]), make_opnd(SPACE_REG, 7));
+      lin_issue_valid = 1'b1;
+      lin_issue = lin_slot(3, LIN_ADD, make_opnd(SPACE_CONST, reads[6-i]), make_opnd(SPACE_REG, 8));
+      step();
+    end
+  endtask
+
   // Every constant through both lanes, fixed entries against the generator's table.
   task automatic read_all_constants();
     for (int index = 0; index < NUM_CONSTS; index++) begin
@@ -810,10 +839,10 @@ module tb_orf;
           ctx,
           LIN_ADD,
           make_opnd(
-              SPACE_CONST, $urandom_range(0, 127)
+              SPACE_CONST, $urandom_range(0, NUM_CONSTS - 1)
           ),
           make_opnd(
-              SPACE_CONST, $urandom_range(0, 127))
+              SPACE_CONST, $urandom_range(0, NUM_CONSTS - 1))
       );
       step();
       step();
@@ -1235,6 +1264,7 @@ module tb_orf;
     read_all_registers();
     fill_loaded_constants();
     read_all_constants();
+    loaded_part_edges();
     if (Cfg.has_pairing) fill_pair_store();
     conflict_timing();
     write_read_turnaround();
@@ -1246,11 +1276,15 @@ module tb_orf;
 
     `TB_CHECK(leg_count > 40 && resets == 1, "Legendre requests and the reset were exercised")
     `TB_CHECK(stale_drops > 0 && fair_checks > 0, "stale writes and contention were exercised")
+    `TB_CHECK(upper_const_reads[0] > 64 && upper_const_reads[1] > 64,
+              "entries 128..191 were read on both ports")
     `TB_CHECK(!Cfg.has_pairing || (pool_stores > 0 && owner_drops > 0),
               "pool STOREs landed and were dropped for ownership")
     $display("multiply conflicts %0d, linear conflicts %0d, Legendre %0d, stale drops %0d",
              mul_conflicts, lin_conflicts, leg_count, stale_drops);
     $display("pool STOREs landed %0d, dropped for ownership %0d", pool_stores, owner_drops);
+    $display("reads of entries 128..191: multiply port %0d, linear port %0d", upper_const_reads[0],
+             upper_const_reads[1]);
     wait (ram_done);
     $display("RAM wrapper: %0d checks passed, %0d failed", ram_passed, ram_failed);
     passed += ram_passed;
