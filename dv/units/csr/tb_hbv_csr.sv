@@ -707,7 +707,7 @@ module tb_hbv_csr;
 
   // WRITTEN ENTRIES AND PART RECORD
   // The model sets an entry's bit for every twelfth word it writes to an unlocked table.
-  bit              written_model  [NUM_CONSTS];
+  bit              written_model[NUM_CONSTS];
   longint unsigned last_word_cycle = 0;
   longint unsigned lock_cycle = 0;
 
