@@ -581,8 +581,9 @@ or a descriptor is being validated, or while a fetched descriptor waits for
 admission. An unlock and an admission in the same cycle resolve in favor of
 the admission, so the unlock is refused.
 
-Each loaded entry has a written bit. A reset and every accepted unlock clear
-all of them, and the accepted twelfth word of an entry sets its bit. An entry
+Each loaded entry has a written bit. A reset and every accepted unlock of a
+locked table clear all of them (a write of 0 to an unlocked table changes
+nothing), and the accepted twelfth word of an entry sets its bit. An entry
 whose index was written but whose twelfth word was not stays unwritten. When
 the table is locked, CONST_CTRL.G2_COMPLETE records whether every entry of the
 G2 part is written, and CONST_CTRL.G1_COMPLETE whether every entry of the G1

@@ -238,7 +238,7 @@ package hbv_pkg;
   // OPERANDS
   typedef enum logic [2:0] {
     SPACE_REG   = 3'd0,  // index[5:0]
-    SPACE_CONST = 3'd1,  // index[6:0]
+    SPACE_CONST = 3'd1,  // index[7:0]
     SPACE_LB    = 3'd2,  // index[3:0] load-buffer slot
     SPACE_PAIR  = 3'd3,  // index {pair slot[7:0], word[3:0]}
     SPACE_OUT   = 3'd4   // index[3:0] result word, destinations only
