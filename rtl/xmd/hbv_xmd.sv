@@ -46,7 +46,8 @@ module hbv_xmd #(
 
   localparam int unsigned NumStreams = 4;
   localparam int unsigned StreamW = 2;
-  localparam int unsigned HashSlots = 8;  // load-buffer slots 0..7
+  localparam int unsigned HashSlotsG2 = 8;  // load-buffer slots 0..7
+  localparam int unsigned HashSlotsG1 = HASH_G1_LB_WORDS;  // slots 0..3
 
   typedef logic [StreamW-1:0] stream_t;
 
@@ -165,7 +166,8 @@ module hbv_xmd #(
   xmd_start_t                    grant_job;
 
   for (genvar c = 0; c < MAX_CONTEXTS; c++) begin : g_lb_free
-    assign lb_free[c] = ~|lb_valid_i[c*LB_SLOTS+:HashSlots];
+    assign lb_free[c] = pend_q[c].g1 ? ~|lb_valid_i[c*LB_SLOTS+:HashSlotsG1]
+                                     : ~|lb_valid_i[c*LB_SLOTS+:HashSlotsG2];
     assign ctx_enabled[c] = (c < Cfg.num_contexts);
   end
 
@@ -234,6 +236,7 @@ module hbv_xmd #(
         .start_addr_i    (grant_job.msg_addr),
         .start_len_i     (grant_job.msg_len),
         .start_dst_len_i (dst_len_i[{grant_job.dst_slot, 3'b000}+:8]),
+        .start_g1_i      (grant_job.g1),
         .flush_valid_i   (flush_valid_i),
         .flush_ctx_i     (flush_ctx_i),
         .busy_o          (stream_busy[s]),
@@ -604,6 +607,10 @@ module hbv_xmd #(
       lb_wr_valid_o && !wr_dead_q |-> !lb_valid_i[{
     lb_wr_o.ctx, lb_wr_o.slot
   }]);
+  a_grant_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_valid |-> (lb_valid_i[{grant_ctx, LB_SLOT_W'(0)}+:HashSlotsG1] == '0)
+      && (grant_job.g1 || (lb_valid_i[{grant_ctx, LB_SLOT_W'(0)}+:HashSlotsG2] == '0)));
   a_grant_free_stream :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (stream_start & stream_busy) == '0);
 `endif

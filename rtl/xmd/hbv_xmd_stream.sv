@@ -10,6 +10,7 @@ module hbv_xmd_stream (
     input  logic [hbv_pkg::AXI_ADDR_W-1:0] start_addr_i,
     input  logic [ hbv_pkg::MSG_LEN_W-1:0] start_len_i,
     input  logic [                    7:0] start_dst_len_i,
+    input  logic                           start_g1_i,
     input  logic                           flush_valid_i,
     input  logic [     hbv_pkg::CTX_W-1:0] flush_ctx_i,
     output logic                           busy_o,
@@ -79,11 +80,12 @@ module hbv_xmd_stream (
   // SHA-256 state after the 64 zero bytes of Z_pad.
   localparam logic [255:0] ZeroPadMidstate = 256'hda5698be_17b9b469_62335799_779fbeca_8ce5d491_c0d26243_bafef9ea_1837a9d8;
   localparam int unsigned BlockBytes = 64;
-  localparam int unsigned LastHash = 8;
+  localparam int unsigned LastHashG2 = 8;
+  localparam int unsigned LastHashG1 = hbv_pkg::HASH_G1_LB_WORDS;
 
   typedef enum logic [2:0] {
     SEG_MSG,
-    SEG_HEAD,    // b0: I2OSP(256, 2) || I2OSP(0, 1), bi: b0 xor b(i-1)
+    SEG_HEAD,    // b0: I2OSP(len, 2) || I2OSP(0, 1), bi: b0 xor b(i-1)
     SEG_INDEX,
     SEG_DST,     // DST_prime
     SEG_PAD,
@@ -107,6 +109,8 @@ module hbv_xmd_stream (
   logic [ MSG_LEN_W-1:0]       msg_left_q;
   logic [          12:0]       msg_len_q;
   logic [           7:0]       dst_len_q;
+  logic                        g1_q;  // 128-byte expansion
+  logic [           3:0]       last_hash;
   logic                        dst_copying_q;
   logic                        dst_ready_q;
   logic                        release_job;
@@ -138,6 +142,8 @@ module hbv_xmd_stream (
 
   assign kill_o = active_q && flush_valid_i && (flush_ctx_i == ctx_q);
   assign release_job = kill_o || beat_err_i || (out_take_i && out_last_o);
+
+  assign last_hash = g1_q ? 4'(LastHashG1) : 4'(LastHashG2);
 
   assign busy_o = active_q;
   assign ctx_o = ctx_q;
@@ -209,12 +215,14 @@ module hbv_xmd_stream (
     literal = '0;
     case (seg_q)
       SEG_HEAD: begin
-        if (hash_q == '0) begin
-          literal[7:0] = 8'h01;
-        end else begin
+        if (hash_q != '0) begin
           for (int i = 0; i < 16; i++) begin
             literal[8*i+:8] = xor_digest[255-8*(16*int'(pos_q[4])+i)-:8];
           end
+        end else if (g1_q) begin
+          literal[15:8] = 8'h80;
+        end else begin
+          literal[7:0] = 8'h01;
         end
       end
       SEG_INDEX:  literal[7:0] = 8'(hash_q);
@@ -244,7 +252,7 @@ module hbv_xmd_stream (
       SEG_DST:    seg_next = SEG_PAD;
       SEG_PAD:    seg_next = (chunk_fill == 7'd56) ? SEG_LENGTH : SEG_ZERO;
       SEG_ZERO:   seg_next = SEG_LENGTH;
-      SEG_LENGTH: seg_next = (hash_q == 4'(LastHash)) ? SEG_END : SEG_HEAD;
+      SEG_LENGTH: seg_next = (hash_q == last_hash) ? SEG_END : SEG_HEAD;
       default:    seg_next = seg_q;
     endcase
   end
@@ -349,6 +357,7 @@ module hbv_xmd_stream (
       gen_q     <= start_gen_i;
       msg_len_q <= start_len_i[12:0];
       dst_len_q <= start_dst_len_i;
+      g1_q      <= start_g1_i;
     end
   end
 
@@ -404,7 +413,7 @@ module hbv_xmd_stream (
         sha_state_q <= SHA_WAIT;
       end else if (digest_last) begin
         comp_q      <= comp_q + 4'd1;
-        sha_state_q <= (comp_q == 4'(LastHash)) ? SHA_END : SHA_WAIT;
+        sha_state_q <= (comp_q == last_hash) ? SHA_END : SHA_WAIT;
         if (comp_q != '0) begin
           out_pending_q <= 1'b1;
           out_slot_q    <= 3'(comp_q - 4'd1);
@@ -483,6 +492,12 @@ module hbv_xmd_stream (
       chunk_want_o |-> (chunk_bytes != '0) && (chunk_fill <= 7'(BlockBytes)));
   a_insert_into_closed_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) active_q && ins_valid_i |-> !blk_ready_q);
+  a_out_slot_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_want_o |-> 4'(out_slot_q) < last_hash);
+  a_hash_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      active_q && (seg_q != SEG_END) |-> hash_q <= last_hash);
   a_length_closes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       chunk_take_i && (seg_q == SEG_LENGTH) |-> chunk_close_o && seg_done);

@@ -6,7 +6,7 @@ module tb_xmd;
   localparam int MaxJobs = 256;
   localparam int MemBytes = 1 << 17;
   localparam int MaxReqs = 8;
-  localparam int Watchdog = 1_000_000;
+  localparam int Watchdog = 600_000;  // the run takes about 280,000 cycles
   localparam int ResetJobs = 12;
   localparam int ModeNormal = 0;
   localparam int ModeFlush = 1;
@@ -27,6 +27,8 @@ module tb_xmd;
   int             job_slot  [      MaxJobs];
   int             job_mode  [      MaxJobs];
   int             job_param [      MaxJobs];
+  int             job_g1    [      MaxJobs];
+  int             job_words [      MaxJobs];
   logic   [255:0] job_expect[      MaxJobs] [8];
 
   initial begin
@@ -42,9 +44,17 @@ module tb_xmd;
     run_jobs = num_jobs;
     for (int j = 0; j < num_jobs; j++) begin
       void'($fscanf(
-          fd, "%h %d %d %d %d", job_addr[j], job_len[j], job_slot[j], job_mode[j], job_param[j]
+          fd,
+          "%h %d %d %d %d %d",
+          job_addr[j],
+          job_len[j],
+          job_slot[j],
+          job_mode[j],
+          job_param[j],
+          job_g1[j]
       ));
-      for (int i = 0; i < 8; i++) void'($fscanf(fd, "%h", job_expect[j][i]));
+      job_words[j] = (job_g1[j] != 0) ? HASH_G1_LB_WORDS : 8;
+      for (int i = 0; i < job_words[j]; i++) void'($fscanf(fd, "%h", job_expect[j][i]));
     end
     $fclose(fd);
   end
@@ -131,6 +141,16 @@ module tb_xmd;
   int reset_end;
   bit reset_now;
 
+  // A G1 job may start with slots 4 to 7 held for its whole run, and a G2 job with the same
+  // slots held for a while, which it must wait for.
+  localparam logic [LB_SLOTS-1:0] UpperSlots = LB_SLOTS'(8'hf0);
+  int ctx_hold_until[MAX_CONTEXTS];  // -1 when nothing is held
+  int g1_tight;  // G1 jobs finished with slots 4 to 7 held
+  int g2_waited;  // G2 jobs granted after a hold of slots 4 to 7
+  int mixed_cycles;  // cycles with four busy streams of both kinds
+  int flushed_kind[2];
+  logic [3:0] stream_g1;
+
   int ctx_job[MAX_CONTEXTS];
   logic [GEN_W-1:0] ctx_gen[MAX_CONTEXTS];
   int gen_job[MAX_CONTEXTS][1<<GEN_W];
@@ -143,6 +163,7 @@ module tb_xmd;
   int job_beats[MaxJobs];
   int job_flush_at[MaxJobs];
   bit job_flushed[MaxJobs];
+  bit job_held[MaxJobs];
 
   longint req_addr[$];
   int req_left[$];
@@ -159,15 +180,19 @@ module tb_xmd;
     int c;
     c = job_ctx[j];
     finished++;
+    if (job_flushed[j] && (job_mode[j] == ModeFlush)) flushed_kind[job_g1[j]]++;
+    if ((job_g1[j] != 0) && (ctx_hold_until[c] >= 0) && (how == "")) g1_tight++;
+    ctx_hold_until[c] = -1;
     ctx_job[c] = -1;
     ctx_idle_wait[c] = 50;
     if (how != "")
       $display(
-          "job %0d (ctx %0d, len %0d, slot %0d) %s at cycle %0d",
+          "job %0d (ctx %0d, len %0d, slot %0d, %0d words) %s at cycle %0d",
           j,
           c,
           job_len[j],
           job_slot[j],
+          job_words[j],
           how,
           cycle
       );
@@ -179,8 +204,13 @@ module tb_xmd;
       ctx_gen[c] = GEN_W'($urandom);
       ctx_clear_at[c] = -1;
       ctx_idle_wait[c] = 0;
+      ctx_hold_until[c] = -1;
       for (int g = 0; g < (1 << GEN_W); g++) gen_job[c][g] = -1;
     end
+    g1_tight = 0;
+    g2_waited = 0;
+    mixed_cycles = 0;
+    flushed_kind = '{0, 0};
     passed = 0;
     failed = 0;
     finished = 0;
@@ -229,6 +259,7 @@ module tb_xmd;
         ctx_job[c] = -1;
         ctx_clear_at[c] = -1;
         ctx_idle_wait[c] = 0;
+        ctx_hold_until[c] = -1;
       end
       $display("reset at cycle %0d in mid-traffic", cycle);
     end
@@ -263,6 +294,13 @@ module tb_xmd;
           start.msg_addr <= AXI_ADDR_W'(job_addr[j]);
           start.msg_len <= MSG_LEN_W'(job_len[j]);
           start.dst_slot <= DST_SLOT_W'(job_slot[j]);
+          start.g1 <= (job_g1[j] != 0);
+          job_held[j] = 1'b0;
+          if ((job_mode[j] == ModeNormal) && ($urandom_range(0, 2) == 0)) begin
+            job_held[j] = 1'b1;
+            ctx_hold_until[c] = (job_g1[j] != 0) ? 32'h7fff_ffff : cycle + $urandom_range(20, 400);
+            lb_valid[c*LB_SLOTS+:LB_SLOTS] <= lb_valid[c*LB_SLOTS+:LB_SLOTS] | UpperSlots;
+          end
         end
       end
 
@@ -272,7 +310,7 @@ module tb_xmd;
 
       // A flush job without a time is flushed while one of its load-buffer writes waits. Its
       // writes are held off so that the write still waits when the flush arrives.
-      race_hold = 1'b0;
+      race_hold  = 1'b0;
       for (int c = 0; c < MAX_CONTEXTS; c++) begin
         int j;
         j = ctx_job[c];
@@ -320,7 +358,27 @@ module tb_xmd;
           else if ((ctx_job[c] < 0) && (ctx_idle_wait[c] == 0))
             fail($sformatf("ctx %0d not idle", c));
         end
-        if (ctx_clear_at[c] == cycle) lb_valid[c*LB_SLOTS+:LB_SLOTS] <= '0;
+        if ((ctx_hold_until[c] >= 0) && (cycle >= ctx_hold_until[c])) begin
+          ctx_hold_until[c] = -1;
+          lb_valid[c*LB_SLOTS+:LB_SLOTS] <= lb_valid[c*LB_SLOTS+:LB_SLOTS] & ~UpperSlots;
+        end
+        if (ctx_clear_at[c] == cycle)
+          lb_valid[c*LB_SLOTS+:LB_SLOTS] <= (ctx_hold_until[c] >= 0) ? UpperSlots : '0;
+      end
+
+      // Credit at each grant: four free slots for a G1 job, eight for a G2 job
+      if (u_dut.grant_valid) begin
+        int c;
+        int j;
+        c = int'(u_dut.grant_ctx);
+        j = ctx_job[c];
+        if ((j < 0) || (u_dut.grant_job.g1 != (job_g1[j] != 0))) begin
+          fail($sformatf("grant of ctx %0d does not match its job", c));
+        end else begin
+          if ((lb_valid[c*LB_SLOTS+:LB_SLOTS] & LB_SLOTS'((1 << job_words[j]) - 1)) != '0)
+            fail($sformatf("job %0d granted without credit for %0d words", j, job_words[j]));
+          if ((job_g1[j] == 0) && job_held[j]) g2_waited++;
+        end
       end
 
       // read requests
@@ -397,7 +455,7 @@ module tb_xmd;
         lb_valid[{lb_wr.ctx, lb_wr.slot}] <= 1'b1;
         if (j < 0) begin
           fail("load-buffer write of an unknown job");
-        end else if ((lb_wr.slot >= 8) || lb_wr.side_sign || lb_wr.side_inf
+        end else if ((int'(lb_wr.slot) >= job_words[j]) || lb_wr.side_sign || lb_wr.side_inf
                      || (lb_wr.data != {128'd0, job_expect[j][lb_wr.slot[2:0]]})) begin
           fail($sformatf(
                "job %0d slot %0d got %h expected %h",
@@ -419,7 +477,7 @@ module tb_xmd;
           fail("completion of a job not in flight");
         end else if (job_flushed[j] || (job_mode[j] == ModeError)) begin
           fail($sformatf("job %0d completed after a flush or bus error", j));
-        end else if (job_written[j] != 8'hff) begin
+        end else if (job_written[j] != (1 << job_words[j]) - 1) begin
           fail($sformatf("job %0d completed with slots %02h written", j, job_written[j]));
         end else begin
           passed++;
@@ -429,9 +487,25 @@ module tb_xmd;
       end
 
       if ($countones(u_dut.stream_busy) > max_streams) max_streams = $countones(u_dut.stream_busy);
+      stream_g1 = {
+        u_dut.g_stream[3].u_stream.g1_q,
+        u_dut.g_stream[2].u_stream.g1_q,
+        u_dut.g_stream[1].u_stream.g1_q,
+        u_dut.g_stream[0].u_stream.g1_q
+      };
+      if ((u_dut.stream_busy == 4'hf) && (stream_g1 != 4'h0) && (stream_g1 != 4'hf)) mixed_cycles++;
 
       if ((phase == 0) && (finished == num_jobs)) begin
         $display("%0d jobs in %0d cycles, at most %0d streams busy", num_jobs, cycle, max_streams);
+        $display(
+            "%0d cycles with both kinds in the four streams, %0d G1 jobs with four free slots,",
+            mixed_cycles, g1_tight);
+        $display("%0d G2 jobs waited for slots 4 to 7, %0d G2 and %0d G1 jobs flushed", g2_waited,
+                 flushed_kind[0], flushed_kind[1]);
+        if (mixed_cycles == 0) fail("the two kinds never shared the four streams");
+        if (g1_tight == 0) fail("no G1 job finished with only four free slots");
+        if (g2_waited == 0) fail("no G2 job waited for its upper slots");
+        if ((flushed_kind[0] == 0) || (flushed_kind[1] == 0)) fail("a kind was never flushed");
         phase = 1;
         run_jobs = ResetJobs;
         next_job = 0;

@@ -1,13 +1,21 @@
 #!/usr/bin/env python3
 import argparse
 import random
+import sys
 from pathlib import Path
 
 from cryptography.hazmat.primitives import hashes
 
-LEN_IN_BYTES = 256
+REPO = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(REPO / "dv" / "model"))
+
+from hbv_model.hash_to_curve import expand_message_xmd as model_expand  # noqa: E402
+
+LEN_G2 = 256
+LEN_G1 = 128
 DST_LENGTHS = [1, 55, 56, 63, 64, 255, 43, 100]
 EDGE_LENGTHS = [0, 1, 55, 56, 63, 64, 65, 119, 120, 4096]
+EDGE_LENGTHS_G1 = [0, 1, 32, 55, 56, 64, 119, 4096]
 MEMORY_BYTES = 1 << 17
 MODE_NORMAL, MODE_FLUSH, MODE_ERROR = 0, 1, 2
 
@@ -30,14 +38,29 @@ def expand_message_xmd(msg: bytes, dst: bytes, length: int) -> bytes:
     return b"".join(blocks)[:length]
 
 
-# RFC 9380, appendix K.1: msg "" and len_in_bytes 0x20
+# RFC 9380, appendix K.1: msg "" with len_in_bytes 0x20 and 0x80
 RFC_DST = b"QUUX-V01-CS02-with-expander-SHA256-128"
-RFC_UNIFORM = "68a985b87eb6b46952128911f2a4412bbc302a9d759667f87f7a21d803f07235"
+RFC_UNIFORM = {
+    0x20: "68a985b87eb6b46952128911f2a4412bbc302a9d759667f87f7a21d803f07235",
+    0x80: "af84c27ccfd45d41914fdff5df25293e221afc53d8ad2ac06d5e3e29485dadbe"
+          "e0d121587713a3e0dd4d5e69e93eb7cd4f5df4cd103e188cf60cb02edc3edf18"
+          "eda8576c412b18ffb658e3dd6ec849469b979d444cf7b26911a08e63cf31f9dc"
+          "c541708d3491184472c2c29bb749d4286b004ceb5ee6b9a7fa5b646c993f0ced",
+}
+
+
+def expected_words(msg: bytes, dst: bytes, g1: int) -> list:
+    length = LEN_G1 if g1 else LEN_G2
+    out = expand_message_xmd(msg, dst, length)
+    if model_expand(msg, dst, length) != out:
+        raise SystemExit(f"model and SHA-256 library disagree on a {length}-byte expansion")
+    return [out[32 * i:32 * i + 32] for i in range(length // 32)]
 
 
 def main() -> None:
-    if expand_message_xmd(b"", RFC_DST, 0x20).hex() != RFC_UNIFORM:
-        raise SystemExit("expand_message_xmd disagrees with RFC 9380 K.1")
+    for length, uniform in RFC_UNIFORM.items():
+        if expand_message_xmd(b"", RFC_DST, length).hex() != uniform:
+            raise SystemExit(f"expand_message_xmd disagrees with RFC 9380 K.1 at {length} bytes")
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", type=Path, required=True)
@@ -54,35 +77,38 @@ def main() -> None:
     with open(args.out / "dst_len.hex", "w") as f:
         f.write("\n".join(f"{len(d):02x}" for d in dsts) + "\n")
 
-    # Jobs: every edge length against every boundary DST length, then random ones
+    # Jobs: every edge length against every boundary DST length, then random ones, for 256-byte
+    # (G2) and 128-byte (G1) expansions, shuffled so that both kinds share the streams
     jobs = []
-    for length in EDGE_LENGTHS:
-        for slot in range(6):
-            jobs.append((length, slot, MODE_NORMAL, 0))
-    for _ in range(30):
+    for g1, lengths in ((0, EDGE_LENGTHS), (1, EDGE_LENGTHS_G1)):
+        for length in lengths:
+            for slot in range(6):
+                jobs.append((length, slot, MODE_NORMAL, 0, g1))
+    for _ in range(40):
         length = rng.choice([rng.randrange(0, 200), rng.randrange(0, 4097)])
-        jobs.append((length, rng.randrange(8), MODE_NORMAL, 0))
-    for _ in range(4):
-        length = rng.randrange(64, 2000)
-        jobs.append((length, rng.randrange(8), MODE_FLUSH, rng.randrange(20, 1500)))
-    for _ in range(3):
-        jobs.append((rng.randrange(100, 1000), rng.randrange(8), MODE_ERROR, rng.randrange(0, 5)))
-    # Flushed while a load-buffer write waits
-    for _ in range(2):
-        jobs.append((rng.randrange(64, 2000), rng.randrange(8), MODE_FLUSH, 0))
+        jobs.append((length, rng.randrange(8), MODE_NORMAL, 0, rng.randrange(2)))
+    for g1 in (0, 1):
+        for _ in range(4):
+            length = rng.randrange(64, 2000)
+            jobs.append((length, rng.randrange(8), MODE_FLUSH, rng.randrange(20, 1500), g1))
+        for _ in range(3):
+            jobs.append((rng.randrange(100, 1000), rng.randrange(8), MODE_ERROR,
+                         rng.randrange(0, 5), g1))
+        # Flushed while a load-buffer write waits
+        for _ in range(2):
+            jobs.append((rng.randrange(64, 2000), rng.randrange(8), MODE_FLUSH, 0, g1))
     rng.shuffle(jobs)
 
     memory = bytearray(rng.randrange(256) for _ in range(MEMORY_BYTES))
     address = 0x40
     lines = []
-    for length, slot, mode, param in jobs:
+    for length, slot, mode, param, g1 in jobs:
         address += rng.randrange(0, 97)
         if address + length > MEMORY_BYTES:
             address = rng.randrange(0, 64)
         msg = bytes(memory[address:address + length])
-        out = expand_message_xmd(msg, dsts[slot], LEN_IN_BYTES)
-        words = " ".join(out[32 * i:32 * i + 32].hex() for i in range(8))
-        lines.append(f"{address:x} {length} {slot} {mode} {param} {words}")
+        words = " ".join(word.hex() for word in expected_words(msg, dsts[slot], g1))
+        lines.append(f"{address:x} {length} {slot} {mode} {param} {g1} {words}")
         address += length
     with open(args.out / "mem.hex", "w") as f:
         f.write("\n".join(f"{b:02x}" for b in memory) + "\n")
