@@ -33,8 +33,12 @@ module hbv_parse_out #(
   import hbv_pkg::*;
 
   localparam int unsigned OutWords = 4;  // x.c1, x.c0, y.c1, y.c0
+  localparam int unsigned OutWordsG1 = 2;  // x, y
   localparam int unsigned OutBeats = OutWords * FP_BYTES / 16;
+  localparam int unsigned OutBeatsG1 = OutWordsG1 * FP_BYTES / 16;
   localparam int unsigned OutBytes = OutWords * FP_BYTES;
+  localparam int unsigned OutBytesG1 = OutWordsG1 * FP_BYTES;
+  localparam logic [7:0] InfinityByte = 8'h40;  // I set, C and S clear
   localparam int unsigned BufDepth = MAX_CONTEXTS * OutWords;
 
   typedef enum logic [1:0] {
@@ -48,6 +52,7 @@ module hbv_parse_out #(
   logic                        store_out;
   logic [        BufDepth-1:0] word_valid_q;
   logic [           GEN_W-1:0] word_gen_q   [BufDepth];
+  logic [        BufDepth-1:0] word_zero_q;
   logic [$clog2(BufDepth)-1:0] store_addr;
   logic [        BufDepth-1:0] flush_words;
 
@@ -70,13 +75,21 @@ module hbv_parse_out #(
     end
   end
 
+  // Each word's zero flag is taken as it is stored, so the write needs no wide compare.
   always_ff @(posedge clk_i) begin
-    if (store_out) word_gen_q[store_addr] <= store_i.gen;
+    if (store_out) begin
+      word_gen_q[store_addr]  <= store_i.gen;
+      word_zero_q[store_addr] <= (store_i.data == '0);
+    end
   end
 
   // WRITER
   out_state_e                          state_q;
   out_req_t                            job_q;
+  logic                                infinity_q;
+  logic                                job_zero;
+  logic       [         1:0]           last_word;
+  logic       [         3:0]           last_beat;
   logic       [         1:0]           read_word_q;
   logic                                read_valid_q;
   logic       [         1:0]           fill_word_q;
@@ -92,6 +105,12 @@ module hbv_parse_out #(
 
   assign out_ready_o = (state_q == OUT_IDLE) && !done_valid_q;
   assign ram_re = (state_q == OUT_READ);
+  assign last_word = job_q.g1 ? 2'(OutWordsG1 - 1) : 2'(OutWords - 1);
+  assign last_beat = job_q.g1 ? 4'(OutBeatsG1 - 1) : 4'(OutBeats - 1);
+
+  // Every result word zero is the point at infinity, because (0, 0) lies on neither curve.
+  assign job_zero = word_zero_q[{out_i.ctx, 2'd0}] && word_zero_q[{out_i.ctx, 2'd1}]
+      && (out_i.g1 || (word_zero_q[{out_i.ctx, 2'd2}] && word_zero_q[{out_i.ctx, 2'd3}]));
 
   // A context's result words are stored before its DONE barrier, and read only after it.
   hbv_ram_1r1w #(
@@ -131,14 +150,14 @@ module hbv_parse_out #(
         end
         OUT_READ: begin
           read_word_q <= read_word_q + 2'd1;
-          if (read_word_q == 2'(OutWords - 1)) state_q <= OUT_WRITE;
+          if (read_word_q == last_word) state_q <= OUT_WRITE;
         end
         OUT_WRITE: begin
           if (wr_beat_valid_o && wr_beat_ready_i) begin
             beat_q      <= beat_q + 4'd1;
             beat_part_q <= (beat_part_q == 2'd2) ? 2'd0 : beat_part_q + 2'd1;
             if (beat_part_q == 2'd2) beat_word_q <= beat_word_q + 2'd1;
-            if (beat_q == 4'(OutBeats - 1)) begin
+            if (beat_q == last_beat) begin
               beat_q      <= '0;
               beat_word_q <= '0;
               beat_part_q <= '0;
@@ -158,7 +177,10 @@ module hbv_parse_out #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (out_valid_i && out_ready_o) job_q <= out_i;
+    if (out_valid_i && out_ready_o) begin
+      job_q      <= out_i;
+      infinity_q <= job_zero;
+    end
     if (read_valid_q) words_q[fill_word_q] <= ram_rdata;
     fill_word_q <= read_word_q;
     if (wr_rsp_valid_i && (state_q == OUT_RESPONSE)) begin
@@ -169,7 +191,7 @@ module hbv_parse_out #(
   end
 
   // BEATS
-  // Beat k carries bytes 16k to 16k+15 of the 192-byte result, the first byte in bits [7:0].
+  // Beat k carries bytes 16k to 16k+15 of the result, the first byte in bits [7:0].
   fp_t          beat_value;
   logic [127:0] beat_part;
 
@@ -188,7 +210,8 @@ module hbv_parse_out #(
     for (int unsigned b = 0; b < 16; b++) begin
       wr_beat_o.data[8*b+:8] = beat_part[127-8*b-:8];
     end
-    wr_beat_o.last = (beat_q == 4'(OutBeats - 1));
+    if (infinity_q && (beat_q == '0)) wr_beat_o.data[7:0] = InfinityByte;
+    wr_beat_o.last = (beat_q == last_beat);
   end
 
   assign wr_beat_valid_o = (state_q == OUT_WRITE) && !req_valid_q;
@@ -200,7 +223,7 @@ module hbv_parse_out #(
     wr_req_o.gen = job_q.gen;
     wr_req_o.client = CLIENT_PARSE;
     wr_req_o.addr = job_q.out_addr;
-    wr_req_o.len = MSG_LEN_W'(OutBytes);
+    wr_req_o.len = job_q.g1 ? MSG_LEN_W'(OutBytesG1) : MSG_LEN_W'(OutBytes);
   end
 
   assign out_done_valid_o = done_valid_q;
@@ -213,11 +236,17 @@ module hbv_parse_out #(
   a_words_stored :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid_i && out_ready_o |->
-      (word_valid_q[{out_i.ctx, 2'd0}+:OutWords] == '1)
+      (word_valid_q[{out_i.ctx, 2'd0}+:OutWordsG1] == '1)
       && (word_gen_q[{out_i.ctx, 2'd0}] == out_i.gen)
       && (word_gen_q[{out_i.ctx, 2'd1}] == out_i.gen)
+      && (out_i.g1 || ((word_valid_q[{out_i.ctx, 2'd2}+:OutWords-OutWordsG1] == '1)
       && (word_gen_q[{out_i.ctx, 2'd2}] == out_i.gen)
-      && (word_gen_q[{out_i.ctx, 2'd3}] == out_i.gen));
+      && (word_gen_q[{out_i.ctx, 2'd3}] == out_i.gen))));
+  a_infinity_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_beat_valid_o && infinity_q |-> beat_part == '0);
+  a_read_in_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ram_re |-> read_word_q <= last_word);
   a_rsp_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wr_rsp_valid_i |-> (state_q == OUT_RESPONSE) && (wr_rsp_i.client == CLIENT_PARSE)

@@ -383,17 +383,49 @@ def main():
     with open(args.out / "commands.txt", "w") as f:
         f.write(f"{len(commands)}\n" + "\n".join(lines) + "\n")
 
-    # result encoder: four canonical words and the 192 bytes expected at out_addr
+    # result encoder: the canonical words STOREd and the bytes expected at out_addr, from the
+    # model's encoder. A G1 result has two words (x, y) and the bytes of 96, padded to 192, and
+    # its words 2 and 3 are stale values of an earlier job that must be ignored. All-zero words
+    # stand for the point at infinity.
+    results = []
+    for _ in range(24):
+        values = [rng.randrange(P) for _ in range(4)]
+        if rng.randrange(4) == 0:
+            values[rng.randrange(4)] = P - 1
+        results.append((0, values))
+    for _ in range(12):
+        results.append((1, [rng.randrange(P) for _ in range(4)]))
+    results += [
+        (0, [0, 0, 0, 0]),
+        (1, [0, 0, rng.randrange(1, P), rng.randrange(1, P)]),
+        (1, [0, 0, 0, 0]),
+        (0, [0, 0, 0, 1]),
+        (0, [1, 0, 0, 0]),
+        (0, [0, rng.randrange(P), rng.randrange(P), rng.randrange(P)]),
+        (0, [0, 0, rng.randrange(P), 0]),
+        (1, [0, rng.randrange(1, P), 0, 0]),
+        (1, [rng.randrange(1, P), 0, 0, 0]),
+        (1, [0, 1, 0, 0]),
+    ]
+    rng.shuffle(results)
     with open(args.out / "outs.txt", "w") as f:
-        f.write("24\n")
-        for _ in range(24):
-            values = [rng.randrange(P) for _ in range(4)]
-            if rng.randrange(4) == 0:
-                values[rng.randrange(4)] = P - 1
-            expected = b"".join(v.to_bytes(48, "big") for v in values)
+        f.write(f"{len(results)}\n")
+        for g1, values in results:
+            if g1:
+                point = None if values[:2] == [0, 0] else (values[0], values[1])
+                expected = model.g1_uncompressed(point) + bytes(96)
+            elif values == [0, 0, 0, 0]:
+                expected = model.g2_uncompressed(None)
+            else:
+                point = ((values[1], values[0]), (values[3], values[2]))
+                expected = model.g2_uncompressed(point)
+            # some writes straddle a 4 KiB boundary, which the memory master splits
+            if rng.randrange(3) == 0:
+                address = (rng.randrange(1, 1 << 28) << 12) - rng.randrange(1, 96 if g1 else 192)
+            else:
+                address = rng.randrange(1 << 40)
             words = " ".join(f"{v:096x}" for v in values)
-            f.write(f"{rng.randrange(1 << 40):x} {int(rng.randrange(5) == 0)} {words} "
-                    f"{expected.hex()}\n")
+            f.write(f"{address:x} {int(rng.randrange(5) == 0)} {g1} {words} {expected.hex()}\n")
 
     with open(args.out / "mem.hex", "w") as f:
         f.write("\n".join(f"{b:02x}" for b in memory.data) + "\n")

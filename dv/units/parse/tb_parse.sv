@@ -58,6 +58,7 @@ module tb_parse;
   int              num_outs;
   longint          out_addr_v [  MaxOuts];
   int              out_err_v  [  MaxOuts];
+  int              out_g1_v   [  MaxOuts];
   fp_t             out_word_v [  MaxOuts] [4];
   logic   [1535:0] out_bytes_v[  MaxOuts];
 
@@ -128,9 +129,10 @@ module tb_parse;
     for (int t = 0; t < num_outs; t++) begin
       void'($fscanf(
           fd,
-          "%h %d %h %h %h %h %h",
+          "%h %d %d %h %h %h %h %h",
           out_addr_v[t],
           out_err_v[t],
+          out_g1_v[t],
           out_word_v[t][0],
           out_word_v[t][1],
           out_word_v[t][2],
@@ -733,7 +735,8 @@ module tb_parse;
   // FLUSH AGAINST A REPORT
   // With +flush_race, a context is flushed in the very cycle its engine finds a bad byte or
   // finishes, as an abort or another unit's failure of the job may do. The flush must drop the
-  // report, and the context must run its next command.
+  // report, and the context must run its next command. Every third command is spared, because a
+  // record command reports once per record and would otherwise almost never finish.
   bit         flush_race;
   int         races;
   logic [3:0] engine_reports;
@@ -756,7 +759,7 @@ module tb_parse;
         c = int'(u_dut.engine_ctx[e]);
         j = ctx_cmd[c];
         if (engine_reports[e] && u_dut.engine_busy[e] && !flush_valid && (j >= 0)
-            && !cmd_flushed[j] && ($urandom % 2 == 0)) begin
+            && !cmd_flushed[j] && (j % 3 != 2) && ($urandom % 2 == 0)) begin
           flush_valid = 1'b1;
           flush_ctx = CTX_W'(c);
           cmd_flushed[j] = 1'b1;
@@ -801,13 +804,25 @@ module tb_parse;
     for (int t = 0; t < num_outs; t++) begin
       int               c;
       logic [GEN_W-1:0] g;
-      int               order[4];
+      int               order[$];
+      int               words;
+      int               beats;
       c = ParseContexts + (t % 2);
       g = GEN_W'(t);
-      for (int i = 0; i < 4; i++) put_store(c, g, SPACE_OUT, i, fp_t'({$urandom, $urandom}));
-      order = '{0, 1, 2, 3};
+      words = (out_g1_v[t] != 0) ? 2 : 4;
+      beats = words * FP_BYTES / 16;
+      // A G1 result leaves words 2 and 3 as an earlier job stored them.
+      if (out_g1_v[t] != 0) begin
+        put_store(c, g + 1'b1, SPACE_OUT, 2, out_word_v[t][2]);
+        put_store(c, g + 1'b1, SPACE_OUT, 3, out_word_v[t][3]);
+      end
+      order.delete();
+      for (int i = 0; i < words; i++) begin
+        put_store(c, g, SPACE_OUT, i, fp_t'({$urandom, $urandom}));
+        order.push_back(i);
+      end
       order.shuffle();
-      for (int i = 0; i < 4; i++) begin
+      foreach (order[i]) begin
         put_store(c, g, SPACE_OUT, order[i], out_word_v[t][order[i]]);
         put_store(c, g, SPACE_PAIR, order[i], fp_t'({$urandom, $urandom}));
       end
@@ -817,6 +832,7 @@ module tb_parse;
       out_req.ctx = CTX_W'(c);
       out_req.gen = g;
       out_req.out_addr = AXI_ADDR_W'(out_addr_v[t]);
+      out_req.g1 = (out_g1_v[t] != 0);
       @(posedge clk);
       while (!out_ready) @(posedge clk);
       @(negedge clk);
@@ -829,12 +845,13 @@ module tb_parse;
         @(negedge clk);
       end
       if ((wr_req.ctx != CTX_W'(c)) || (wr_req.gen != g) || (wr_req.client != CLIENT_PARSE)
-          || (wr_req.addr != AXI_ADDR_W'(out_addr_v[t])) || (wr_req.len != 16'd192))
+          || (wr_req.addr != AXI_ADDR_W'(out_addr_v[t]))
+          || (int'(wr_req.len) != words * FP_BYTES))
         fail($sformatf("result %0d write request %p", t, wr_req));
       @(negedge clk);
       wr_req_ready = 1'b0;
 
-      for (int k = 0; k < 12; k++) begin
+      for (int k = 0; k < beats; k++) begin
         forever begin
           wr_beat_ready = ($urandom_range(0, 2) != 0);
           @(posedge clk);
@@ -852,7 +869,8 @@ module tb_parse;
                  ));
           end
         end
-        if (wr_beat.last != (k == 11)) fail($sformatf("result %0d last flag on beat %0d", t, k));
+        if (wr_beat.last != (k == beats - 1))
+          fail($sformatf("result %0d last flag on beat %0d", t, k));
         @(negedge clk);
         wr_beat_ready = 1'b0;
       end
