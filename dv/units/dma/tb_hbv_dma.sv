@@ -521,6 +521,54 @@ module tb_hbv_dma;
     report("4 KiB split", e);
   endtask
 
+  // A 96-byte result write across a 4 KiB boundary goes out as two bursts, and its one response
+  // must wait for the B response of each. An error on either part fails the job once.
+  bit          split_watch = 1'b0;
+  int unsigned split_b = 0;
+  int unsigned split_rsp = 0;
+
+  always @(posedge clk) begin
+    if (split_watch && bvalid && bready && (bid == AXI_ID_W'(CLIENT_PARSE))) split_b++;
+    if (split_watch && wr_rsp_valid[CLIENT_PARSE]) begin
+      split_rsp++;
+      if (split_b != 2) error($sformatf("result response after %0d of 2 B responses", split_b));
+    end
+  end
+
+  task automatic test_result_split();
+    int unsigned e = errors;
+    int unsigned offsets[7] = '{1, 8, 16, 40, 48, 80, 95};
+    fails.delete();
+    u_mem.b_valid_pct = 10;
+    u_mem.store.windows.push_back('{lo: 64'h61_0ff0, hi: 64'h61_1000, resp: AXI_RESP_SLVERR});
+    u_mem.store.windows.push_back('{lo: 64'h63_1000, hi: 64'h63_1010, resp: AXI_RESP_DECERR});
+    for (int unsigned i = 0; i < 9; i++) begin
+      int unsigned aw_before;
+      logic [63:0] addr;
+      case (i)
+        7: addr = 64'h61_1000 - 64'd40;  // error on the last beat of the first part
+        8: addr = 64'h63_1000 - 64'd40;  // error on the first beat of the second part
+        default: addr = 64'h60_1000 + 64'(i * 8192) - 64'(offsets[i]);
+      endcase
+      aw_before = u_mem.aw_count;
+      split_b = 0;
+      split_rsp = 0;
+      split_watch = 1'b1;
+      write(CLIENT_PARSE, 4'd11, GEN_W'(i), addr, 96);
+      settle("result split");
+      split_watch = 1'b0;
+      if (u_mem.aw_count - aw_before != 2)
+        error($sformatf("write at %h in %0d bursts", addr, u_mem.aw_count - aw_before));
+      if (split_rsp != 1) error($sformatf("write at %h gave %0d responses", addr, split_rsp));
+    end
+    if (fail_count(4'd11, 4'd7, ST_BUS_ERROR) != 1) error("error on the first part not charged once");
+    if (fail_count(4'd11, 4'd8, ST_BUS_ERROR) != 1) error("error on the second part not charged once");
+    if (fails.size() != 2) error($sformatf("%0d failures, expected 2", fails.size()));
+    u_mem.store.windows.delete();
+    u_mem.b_valid_pct = 70;
+    report("96-byte result write across 4 KiB", e);
+  endtask
+
   task automatic test_writes();
     int unsigned e = errors;
     beat_valid_pct = 50;
@@ -768,6 +816,7 @@ module tb_hbv_dma;
     test_aligned_reads();
     test_unaligned_reads();
     test_page_split();
+    test_result_split();
     test_writes();
     test_outstanding();
     test_write_rate();
