@@ -313,10 +313,14 @@ generation, so stale ones are dropped.
 
 ``hbv_parse`` checks every encoding byte by byte as beats arrive, before any
 field work, and writes accepted coordinates to the load buffer. It also
-encodes the HASH_G2 result and writes it once the job's field work is done.
+encodes the result of HASH_G2 (four words, 192 bytes) or HASH_G1 (two words,
+96 bytes) and writes it once the job's field work is done. A zero flag is kept
+for each buffered result word as it is stored, and when every word of the job
+is zero the result is written as the infinity encoding (first byte 0x40, every
+other byte 0), because (0, 0) lies on neither curve.
 
-The load buffer has a fixed slot plan. hbv_xmd writes slots 0 to 7: slot 2i
-holds the first 32 bytes of the i-th 64-byte chunk of the expanded message and
+The load buffer has a fixed slot plan. hbv_xmd writes slots 0 to 7 for
+HASH_G2 and slots 0 to 3 for HASH_G1: slot 2i holds the first 32 bytes of the i-th 64-byte chunk of the expanded message and
 slot 2i+1 the next 32, each as a raw big-endian integer. hbv_parse writes point
 coordinates from slot 8 up, wrapping from 15 back to 8. A G1 affine key takes x
 then y, and a G2 x coordinate takes x.c0 then x.c1. Every slot of a point
@@ -330,7 +334,10 @@ for VERIFY_AGG, whose records and keys are read three times.
 
 ``hbv_xmd`` runs expand_message_xmd over SHA-256 with four streams through a
 round pipeline four deep, one round per cycle in total. The zero-pad block
-starts from a constant midstate.
+starts from a constant midstate. The start request sets the output length,
+256 bytes for HASH_G2 and 128 bytes for HASH_G1, and a stream is granted only
+when the context's load buffer has room for every output word (eight or
+four). Jobs of both kinds share the streams.
 
 Phases
 ------
