@@ -1,4 +1,4 @@
-// Map unit: hash_to_field, two simplified SWU maps in lockstep, the 3-isogeny and their sum.
+// Map unit: hash_to_field and two simplified SWU maps in lockstep, onto E2 or onto E1.
 module hbv_map
   import hbv_pkg::*;
   import hbv_seq_pkg::*;
@@ -96,6 +96,80 @@ module hbv_map
     return const_opnd(table_base + CONST_W'(2 * degree));
   endfunction
 
+  // REGISTERS OF ONE G1 MAP
+  // Fp values take one register each. The window table again sits in every other register with
+  // the accumulator in a bank of its own.
+  localparam hbv_opnd_t G1_U = reg_opnd(0);
+  localparam hbv_opnd_t G1_TV1 = reg_opnd(1);
+  localparam hbv_opnd_t G1_TV2 = reg_opnd(2);
+  localparam hbv_opnd_t G1_TV3 = reg_opnd(3);
+  localparam hbv_opnd_t G1_W = reg_opnd(4);  // scratch
+  localparam hbv_opnd_t G1_TV4 = reg_opnd(5);  // tv4, the x denominator
+  localparam hbv_opnd_t G1_GX = reg_opnd(6);  // sqrt_ratio u
+  localparam hbv_opnd_t G1_GV = reg_opnd(7);  // sqrt_ratio v
+  localparam hbv_opnd_t G1_XN = reg_opnd(8);  // x numerator
+  localparam hbv_opnd_t G1_UV = reg_opnd(10);
+  localparam hbv_opnd_t G1_YF = reg_opnd(11);  // tv1 u c2
+  localparam hbv_opnd_t G1_YM = reg_opnd(12);  // y of the map
+  localparam hbv_opnd_t G1_XA = reg_opnd(13);  // tv1 tv3
+  localparam hbv_opnd_t G1_POW = reg_opnd(14);  // xd^t
+  localparam hbv_opnd_t G1_SQ = reg_opnd(15);  // square of the base
+  localparam hbv_opnd_t G1_T1 = reg_opnd(16);  // odd powers of the base
+  localparam hbv_opnd_t G1_T3 = reg_opnd(18);
+  localparam hbv_opnd_t G1_T5 = reg_opnd(20);
+  localparam hbv_opnd_t G1_T7 = reg_opnd(22);
+  localparam hbv_opnd_t G1_ACC = reg_opnd(17);  // exponent accumulator, then y1
+  localparam hbv_opnd_t G1_YN = reg_opnd(19);  // y when gx1 is not square
+  localparam hbv_opnd_t G1_YNEG = reg_opnd(21);
+  localparam hbv_opnd_t G1_CAN = reg_opnd(23);  // canonical values for sgn0
+
+  // isogeny accumulators and terms, in registers free after the root
+  localparam hbv_opnd_t G1_XNUM = reg_opnd(9);
+  localparam hbv_opnd_t G1_XDEN = G1_UV;
+  localparam hbv_opnd_t G1_YDEN = G1_YF;
+  localparam hbv_opnd_t G1_YNUM = G1_T7;
+  localparam hbv_opnd_t G1_XNUM_T = G1_T1;
+  localparam hbv_opnd_t G1_XDEN_T = G1_SQ;
+  localparam hbv_opnd_t G1_YNUM_T = G1_T5;
+  localparam hbv_opnd_t G1_YDEN_T = G1_XA;
+  localparam hbv_opnd_t G1_XDZ = G1_T3;  // xden xd
+  localparam hbv_opnd_t G1_YW = G1_TV3;  // y xden xd
+
+  // image on E1, homogeneous projective
+  localparam hbv_opnd_t G1_X = reg_opnd(HASH_G1_IMAGE0);
+  localparam hbv_opnd_t G1_Y = reg_opnd(HASH_G1_IMAGE0 + 1);
+  localparam hbv_opnd_t G1_Z = reg_opnd(HASH_G1_IMAGE0 + 2);
+
+  // FLAGS OF ONE G1 MAP
+  localparam logic [FLAG_W-1:0] F_G1_EXC = 3'd0;  // tv2 is zero
+  localparam logic [FLAG_W-1:0] F_G1_QR = 3'd1;  // gx1 is square
+  localparam logic [FLAG_W-1:0] F_G1_SGN_U = 3'd2;
+  localparam logic [FLAG_W-1:0] F_G1_SGN_Y = 3'd3;
+  localparam logic [FLAG_W-1:0] F_G1_E1 = F_G1_SGN_Y;
+  localparam logic [FLAG_W-1:0] F_G1_INF = F_G1_EXC;  // image Z is zero
+
+  // G1 CONSTANTS
+  localparam hbv_opnd_t K_G1_A = const_opnd(C_G1_SWU_A);
+  localparam hbv_opnd_t K_G1_B = const_opnd(C_G1_SWU_B);
+  localparam hbv_opnd_t K_G1_Z = const_opnd(C_G1_SWU_Z);
+  localparam hbv_opnd_t K_G1_C2 = const_opnd(C_G1_SQRT_C2);
+
+  function automatic hbv_opnd_t g1_xnum(logic [CONST_W-1:0] degree);
+    return const_opnd(C_G1_ISO_XNUM + degree);
+  endfunction
+
+  function automatic hbv_opnd_t g1_xden(logic [CONST_W-1:0] degree);
+    return const_opnd(C_G1_ISO_XDEN + degree);
+  endfunction
+
+  function automatic hbv_opnd_t g1_ynum(logic [CONST_W-1:0] degree);
+    return const_opnd(C_G1_ISO_YNUM + degree);
+  endfunction
+
+  function automatic hbv_opnd_t g1_yden(logic [CONST_W-1:0] degree);
+    return const_opnd(C_G1_ISO_YDEN + degree);
+  endfunction
+
   // ROUTINE LAYOUT
   localparam int unsigned L_HASH = 0;
   localparam int unsigned L_SWU = L_HASH + 21;
@@ -103,6 +177,12 @@ module hbv_map
   localparam int unsigned L_ROOT = L_SWU + 35;
   localparam int unsigned L_ISO = L_SWU + 79;
   localparam int unsigned L_SUM = L_ISO + 43;
+  localparam int unsigned L_G1_HASH = 256;
+  localparam int unsigned L_G1_SWU = L_G1_HASH + 8;
+  localparam int unsigned L_G1_EXP = L_G1_SWU + 31;
+  localparam int unsigned L_G1_ROOT = L_G1_EXP + 3;
+  localparam int unsigned L_G1_ISO = L_G1_ROOT + 9;
+  localparam int unsigned L_G1_OUT = L_G1_ISO + 169;
 
   // MICROCODE
   function automatic hbv_seq_instr_t map_rom(logic [PC_W-1:0] pc);
@@ -314,6 +394,284 @@ module hbv_map
       L_SUM + 35: i = mop3(MOP_FP2_ADD, Z3, Z3, S0);
       L_SUM + 36: i = done();
 
+      // G1 HASH_TO_FIELD
+      L_G1_HASH + 0: i = wait_lb((1 << HASH_G1_LB_WORDS) - 1);
+      L_G1_HASH + 1: i = mop2(MOP_LOAD, reg_opnd(8), lb_opnd(0));
+      L_G1_HASH + 2: i = mop2(MOP_LOAD, reg_opnd(9), lb_opnd(1));
+      L_G1_HASH + 3: i = mop2(MOP_LOAD, reg_opnd(8 + MapRegs), lb_opnd(2));
+      L_G1_HASH + 4: i = mop2(MOP_LOAD, reg_opnd(9 + MapRegs), lb_opnd(3));
+      L_G1_HASH + 5: i = dual(mop3(MOP_MUL, reg_opnd(8), reg_opnd(8), K_R2_HI));
+      L_G1_HASH + 6: i = dual(mop3(MOP_MUL, reg_opnd(9), reg_opnd(9), K_R2));
+      L_G1_HASH + 7: i = dual(mop3(MOP_ADD, G1_U, reg_opnd(8), reg_opnd(9)));
+
+      // SIMPLIFIED SWU OVER FP
+      L_G1_SWU + 0:  i = dual(mop3(MOP_MUL, G1_TV1, G1_U, K_G1_Z));
+      L_G1_SWU + 1:  i = dual(cond(mop3(MOP_MUL, G1_CAN, G1_U, K_RAW_ONE), COND_ODD, F_G1_SGN_U));
+      L_G1_SWU + 2:  i = dual(mop3(MOP_MUL, G1_TV1, G1_TV1, G1_U));
+      L_G1_SWU + 3:  i = dual(mop3(MOP_MUL_SD, G1_TV2, G1_TV1, K_ZERO));
+      L_G1_SWU + 4:  i = dual(mop3(MOP_MUL, G1_YF, G1_TV1, G1_U));
+      L_G1_SWU + 5:  i = dual(cond(mop3(MOP_ADD, G1_TV2, G1_TV2, G1_TV1), COND_ZERO, F_G1_EXC));
+      L_G1_SWU + 6:  i = dual(mop3(MOP_ADD, G1_TV3, G1_TV2, K_ONE));
+      L_G1_SWU + 7:  i = dual(mop2(MOP_NEG, G1_TV4, G1_TV2));
+      L_G1_SWU + 8:  i = dual(mop3(MOP_MUL, G1_TV3, G1_TV3, K_G1_B));
+      L_G1_SWU + 9:  i = dual(mop3(MOP_MUL, G1_YF, G1_YF, K_G1_C2));
+      L_G1_SWU + 10: i = dual(sel(mop3(MOP_SEL, G1_TV4, K_G1_Z, G1_TV4), F_G1_EXC));
+      L_G1_SWU + 11: i = dual(mop3(MOP_MUL, G1_TV4, G1_TV4, K_G1_A));
+      L_G1_SWU + 12: i = dual(mop3(MOP_MUL_SD, G1_GX, G1_TV3, K_ZERO));
+      L_G1_SWU + 13: i = dual(mop3(MOP_MUL, G1_XA, G1_TV1, G1_TV3));
+      L_G1_SWU + 14: i = dual(mop3(MOP_MUL_SD, G1_GV, G1_TV4, K_ZERO));
+      L_G1_SWU + 15: i = dual(mop3(MOP_MUL, G1_W, G1_GV, K_G1_A));
+      L_G1_SWU + 16: i = dual(mop3(MOP_MUL, G1_GV, G1_GV, G1_TV4));
+      L_G1_SWU + 17: i = dual(mop3(MOP_ADD, G1_GX, G1_GX, G1_W));
+      L_G1_SWU + 18: i = dual(mop3(MOP_MUL, G1_W, G1_GV, K_G1_B));
+      L_G1_SWU + 19: i = dual(mop3(MOP_MUL, G1_GX, G1_GX, G1_TV3));
+      L_G1_SWU + 20: i = dual(mop3(MOP_MUL_SD, G1_T5, G1_GV, K_ZERO));
+      L_G1_SWU + 21: i = dual(mop3(MOP_ADD, G1_GX, G1_GX, G1_W));
+
+      // sqrt_ratio(GX, GV): table of b = u v^3
+      L_G1_SWU + 22: i = dual(mop3(MOP_MUL, G1_UV, G1_GX, G1_GV));
+      L_G1_SWU + 23: i = dual(mop3(MOP_MUL, G1_T1, G1_T5, G1_UV));
+      L_G1_SWU + 24: i = dual(mop3(MOP_MUL_SD, G1_SQ, G1_T1, K_ZERO));
+      L_G1_SWU + 25: i = dual(mop3(MOP_MUL, G1_T3, G1_T1, G1_SQ));
+      L_G1_SWU + 26: i = dual(mop3(MOP_MUL, G1_T5, G1_T3, G1_SQ));
+      L_G1_SWU + 27: i = dual(mop3(MOP_MUL, G1_T7, G1_T5, G1_SQ));
+
+      // b^((p-3)/4) by sliding windows
+      L_G1_SWU + 28: i = exp_init(EXP_SQRT_FP2);
+      L_G1_SWU + 29: i = exp_step(L_G1_EXP);
+      L_G1_SWU + 30: begin
+        i = dual(offset(mop2(MOP_MOV, G1_ACC, G1_T1), OFS_NONE, OFS_DIGIT_FP, OFS_NONE));
+      end
+      L_G1_EXP + 0:  i = exp_step(L_G1_ROOT);
+      L_G1_EXP + 1:  i = dual(loop(mop3(MOP_MUL_SD, G1_ACC, G1_ACC, K_ZERO), 1'b0, L_G1_EXP + 1));
+      L_G1_EXP + 2: begin
+        i = dual(offset(mop3(MOP_MUL, G1_ACC, G1_ACC, G1_T1), OFS_NONE, OFS_NONE, OFS_DIGIT_FP));
+        i = then_jump(skip_zero(i), L_G1_EXP);
+      end
+
+      // The non-square y is y1 times tv1 u c2, so one product follows y1 on either branch.
+      L_G1_ROOT + 0: i = dual(mop3(MOP_MUL, G1_ACC, G1_ACC, G1_UV));
+      L_G1_ROOT + 1: i = dual(mop3(MOP_MUL_SD, G1_W, G1_ACC, K_ZERO));
+      L_G1_ROOT + 2: i = dual(mop3(MOP_MUL, G1_YN, G1_ACC, G1_YF));
+      L_G1_ROOT + 3: i = dual(mop3(MOP_MUL, G1_W, G1_W, G1_GV));
+      L_G1_ROOT + 4: i = dual(cond(mop3(MOP_SUB, G1_W, G1_W, G1_GX), COND_ZERO, F_G1_QR));
+      L_G1_ROOT + 5: i = dual(sel(mop3(MOP_SEL, G1_XN, G1_TV3, G1_XA), F_G1_QR));
+      L_G1_ROOT + 6: i = dual(sel(mop3(MOP_SEL, G1_YM, G1_ACC, G1_YN), F_G1_QR));
+
+      // sgn0 of the canonical y, applied during the isogeny
+      L_G1_ROOT + 7: i = dual(cond(mop3(MOP_MUL, G1_CAN, G1_YM, K_RAW_ONE), COND_ODD, F_G1_SGN_Y));
+      L_G1_ROOT + 8: i = dual(mop2(MOP_NEG, G1_YNEG, G1_YM));
+
+      // 11-ISOGENY, homogeneous Horner steps on x = XN / XD
+      // xd^1 terms
+      L_G1_ISO + 0:  i = dual(mop3(MOP_MUL, G1_XDEN_T, G1_TV4, g1_xden(9)));
+      L_G1_ISO + 1:  i = dual(mop3(MOP_MUL, G1_YDEN_T, G1_TV4, g1_yden(14)));
+      L_G1_ISO + 2:  i = dual(mop3(MOP_MUL, G1_XNUM_T, G1_TV4, g1_xnum(10)));
+      L_G1_ISO + 3:  i = dual(mop3(MOP_MUL, G1_YNUM_T, G1_TV4, g1_ynum(14)));
+      L_G1_ISO + 4:  i = dual(mop3(MOP_MUL, G1_XNUM, G1_XN, g1_xnum(11)));
+      L_G1_ISO + 5:  i = dual(mop3(MOP_MUL, G1_YNUM, G1_XN, g1_ynum(15)));
+      L_G1_ISO + 6:  i = dual(mop3(MOP_MUL_SD, G1_POW, G1_TV4, K_ZERO));
+      L_G1_ISO + 7:  i = dual(mop3(MOP_ADD, G1_XDEN, G1_XN, G1_XDEN_T));
+      L_G1_ISO + 8:  i = dual(mop3(MOP_ADD, G1_YDEN, G1_XN, G1_YDEN_T));
+      L_G1_ISO + 9:  i = dual(mop3(MOP_ADD, G1_XNUM, G1_XNUM, G1_XNUM_T));
+      L_G1_ISO + 10: i = dual(mop3(MOP_ADD, G1_YNUM, G1_YNUM, G1_YNUM_T));
+
+      // xd^2 terms
+      L_G1_ISO + 11: i = dual(mop3(MOP_MUL, G1_XDEN, G1_XDEN, G1_XN));
+      L_G1_ISO + 12: i = dual(mop3(MOP_MUL, G1_YDEN, G1_YDEN, G1_XN));
+      L_G1_ISO + 13: i = dual(mop3(MOP_MUL, G1_XNUM, G1_XNUM, G1_XN));
+      L_G1_ISO + 14: i = dual(mop3(MOP_MUL, G1_YNUM, G1_YNUM, G1_XN));
+      L_G1_ISO + 15: i = dual(mop3(MOP_MUL, G1_XDEN_T, G1_POW, g1_xden(8)));
+      L_G1_ISO + 16: i = dual(mop3(MOP_MUL, G1_YDEN_T, G1_POW, g1_yden(13)));
+      L_G1_ISO + 17: i = dual(mop3(MOP_MUL, G1_XNUM_T, G1_POW, g1_xnum(9)));
+      L_G1_ISO + 18: i = dual(mop3(MOP_MUL, G1_YNUM_T, G1_POW, g1_ynum(13)));
+      L_G1_ISO + 19: i = dual(mop3(MOP_MUL, G1_POW, G1_POW, G1_TV4));
+      L_G1_ISO + 20: i = dual(mop3(MOP_ADD, G1_XDEN, G1_XDEN, G1_XDEN_T));
+      L_G1_ISO + 21: i = dual(mop3(MOP_ADD, G1_YDEN, G1_YDEN, G1_YDEN_T));
+      L_G1_ISO + 22: i = dual(mop3(MOP_ADD, G1_XNUM, G1_XNUM, G1_XNUM_T));
+      L_G1_ISO + 23: i = dual(mop3(MOP_ADD, G1_YNUM, G1_YNUM, G1_YNUM_T));
+
+      // xd^3 terms
+      L_G1_ISO + 24: i = dual(flag_op(F_G1_E1, F_G1_SGN_U, F_G1_E1, TRUTH_XNOR));
+      L_G1_ISO + 25: i = dual(mop3(MOP_MUL, G1_XDEN, G1_XDEN, G1_XN));
+      L_G1_ISO + 26: i = dual(mop3(MOP_MUL, G1_YDEN, G1_YDEN, G1_XN));
+      L_G1_ISO + 27: i = dual(mop3(MOP_MUL, G1_XNUM, G1_XNUM, G1_XN));
+      L_G1_ISO + 28: i = dual(mop3(MOP_MUL, G1_YNUM, G1_YNUM, G1_XN));
+      L_G1_ISO + 29: i = dual(mop3(MOP_MUL, G1_XDEN_T, G1_POW, g1_xden(7)));
+      L_G1_ISO + 30: i = dual(mop3(MOP_MUL, G1_YDEN_T, G1_POW, g1_yden(12)));
+      L_G1_ISO + 31: i = dual(mop3(MOP_MUL, G1_XNUM_T, G1_POW, g1_xnum(8)));
+      L_G1_ISO + 32: i = dual(mop3(MOP_MUL, G1_YNUM_T, G1_POW, g1_ynum(12)));
+      L_G1_ISO + 33: i = dual(mop3(MOP_MUL, G1_POW, G1_POW, G1_TV4));
+      L_G1_ISO + 34: i = dual(mop3(MOP_ADD, G1_XDEN, G1_XDEN, G1_XDEN_T));
+      L_G1_ISO + 35: i = dual(mop3(MOP_ADD, G1_YDEN, G1_YDEN, G1_YDEN_T));
+      L_G1_ISO + 36: i = dual(mop3(MOP_ADD, G1_XNUM, G1_XNUM, G1_XNUM_T));
+      L_G1_ISO + 37: i = dual(mop3(MOP_ADD, G1_YNUM, G1_YNUM, G1_YNUM_T));
+
+      // xd^4 terms
+      L_G1_ISO + 38: i = dual(sel(mop3(MOP_SEL, G1_YM, G1_YM, G1_YNEG), F_G1_E1));
+      L_G1_ISO + 39: i = dual(mop3(MOP_MUL, G1_XDEN, G1_XDEN, G1_XN));
+      L_G1_ISO + 40: i = dual(mop3(MOP_MUL, G1_YDEN, G1_YDEN, G1_XN));
+      L_G1_ISO + 41: i = dual(mop3(MOP_MUL, G1_XNUM, G1_XNUM, G1_XN));
+      L_G1_ISO + 42: i = dual(mop3(MOP_MUL, G1_YNUM, G1_YNUM, G1_XN));
+      L_G1_ISO + 43: i = dual(mop3(MOP_MUL, G1_XDEN_T, G1_POW, g1_xden(6)));
+      L_G1_ISO + 44: i = dual(mop3(MOP_MUL, G1_YDEN_T, G1_POW, g1_yden(11)));
+      L_G1_ISO + 45: i = dual(mop3(MOP_MUL, G1_XNUM_T, G1_POW, g1_xnum(7)));
+      L_G1_ISO + 46: i = dual(mop3(MOP_MUL, G1_YNUM_T, G1_POW, g1_ynum(11)));
+      L_G1_ISO + 47: i = dual(mop3(MOP_MUL, G1_POW, G1_POW, G1_TV4));
+      L_G1_ISO + 48: i = dual(mop3(MOP_ADD, G1_XDEN, G1_XDEN, G1_XDEN_T));
+      L_G1_ISO + 49: i = dual(mop3(MOP_ADD, G1_YDEN, G1_YDEN, G1_YDEN_T));
+      L_G1_ISO + 50: i = dual(mop3(MOP_ADD, G1_XNUM, G1_XNUM, G1_XNUM_T));
+      L_G1_ISO + 51: i = dual(mop3(MOP_ADD, G1_YNUM, G1_YNUM, G1_YNUM_T));
+
+      // xd^5 terms
+      L_G1_ISO + 52: i = dual(mop3(MOP_MUL, G1_XDEN, G1_XDEN, G1_XN));
+      L_G1_ISO + 53: i = dual(mop3(MOP_MUL, G1_YDEN, G1_YDEN, G1_XN));
+      L_G1_ISO + 54: i = dual(mop3(MOP_MUL, G1_XNUM, G1_XNUM, G1_XN));
+      L_G1_ISO + 55: i = dual(mop3(MOP_MUL, G1_YNUM, G1_YNUM, G1_XN));
+      L_G1_ISO + 56: i = dual(mop3(MOP_MUL, G1_XDEN_T, G1_POW, g1_xden(5)));
+      L_G1_ISO + 57: i = dual(mop3(MOP_MUL, G1_YDEN_T, G1_POW, g1_yden(10)));
+      L_G1_ISO + 58: i = dual(mop3(MOP_MUL, G1_XNUM_T, G1_POW, g1_xnum(6)));
+      L_G1_ISO + 59: i = dual(mop3(MOP_MUL, G1_YNUM_T, G1_POW, g1_ynum(10)));
+      L_G1_ISO + 60: i = dual(mop3(MOP_MUL, G1_POW, G1_POW, G1_TV4));
+      L_G1_ISO + 61: i = dual(mop3(MOP_ADD, G1_XDEN, G1_XDEN, G1_XDEN_T));
+      L_G1_ISO + 62: i = dual(mop3(MOP_ADD, G1_YDEN, G1_YDEN, G1_YDEN_T));
+      L_G1_ISO + 63: i = dual(mop3(MOP_ADD, G1_XNUM, G1_XNUM, G1_XNUM_T));
+      L_G1_ISO + 64: i = dual(mop3(MOP_ADD, G1_YNUM, G1_YNUM, G1_YNUM_T));
+
+      // xd^6 terms
+      L_G1_ISO + 65: i = dual(mop3(MOP_MUL, G1_XDEN, G1_XDEN, G1_XN));
+      L_G1_ISO + 66: i = dual(mop3(MOP_MUL, G1_YDEN, G1_YDEN, G1_XN));
+      L_G1_ISO + 67: i = dual(mop3(MOP_MUL, G1_XNUM, G1_XNUM, G1_XN));
+      L_G1_ISO + 68: i = dual(mop3(MOP_MUL, G1_YNUM, G1_YNUM, G1_XN));
+      L_G1_ISO + 69: i = dual(mop3(MOP_MUL, G1_XDEN_T, G1_POW, g1_xden(4)));
+      L_G1_ISO + 70: i = dual(mop3(MOP_MUL, G1_YDEN_T, G1_POW, g1_yden(9)));
+      L_G1_ISO + 71: i = dual(mop3(MOP_MUL, G1_XNUM_T, G1_POW, g1_xnum(5)));
+      L_G1_ISO + 72: i = dual(mop3(MOP_MUL, G1_YNUM_T, G1_POW, g1_ynum(9)));
+      L_G1_ISO + 73: i = dual(mop3(MOP_MUL, G1_POW, G1_POW, G1_TV4));
+      L_G1_ISO + 74: i = dual(mop3(MOP_ADD, G1_XDEN, G1_XDEN, G1_XDEN_T));
+      L_G1_ISO + 75: i = dual(mop3(MOP_ADD, G1_YDEN, G1_YDEN, G1_YDEN_T));
+      L_G1_ISO + 76: i = dual(mop3(MOP_ADD, G1_XNUM, G1_XNUM, G1_XNUM_T));
+      L_G1_ISO + 77: i = dual(mop3(MOP_ADD, G1_YNUM, G1_YNUM, G1_YNUM_T));
+
+      // xd^7 terms
+      L_G1_ISO + 78: i = dual(mop3(MOP_MUL, G1_XDEN, G1_XDEN, G1_XN));
+      L_G1_ISO + 79: i = dual(mop3(MOP_MUL, G1_YDEN, G1_YDEN, G1_XN));
+      L_G1_ISO + 80: i = dual(mop3(MOP_MUL, G1_XNUM, G1_XNUM, G1_XN));
+      L_G1_ISO + 81: i = dual(mop3(MOP_MUL, G1_YNUM, G1_YNUM, G1_XN));
+      L_G1_ISO + 82: i = dual(mop3(MOP_MUL, G1_XDEN_T, G1_POW, g1_xden(3)));
+      L_G1_ISO + 83: i = dual(mop3(MOP_MUL, G1_YDEN_T, G1_POW, g1_yden(8)));
+      L_G1_ISO + 84: i = dual(mop3(MOP_MUL, G1_XNUM_T, G1_POW, g1_xnum(4)));
+      L_G1_ISO + 85: i = dual(mop3(MOP_MUL, G1_YNUM_T, G1_POW, g1_ynum(8)));
+      L_G1_ISO + 86: i = dual(mop3(MOP_MUL, G1_POW, G1_POW, G1_TV4));
+      L_G1_ISO + 87: i = dual(mop3(MOP_ADD, G1_XDEN, G1_XDEN, G1_XDEN_T));
+      L_G1_ISO + 88: i = dual(mop3(MOP_ADD, G1_YDEN, G1_YDEN, G1_YDEN_T));
+      L_G1_ISO + 89: i = dual(mop3(MOP_ADD, G1_XNUM, G1_XNUM, G1_XNUM_T));
+      L_G1_ISO + 90: i = dual(mop3(MOP_ADD, G1_YNUM, G1_YNUM, G1_YNUM_T));
+
+      // xd^8 terms
+      L_G1_ISO + 91:  i = dual(mop3(MOP_MUL, G1_XDEN, G1_XDEN, G1_XN));
+      L_G1_ISO + 92:  i = dual(mop3(MOP_MUL, G1_YDEN, G1_YDEN, G1_XN));
+      L_G1_ISO + 93:  i = dual(mop3(MOP_MUL, G1_XNUM, G1_XNUM, G1_XN));
+      L_G1_ISO + 94:  i = dual(mop3(MOP_MUL, G1_YNUM, G1_YNUM, G1_XN));
+      L_G1_ISO + 95:  i = dual(mop3(MOP_MUL, G1_XDEN_T, G1_POW, g1_xden(2)));
+      L_G1_ISO + 96:  i = dual(mop3(MOP_MUL, G1_YDEN_T, G1_POW, g1_yden(7)));
+      L_G1_ISO + 97:  i = dual(mop3(MOP_MUL, G1_XNUM_T, G1_POW, g1_xnum(3)));
+      L_G1_ISO + 98:  i = dual(mop3(MOP_MUL, G1_YNUM_T, G1_POW, g1_ynum(7)));
+      L_G1_ISO + 99:  i = dual(mop3(MOP_MUL, G1_POW, G1_POW, G1_TV4));
+      L_G1_ISO + 100: i = dual(mop3(MOP_ADD, G1_XDEN, G1_XDEN, G1_XDEN_T));
+      L_G1_ISO + 101: i = dual(mop3(MOP_ADD, G1_YDEN, G1_YDEN, G1_YDEN_T));
+      L_G1_ISO + 102: i = dual(mop3(MOP_ADD, G1_XNUM, G1_XNUM, G1_XNUM_T));
+      L_G1_ISO + 103: i = dual(mop3(MOP_ADD, G1_YNUM, G1_YNUM, G1_YNUM_T));
+
+      // xd^9 terms
+      L_G1_ISO + 104: i = dual(mop3(MOP_MUL, G1_XDEN, G1_XDEN, G1_XN));
+      L_G1_ISO + 105: i = dual(mop3(MOP_MUL, G1_YDEN, G1_YDEN, G1_XN));
+      L_G1_ISO + 106: i = dual(mop3(MOP_MUL, G1_XNUM, G1_XNUM, G1_XN));
+      L_G1_ISO + 107: i = dual(mop3(MOP_MUL, G1_YNUM, G1_YNUM, G1_XN));
+      L_G1_ISO + 108: i = dual(mop3(MOP_MUL, G1_XDEN_T, G1_POW, g1_xden(1)));
+      L_G1_ISO + 109: i = dual(mop3(MOP_MUL, G1_YDEN_T, G1_POW, g1_yden(6)));
+      L_G1_ISO + 110: i = dual(mop3(MOP_MUL, G1_XNUM_T, G1_POW, g1_xnum(2)));
+      L_G1_ISO + 111: i = dual(mop3(MOP_MUL, G1_YNUM_T, G1_POW, g1_ynum(6)));
+      L_G1_ISO + 112: i = dual(mop3(MOP_MUL, G1_POW, G1_POW, G1_TV4));
+      L_G1_ISO + 113: i = dual(mop3(MOP_ADD, G1_XDEN, G1_XDEN, G1_XDEN_T));
+      L_G1_ISO + 114: i = dual(mop3(MOP_ADD, G1_YDEN, G1_YDEN, G1_YDEN_T));
+      L_G1_ISO + 115: i = dual(mop3(MOP_ADD, G1_XNUM, G1_XNUM, G1_XNUM_T));
+      L_G1_ISO + 116: i = dual(mop3(MOP_ADD, G1_YNUM, G1_YNUM, G1_YNUM_T));
+
+      // xd^10 terms
+      L_G1_ISO + 117: i = dual(mop3(MOP_MUL, G1_XDEN, G1_XDEN, G1_XN));
+      L_G1_ISO + 118: i = dual(mop3(MOP_MUL, G1_YDEN, G1_YDEN, G1_XN));
+      L_G1_ISO + 119: i = dual(mop3(MOP_MUL, G1_XNUM, G1_XNUM, G1_XN));
+      L_G1_ISO + 120: i = dual(mop3(MOP_MUL, G1_YNUM, G1_YNUM, G1_XN));
+      L_G1_ISO + 121: i = dual(mop3(MOP_MUL, G1_XDEN_T, G1_POW, g1_xden(0)));
+      L_G1_ISO + 122: i = dual(mop3(MOP_MUL, G1_YDEN_T, G1_POW, g1_yden(5)));
+      L_G1_ISO + 123: i = dual(mop3(MOP_MUL, G1_XNUM_T, G1_POW, g1_xnum(1)));
+      L_G1_ISO + 124: i = dual(mop3(MOP_MUL, G1_YNUM_T, G1_POW, g1_ynum(5)));
+      L_G1_ISO + 125: i = dual(mop3(MOP_MUL, G1_POW, G1_POW, G1_TV4));
+      L_G1_ISO + 126: i = dual(mop3(MOP_ADD, G1_XDEN, G1_XDEN, G1_XDEN_T));
+      L_G1_ISO + 127: i = dual(mop3(MOP_ADD, G1_YDEN, G1_YDEN, G1_YDEN_T));
+      L_G1_ISO + 128: i = dual(mop3(MOP_ADD, G1_XNUM, G1_XNUM, G1_XNUM_T));
+      L_G1_ISO + 129: i = dual(mop3(MOP_ADD, G1_YNUM, G1_YNUM, G1_YNUM_T));
+
+      // xd^11 terms
+      L_G1_ISO + 130: i = dual(mop3(MOP_MUL, G1_XDZ, G1_XDEN, G1_TV4));
+      L_G1_ISO + 131: i = dual(mop3(MOP_MUL, G1_YDEN, G1_YDEN, G1_XN));
+      L_G1_ISO + 132: i = dual(mop3(MOP_MUL, G1_XNUM, G1_XNUM, G1_XN));
+      L_G1_ISO + 133: i = dual(mop3(MOP_MUL, G1_YNUM, G1_YNUM, G1_XN));
+      L_G1_ISO + 134: i = dual(mop3(MOP_MUL, G1_YDEN_T, G1_POW, g1_yden(4)));
+      L_G1_ISO + 135: i = dual(mop3(MOP_MUL, G1_XNUM_T, G1_POW, g1_xnum(0)));
+      L_G1_ISO + 136: i = dual(mop3(MOP_MUL, G1_YNUM_T, G1_POW, g1_ynum(4)));
+      L_G1_ISO + 137: i = dual(mop3(MOP_MUL, G1_POW, G1_POW, G1_TV4));
+      L_G1_ISO + 138: i = dual(mop3(MOP_ADD, G1_YDEN, G1_YDEN, G1_YDEN_T));
+      L_G1_ISO + 139: i = dual(mop3(MOP_ADD, G1_XNUM, G1_XNUM, G1_XNUM_T));
+      L_G1_ISO + 140: i = dual(mop3(MOP_ADD, G1_YNUM, G1_YNUM, G1_YNUM_T));
+
+      // xd^12 terms
+      L_G1_ISO + 141: i = dual(mop3(MOP_MUL, G1_YW, G1_YM, G1_XDZ));
+      L_G1_ISO + 142: i = dual(mop3(MOP_MUL, G1_YDEN, G1_YDEN, G1_XN));
+      L_G1_ISO + 143: i = dual(mop3(MOP_MUL, G1_YNUM, G1_YNUM, G1_XN));
+      L_G1_ISO + 144: i = dual(mop3(MOP_MUL, G1_YDEN_T, G1_POW, g1_yden(3)));
+      L_G1_ISO + 145: i = dual(mop3(MOP_MUL, G1_YNUM_T, G1_POW, g1_ynum(3)));
+      L_G1_ISO + 146: i = dual(mop3(MOP_MUL, G1_POW, G1_POW, G1_TV4));
+      L_G1_ISO + 147: i = dual(mop3(MOP_ADD, G1_YDEN, G1_YDEN, G1_YDEN_T));
+      L_G1_ISO + 148: i = dual(mop3(MOP_ADD, G1_YNUM, G1_YNUM, G1_YNUM_T));
+
+      // xd^13 terms
+      L_G1_ISO + 149: i = dual(mop3(MOP_MUL, G1_YDEN, G1_YDEN, G1_XN));
+      L_G1_ISO + 150: i = dual(mop3(MOP_MUL, G1_YNUM, G1_YNUM, G1_XN));
+      L_G1_ISO + 151: i = dual(mop3(MOP_MUL, G1_YDEN_T, G1_POW, g1_yden(2)));
+      L_G1_ISO + 152: i = dual(mop3(MOP_MUL, G1_YNUM_T, G1_POW, g1_ynum(2)));
+      L_G1_ISO + 153: i = dual(mop3(MOP_MUL, G1_POW, G1_POW, G1_TV4));
+      L_G1_ISO + 154: i = dual(mop3(MOP_ADD, G1_YDEN, G1_YDEN, G1_YDEN_T));
+      L_G1_ISO + 155: i = dual(mop3(MOP_ADD, G1_YNUM, G1_YNUM, G1_YNUM_T));
+
+      // xd^14 terms
+      L_G1_ISO + 156: i = dual(mop3(MOP_MUL, G1_YDEN, G1_YDEN, G1_XN));
+      L_G1_ISO + 157: i = dual(mop3(MOP_MUL, G1_YNUM, G1_YNUM, G1_XN));
+      L_G1_ISO + 158: i = dual(mop3(MOP_MUL, G1_YDEN_T, G1_POW, g1_yden(1)));
+      L_G1_ISO + 159: i = dual(mop3(MOP_MUL, G1_YNUM_T, G1_POW, g1_ynum(1)));
+      L_G1_ISO + 160: i = dual(mop3(MOP_MUL, G1_POW, G1_POW, G1_TV4));
+      L_G1_ISO + 161: i = dual(mop3(MOP_ADD, G1_YDEN, G1_YDEN, G1_YDEN_T));
+      L_G1_ISO + 162: i = dual(mop3(MOP_ADD, G1_YNUM, G1_YNUM, G1_YNUM_T));
+
+      // xd^15 terms
+      L_G1_ISO + 163: i = dual(mop3(MOP_MUL, G1_YDEN, G1_YDEN, G1_XN));
+      L_G1_ISO + 164: i = dual(mop3(MOP_MUL, G1_YNUM, G1_YNUM, G1_XN));
+      L_G1_ISO + 165: i = dual(mop3(MOP_MUL, G1_YDEN_T, G1_POW, g1_yden(0)));
+      L_G1_ISO + 166: i = dual(mop3(MOP_MUL, G1_YNUM_T, G1_POW, g1_ynum(0)));
+      L_G1_ISO + 167: i = dual(mop3(MOP_ADD, G1_YDEN, G1_YDEN, G1_YDEN_T));
+      L_G1_ISO + 168: i = dual(mop3(MOP_ADD, G1_YNUM, G1_YNUM, G1_YNUM_T));
+
+      // (X : Y : Z) = (xnum yden : y ynum xden xd : xden xd yden)
+      L_G1_OUT + 0: i = dual(mop3(MOP_MUL, G1_X, G1_XNUM, G1_YDEN));
+      L_G1_OUT + 1: i = dual(cond(mop3(MOP_MUL, G1_Z, G1_XDZ, G1_YDEN), COND_ZERO, F_G1_INF));
+      L_G1_OUT + 2: i = dual(mop3(MOP_MUL, G1_Y, G1_YNUM, G1_YW));
+
+      // kernel point to (0 : 1 : 0)
+      L_G1_OUT + 3: i = dual(sel(mop3(MOP_SEL, G1_X, K_ZERO, G1_X), F_G1_INF));
+      L_G1_OUT + 4: i = dual(sel(mop3(MOP_SEL, G1_Y, K_ONE, G1_Y), F_G1_INF));
+      L_G1_OUT + 5: i = done();
+
       default: i = fail(ST_INVALID);
     endcase
     return i;
@@ -328,8 +686,11 @@ module hbv_map
   localparam hbv_seq_word_t MapRom[ROM_WORDS] = map_rom_table();
 
   // SEQUENCER
+  logic [      PC_W-1:0] start_pc;
   logic [      PC_W-1:0] rom_addr;
   logic [EXP_ADDR_W-1:0] exp_addr;
+
+  assign start_pc = (start_i.routine == RT_MAP_G1) ? PC_W'(L_G1_HASH) : PC_W'(L_HASH);
 
   // The map routine makes no calls, so the sequencer has no return stack.
   hbv_seq_core #(
@@ -345,7 +706,7 @@ module hbv_map
       .start_valid_i(start_valid_i),
       .start_ready_o(start_ready_o),
       .start_i      (start_i),
-      .start_pc_i   (PC_W'(L_HASH)),
+      .start_pc_i   (start_pc),
       .flush_valid_i(flush_valid_i),
       .flush_ctx_i  (flush_ctx_i),
       .idle_o       (idle_o),
@@ -373,7 +734,35 @@ module hbv_map
 
   a_routine :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      start_valid_i |-> start_i.routine == RT_HASH_MAP);
+      start_valid_i |-> start_i.routine inside {RT_HASH_MAP, RT_MAP_G1});
+
+  // A dual instruction keeps every register operand of the first map below the second map's.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic dual_in_map(hbv_seq_instr_t instr);
+    hbv_opnd_t operands[3];
+    hbv_seq_ofs_e offsets[3];
+    logic fp2;
+    operands = '{instr.mop.dst, instr.mop.src_a, instr.mop.src_b};
+    offsets = '{instr.ofs_dst, instr.ofs_a, instr.ofs_b};
+    fp2 = hbv_mop_slots(instr.mop.op) != 2'd1;
+    for (int unsigned k = 0; k < 3; k++) begin
+      int unsigned last;
+      last = int'(operands[k].index) + (fp2 ? 1 : 0);
+      if (offsets[k] == OFS_DIGIT_FP) last += 6;
+      if (offsets[k] == OFS_DIGIT_FP2) last += 12;
+      if (operands[k].space == SPACE_REG && last >= MapRegs) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  initial begin
+    for (int unsigned a = 0; a < ROM_WORDS; a++) begin
+      if (map_rom(PC_W'(a)).dual) begin
+        a_dual_in_map : assert (dual_in_map(map_rom(PC_W'(a))));
+      end
+    end
+  end
 `endif
 
 endmodule
