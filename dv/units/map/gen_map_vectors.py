@@ -9,17 +9,23 @@ REPO = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(REPO / "dv" / "model"))
 
 from hbv_model import consts as cs  # noqa: E402
+from hbv_model import consts_g1 as cg  # noqa: E402
 from hbv_model import field as fd  # noqa: E402
 from hbv_model import encoding as enc  # noqa: E402
 from hbv_model import hash_to_curve as h2c  # noqa: E402
+from hbv_model import hash_to_g1 as h1  # noqa: E402
+from hbv_model.vectors_g1 import map_vectors_g1  # noqa: E402
 from hbv_model.curve import E2, G1, G1_GEN, g2_clear_cofactor, g2_subgroup_by_psi  # noqa: E402
 from hbv_model.field import P, R_ORDER, X_PARAM  # noqa: E402
 
 RECORD_WORDS = 32
+G1_RECORD_WORDS = 16
 SIG_WORDS = 16
 KEY_WORDS = 8
 RUN_G2 = 1
 DST = b"HODDER-BLS-V01-CS02-with-BLS12381G2_XMD:SHA-256_SSWU_RO_"
+DST_G1 = b"BLS_SIG_BLS12381G1_XMD:SHA-256_SSWU_RO_NUL_"
+G1_OPPOSITE = 1 << 2
 
 
 def read_loaded_table(path):
@@ -206,6 +212,69 @@ def key_cases(rng):
     return [key_record(data) for _, data in rows], [name for name, _ in rows]
 
 
+# HASH TO G1
+# Record: four load-buffer words, flags (bit 0 and 1: image 0 or 1 is the identity, bit 2: the
+# images are opposite), then the Montgomery x and y of each image.
+def g1_record(words, table):
+    u0, u1 = h1.field_elements_from_words(words)
+    points = h1.map_pair_g1(u0, u1, table)
+    flags = 0
+    body = []
+    for bit, image in enumerate((points["iso0"], points["iso1"])):
+        if image is None:
+            flags |= 1 << bit
+            body += [0, 0]
+        else:
+            body += [fd.to_mont(v) for v in image]
+    if points["iso0"] is not None and points["iso1"] == G1.neg(points["iso0"]):
+        flags |= G1_OPPOSITE
+    rec = list(words) + [flags] + body
+    return rec + [0] * (G1_RECORD_WORDS - len(rec))
+
+
+def g1_sign_kept(u, table):
+    """True when the map keeps the square root it found, False when sgn0 negates it."""
+    trace = {}
+    h1.map_to_curve_g1(u, table, trace)
+    values = {label: value for label, _, value in trace["steps"]}
+    return values["22"] == values["24"]
+
+
+def g1_parity_differs(value):
+    return fd.to_mont(value) & 1 != value & 1
+
+
+def g1_cases(rng, table, seed):
+    rows = list(map_vectors_g1(seed, table))
+
+    def words(u0, u1):
+        return h1.words_for_u(u0) + h1.words_for_u(u1)
+
+    # sgn0 keeps or negates y on both maps, and parity of the Montgomery form misleads
+    wanted = {"sgn0_kept": True, "sgn0_negated": False}
+    for name, kept in wanted.items():
+        found = []
+        while len(found) < 2:
+            u = rng.randrange(P)
+            if g1_sign_kept(u, table) == kept:
+                found.append(u)
+        rows.append((name, words(*found)))
+    found = []
+    while len(found) < 2:
+        u = rng.randrange(P)
+        if g1_parity_differs(u) and g1_parity_differs(h1.map_to_curve_g1(u, table)[1]):
+            found.append(u)
+    rows.append(("sgn0_montgomery_parity", words(*found)))
+
+    # expansions of messages, as hbv_xmd leaves them
+    for message in (b"", b"abc", bytes(rng.randrange(256) for _ in range(32))):
+        uniform = h2c.expand_message_xmd(message, DST_G1, h1.UNIFORM_BYTES)
+        message_words = h1.load_buffer_words(uniform)
+        assert h1.field_elements_from_words(message_words) == h1.hash_to_field_g1(message, DST_G1)
+        rows.append((f"hash_of_{len(message)}_bytes", message_words))
+    return rows
+
+
 def main():
     parser = argparse.ArgumentParser(description="Writes the map unit test cases with expected values from the reference model.")
     parser.add_argument("--consts", type=Path, default=REPO / "dv" / "tests" / "cases" / "loaded_consts.hex")
@@ -301,8 +370,18 @@ def main():
         rec = kernel_record(kernel_words, table, kernel_rng)
         handle.write("\n".join(f"{word:096x}" for word in rec) + "\n")
 
-    print(f"{len(records)} hash cases, {len(sig_records)} signature cases and {len(key_records)} key cases "
-          f"written to {args.out}")
+    # The model derives the G1 table with its kernel, and it must be the one loaded.
+    table_g1 = cg.derive()
+    assert all(loaded[index] == value for index, value in table_g1.entries().items())
+    g1_rng = random.Random(f"g1 {args.seed}")
+    g1_rows = g1_cases(g1_rng, table_g1, args.seed)
+    with (args.out / "g1_cases.hex").open("w") as handle:
+        for _, words in g1_rows:
+            handle.write("\n".join(f"{word:096x}" for word in g1_record(words, table_g1)) + "\n")
+    (args.out / "g1_names.txt").write_text("\n".join(name for name, _ in g1_rows) + "\n")
+
+    print(f"{len(records)} hash cases, {len(sig_records)} signature cases, {len(key_records)} key cases "
+          f"and {len(g1_rows)} G1 map cases written to {args.out}")
 
 
 if __name__ == "__main__":

@@ -3,7 +3,7 @@ module tb_map;
   import hbv_pkg::*;
 
   localparam int unsigned RecordWords = 32;
-  localparam int unsigned MaxCases = 64;
+  localparam int unsigned MaxCases = 96;
   localparam int unsigned Workers = 4;
   localparam int unsigned UcodePorts = 2;
   localparam longint unsigned WatchdogCycles = 4_000_000;
@@ -18,6 +18,13 @@ module tb_map;
   localparam int unsigned KeyWords = 8;
   localparam int unsigned SigSlot = 8;
   localparam fp_t Filler = fp_t'({12{32'hdeadbeef}});
+
+  // G1 record layout written by gen_map_vectors.py
+  localparam int unsigned G1RecordWords = 16;
+  localparam int unsigned G1RecFlags = 4;
+  localparam int unsigned G1RecImages = 5;  // x, y of each image
+  localparam int unsigned G1Opposite = 2;  // flag bit
+  localparam longint unsigned G1CaseCycles = 20_000;
 
   // pair numbers of the hash and signature pair cases, private slots and pool pages
   localparam int unsigned HashPairs[3] = '{1, 2, 17};
@@ -82,16 +89,20 @@ module tb_map;
   );
 
   // CASES
-  fp_t             cases      [MaxCases*RecordWords];
-  string           names      [            MaxCases];
-  fp_t             sigs       [   MaxCases*SigWords];
-  fp_t             minus_g1   [                   2];
-  fp_t             keys       [   MaxCases*KeyWords];
-  string           key_names  [            MaxCases];
+  fp_t             cases      [  MaxCases*RecordWords];
+  string           names      [              MaxCases];
+  fp_t             sigs       [     MaxCases*SigWords];
+  fp_t             minus_g1   [                     2];
+  fp_t             keys       [     MaxCases*KeyWords];
+  string           key_names  [              MaxCases];
   int unsigned     num_keys;
-  string           sig_names  [            MaxCases];
+  string           sig_names  [              MaxCases];
   int unsigned     num_sigs;
   int unsigned     num_cases;
+  fp_t             g1_cases   [MaxCases*G1RecordWords];
+  string           g1_names   [              MaxCases];
+  int unsigned     num_g1;
+  longint unsigned g1_longest;
 
   function automatic fp_t word(int unsigned index, int unsigned offset);
     return cases[index*RecordWords+offset];
@@ -240,19 +251,20 @@ module tb_map;
     flush_context(ctx);
   endtask
 
-  // Jobs flushed in the middle of each unit's routine leave the context idle and reusable.
+  // Jobs flushed in the middle of each routine leave the context idle and reusable.
   task automatic run_flush(int unsigned ctx);
-    for (int unit = 0; unit < 2; unit++) begin
+    hbv_routine_e routines[3] = '{RT_HASH_MAP, RT_G2_CLEAR_OUT, RT_MAP_G1};
+    for (int unit = 0; unit < 3; unit++) begin
       u_exec.clear_context(ctx);
       for (int unsigned s = 0; s < 8; s++) u_exec.write_lb(ctx, s, word(0, s), 1'b0, 1'b0);
-      start_routine(ctx, unit == 0 ? RT_HASH_MAP : RT_G2_CLEAR_OUT, unit == 1);
+      start_routine(ctx, routines[unit], unit == 1);
       repeat (3000) @(posedge clk);
       flush_context(ctx);
       if (map_idle[ctx] && g2_idle[ctx] && u_exec.queue[ctx].size() == 0) begin
         passed++;
       end else begin
         failed++;
-        $display("FAIL flush of context %0d in unit %0d", ctx, unit);
+        $display("FAIL flush of context %0d in %s", ctx, routines[unit].name());
       end
     end
   endtask
@@ -463,7 +475,7 @@ module tb_map;
     slot = slot_of(ctx, pair);
     fill_pair(slot);
     run_routine(ctx, RT_G1_PAIR_KEY, pair);
-    status = u_exec.barrier_fail[ctx] ? u_exec.barrier_status[ctx] : ST_OK;
+    status   = u_exec.barrier_fail[ctx] ? u_exec.barrier_status[ctx] : ST_OK;
     expected = {};
     if (status == ST_OK) begin
       expected.push_back(record[4]);
@@ -479,15 +491,95 @@ module tb_map;
     flush_context(ctx);
   endtask
 
+  // HASH TO G1
+  function automatic fp_t g1_word(int unsigned index, int unsigned offset);
+    return g1_cases[index*G1RecordWords+offset];
+  endfunction
+
+  // (X : Y : Z) in registers base..base+2 against the affine image, or the identity.
+  function automatic logic g1_image_matches(int unsigned ctx, int unsigned base, int unsigned index,
+                                            int unsigned image);
+    fp_t x;
+    fp_t y;
+    fp_t z;
+    fp_t ex;
+    fp_t ey;
+    x  = u_exec.regs[ctx][base];
+    y  = u_exec.regs[ctx][base+1];
+    z  = u_exec.regs[ctx][base+2];
+    ex = g1_word(index, G1RecImages + 2 * image);
+    ey = g1_word(index, G1RecImages + 2 * image + 1);
+    if (g1_word(index, G1RecFlags) [image]) return x == '0 && y != '0 && z == '0;
+    return z != '0 && x == u_exec.mont(ex, z) && y == u_exec.mont(ey, z);
+  endfunction
+
+  // X0 Z1 = X1 Z0 and Y0 Z1 = -Y1 Z0
+  function automatic logic g1_images_opposite(int unsigned ctx);
+    fp_t p0[3];
+    fp_t p1[3];
+    fp_t product[4];
+    for (int unsigned k = 0; k < 3; k++) begin
+      p0[k] = u_exec.regs[ctx][HASH_G1_IMAGE0+k];
+      p1[k] = u_exec.regs[ctx][HASH_G1_IMAGE1+k];
+    end
+    product[0] = u_exec.mont(p0[0], p1[2]);
+    product[1] = u_exec.mont(p1[0], p0[2]);
+    product[2] = u_exec.mont(p0[1], p1[2]);
+    product[3] = u_exec.mont(p1[1], p0[2]);
+    return product[0] == product[1] && product[2] == u_exec.neg_mod(product[3]);
+  endfunction
+
+  task automatic g1_check(logic ok, string what, int unsigned index, int unsigned ctx);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL G1 case %0d (%s) context %0d: %s", index, g1_names[index], ctx, what);
+    end
+  endtask
+
+  task automatic run_g1_case(int unsigned index, int unsigned ctx, logic report);
+    int unsigned barriers;
+    longint unsigned started;
+    u_exec.clear_context(ctx);
+    for (int unsigned s = 0; s < HASH_G1_LB_WORDS; s++) begin
+      u_exec.write_lb(ctx, s, g1_word(index, s), 1'b0, 1'b0);
+    end
+    barriers = u_exec.barriers[ctx];
+    activity[ctx] = $sformatf("G1 case %0d (%s)", index, g1_names[index]);
+    deadline[ctx] = cycles + G1CaseCycles;
+    started = cycles;
+    start_routine(ctx, RT_MAP_G1, 1'b0);
+    wait_barrier(ctx, barriers + 1);
+    deadline[ctx] = 0;
+    if (cycles - started > g1_longest) g1_longest = cycles - started;
+    g1_check(!u_exec.barrier_fail[ctx], "G1 map routine failed", index, ctx);
+    g1_check(g1_image_matches(ctx, HASH_G1_IMAGE0, index, 0), "image 0", index, ctx);
+    g1_check(g1_image_matches(ctx, HASH_G1_IMAGE1, index, 1), "image 1", index, ctx);
+    if (g1_word(index, G1RecFlags) [G1Opposite]) begin
+      g1_check(g1_images_opposite(ctx), "images not opposite", index, ctx);
+    end
+    if (report) begin
+      $display("G1 map routine: %0d macro-operations, %0d products, %0d linear operations",
+               u_exec.mops[ctx], u_exec.products[ctx], u_exec.linear[ctx]);
+      $display("G1 map routine: %0d cycles on the ideal engine", cycles - started);
+    end
+    flush_context(ctx);
+  endtask
+
   task automatic worker(int unsigned ctx);
     int unsigned index;
+    int unsigned last_case;
+    last_case = num_cases + num_sigs + num_keys + num_g1;
     forever begin
-      if (next_case >= num_cases + num_sigs + num_keys) break;
+      if (next_case >= last_case) break;
       index = next_case;
       next_case++;
       if (index < num_cases) run_case(index, ctx, index == num_cases - 1);
-      else if (index < num_cases + num_sigs) run_signature(index - num_cases, ctx, index == num_cases);
-      else run_key(index - num_cases - num_sigs, ctx);
+      else if (index < num_cases + num_sigs)
+        run_signature(index - num_cases, ctx, index == num_cases);
+      else if (index < num_cases + num_sigs + num_keys) run_key(index - num_cases - num_sigs, ctx);
+      else run_g1_case(index - num_cases - num_sigs - num_keys, ctx, next_case == last_case);
     end
   endtask
 
@@ -518,9 +610,11 @@ module tb_map;
     $readmemh({dir, "/sigs.hex"}, sigs);
     $readmemh({dir, "/minus_g1.hex"}, minus_g1);
     $readmemh({dir, "/keys.hex"}, keys);
-    num_keys = read_names({dir, "/key_names.txt"}, key_names);
+    num_keys  = read_names({dir, "/key_names.txt"}, key_names);
     num_cases = read_names({dir, "/case_names.txt"}, names);
-    num_sigs = read_names({dir, "/sig_names.txt"}, sig_names);
+    num_sigs  = read_names({dir, "/sig_names.txt"}, sig_names);
+    $readmemh({dir, "/g1_cases.hex"}, g1_cases);
+    num_g1 = read_names({dir, "/g1_names.txt"}, g1_names);
     begin
       fp_t kernel[RecordWords];
       $readmemh({dir, "/kernel.hex"}, kernel);
@@ -533,6 +627,7 @@ module tb_map;
     map_start = '0;
     g2_start = '0;
     kernel_armed = '0;
+    g1_longest = 0;
     reset_engine();
 
     run_flush(3);
@@ -551,6 +646,7 @@ module tb_map;
     end
     wait (finished == Workers);
 
+    $display("G1 map routine: longest case %0d cycles", g1_longest);
     report_engine();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "map unit test failed");
