@@ -177,7 +177,7 @@ module hbv_map
   localparam int unsigned L_ROOT = L_SWU + 35;
   localparam int unsigned L_ISO = L_SWU + 79;
   localparam int unsigned L_SUM = L_ISO + 43;
-  localparam int unsigned L_G1_HASH = 256;
+  localparam int unsigned L_G1_HASH = L_SUM + 37;
   localparam int unsigned L_G1_SWU = L_G1_HASH + 8;
   localparam int unsigned L_G1_EXP = L_G1_SWU + 31;
   localparam int unsigned L_G1_ROOT = L_G1_EXP + 3;

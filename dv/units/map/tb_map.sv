@@ -491,6 +491,67 @@ module tb_map;
     flush_context(ctx);
   endtask
 
+  // DEPENDENT CHAIN
+  // Each push of the map unit extends the chains of its sources, in products and in cycles at
+  // the scheduler's write-back latencies. Pushes of a context arrive in program order.
+  int unsigned     chain_products  [MAX_CONTEXTS] [NUM_REGS+NUM_FLAGS];
+  longint unsigned chain_cycles    [MAX_CONTEXTS] [NUM_REGS+NUM_FLAGS];
+  int unsigned     longest_products[MAX_CONTEXTS];
+  longint unsigned longest_cycles  [MAX_CONTEXTS];
+
+  function automatic void clear_chain(int unsigned ctx);
+    for (int unsigned k = 0; k < NUM_REGS + NUM_FLAGS; k++) begin
+      chain_products[ctx][k] = 0;
+      chain_cycles[ctx][k]   = 0;
+    end
+    longest_products[ctx] = 0;
+    longest_cycles[ctx]   = 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && mop_valid[0]) begin
+      automatic int unsigned ctx = int'(mop[0].ctx);
+      automatic hbv_mop_t op = mop[0].mop;
+      automatic int unsigned halves = (hbv_mop_slots(op.op) == 2'd1) ? 1 : 2;
+      automatic int unsigned products = 0;
+      automatic longint unsigned latency = 0;
+      automatic int unsigned sources[$];
+      automatic int unsigned results[$];
+      automatic logic reads_a;
+      automatic logic reads_b;
+      reads_a = !(op.op inside {MOP_FLAG, MOP_DONE, MOP_FAIL});
+      reads_b = op.op inside {MOP_MUL, MOP_MUL_SD, MOP_MUL_DBL, MOP_FP2_MUL, MOP_FP2_MUL_FP,
+                              MOP_ADD, MOP_SUB, MOP_SEL, MOP_FP2_ADD, MOP_FP2_SUB, MOP_FP2_SEL};
+      for (int unsigned h = 0; h < halves; h++) begin
+        if (reads_a && op.src_a.space == SPACE_REG) sources.push_back(int'(op.src_a.index) + h);
+        if (reads_b && op.src_b.space == SPACE_REG) sources.push_back(int'(op.src_b.index) + h);
+        if (op.dst.space == SPACE_REG && !(op.op inside {MOP_STORE, MOP_FP2_STORE, MOP_FLAG,
+            MOP_DONE, MOP_FAIL, MOP_LEGENDRE})) begin
+          results.push_back(int'(op.dst.index) + h);
+        end
+      end
+      if (op.op inside {MOP_SEL, MOP_FP2_SEL, MOP_FLAG}) sources.push_back(NUM_REGS + op.flag_a);
+      if (op.op == MOP_FLAG) sources.push_back(NUM_REGS + op.flag_b);
+      if (op.op == MOP_FLAG || op.cond != COND_NONE) results.push_back(NUM_REGS + op.flag_dst);
+      foreach (sources[k]) begin
+        if (chain_products[ctx][sources[k]] > products) products = chain_products[ctx][sources[k]];
+        if (chain_cycles[ctx][sources[k]] > latency) latency = chain_cycles[ctx][sources[k]];
+      end
+      if (hbv_mop_lane(op.op) == LANE_MUL) begin
+        products++;
+        latency += MUL_WB_LAT + hbv_mop_slots(op.op) - 1;
+      end else begin
+        latency += LIN_WB_LAT;
+      end
+      foreach (results[k]) begin
+        chain_products[ctx][results[k]] = products;
+        chain_cycles[ctx][results[k]]   = latency;
+      end
+      if (products > longest_products[ctx]) longest_products[ctx] = products;
+      if (latency > longest_cycles[ctx]) longest_cycles[ctx] = latency;
+    end
+  end
+
   // HASH TO G1
   function automatic fp_t g1_word(int unsigned index, int unsigned offset);
     return g1_cases[index*G1RecordWords+offset];
@@ -546,6 +607,7 @@ module tb_map;
       u_exec.write_lb(ctx, s, g1_word(index, s), 1'b0, 1'b0);
     end
     barriers = u_exec.barriers[ctx];
+    clear_chain(ctx);
     activity[ctx] = $sformatf("G1 case %0d (%s)", index, g1_names[index]);
     deadline[ctx] = cycles + G1CaseCycles;
     started = cycles;
@@ -563,6 +625,8 @@ module tb_map;
       $display("G1 map routine: %0d macro-operations, %0d products, %0d linear operations",
                u_exec.mops[ctx], u_exec.products[ctx], u_exec.linear[ctx]);
       $display("G1 map routine: %0d cycles on the ideal engine", cycles - started);
+      $display("G1 map routine: dependent chain of %0d products, %0d cycles at write-back latency",
+               longest_products[ctx], longest_cycles[ctx]);
     end
     flush_context(ctx);
   endtask
