@@ -747,7 +747,7 @@ module hbv_map
     fp2 = hbv_mop_slots(instr.mop.op) != 2'd1;
     for (int unsigned k = 0; k < 3; k++) begin
       int unsigned last;
-      last = int'(operands[k].index) + (fp2 ? 1 : 0);
+      last = 32'(operands[k].index) + 32'(fp2);
       if (offsets[k] == OFS_DIGIT_FP) last += 6;
       if (offsets[k] == OFS_DIGIT_FP2) last += 12;
       if (operands[k].space == SPACE_REG && last >= MapRegs) return 1'b0;
