@@ -5,7 +5,7 @@
 // MICROCODE WORDS
 // The word count of each ROM is taken from the unit's own labels.
 bind hbv_map hbv_cov_rom #(
-    .Words(L_SUM + 37),
+    .Words(L_G1_OUT + 6),
     .PcW  (PC_W),
     .Unit (0)
 ) cov_map_rom (
