@@ -11,11 +11,17 @@ sys.path.insert(0, str(REPO / "dv" / "model"))
 from hbv_model import corners  # noqa: E402
 from hbv_model import encoding as enc  # noqa: E402
 from hbv_model import field as fd  # noqa: E402
-from hbv_model.curve import BETA, G1, G1_GEN  # noqa: E402
+from hbv_model.curve import BETA, G1, G1_GEN, g1_to_projective  # noqa: E402
 from hbv_model.encoding import DecodeError, Status  # noqa: E402
 from hbv_model.field import P, R_ORDER, X_PARAM  # noqa: E402
 
-ROUTINES = {"screen": 5, "decomp": 6, "subgroup": 7, "aggregate": 8, "affine": 9, "pair_key": 13}
+ROUTINES = {"screen": 5, "decomp": 6, "subgroup": 7, "aggregate": 8, "affine": 9, "pair_key": 13,
+            "hash_out": 16}
+
+# registers of the two isogeny images handed over by the map unit
+IMAGE_REGISTERS = (0, 24)
+
+H_EFF = 1 - X_PARAM
 
 # Cycle watchdog of one run on the ideal executor, with room for four contexts sharing the
 # sequencer: a base, and a cost per key by format.
@@ -24,6 +30,7 @@ WATCH_SCREEN_KEY = 1_000
 WATCH_AFFINE_KEY = 2_000
 WATCH_COMPRESSED_KEY = 40_000
 WATCH_FINISH = 20_000
+WATCH_HASH_OUT = 60_000
 
 
 def mont(value):
@@ -41,6 +48,7 @@ class Run:
         self.screen = None  # (non-residue seen, symbols)
         self.point = None  # P registers after decompression, Montgomery
         self.store = None  # P words of the pair slot, Montgomery
+        self.out = None  # result words x, y, canonical
         self.flush_after = 0
         self.watchdog = WATCH_BASE
         self.presets = []  # (register, Montgomery value) written before the start
@@ -59,6 +67,8 @@ class Run:
             out.append(f"point {self.point[0]:x} {self.point[1]:x}")
         if self.store is not None:
             out.append(f"store {self.store[0]:x} {self.store[1]:x}")
+        if self.out is not None:
+            out.append(f"out {self.out[0]:x} {self.out[1]:x}")
         return out
 
 
@@ -235,6 +245,27 @@ def pair_key_run(words, data, affine, pair):
     return run
 
 
+def projective(point, rng, scale):
+    """Homogeneous coordinates of an affine point, or (0 : 1 : 0), times a random factor."""
+    factor = rng.randrange(1, P) if scale else 1
+    return tuple(value * factor % P for value in g1_to_projective(point))
+
+
+def hash_out_run(images, rng, scale=True):
+    """Sum of two points of E1 given as isogeny images, cleared by h_eff. A result at infinity
+    is stored as two zero words."""
+    run = Run("hash_out")
+    run.watchdog = WATCH_BASE + WATCH_HASH_OUT
+    for base, point in zip(IMAGE_REGISTERS, images):
+        assert G1.on_curve(point)
+        for k, value in enumerate(projective(point, rng, scale)):
+            run.presets.append((base + k, mont(value)))
+    result = G1.mul(G1.add(*images), H_EFF)
+    assert G1.on_curve(result) and G1.in_subgroup(result)
+    run.out = (0, 0) if result is None else result
+    return run
+
+
 # CASES
 
 def build_cases(rng):
@@ -242,7 +273,8 @@ def build_cases(rng):
 
     # Cases named here run alone first, for the cycle figures.
     solo = {"screen_one", "check_sign_set", "agg_c_2", "agg_a_64", "agg_a_128", "pair_key_c_1",
-            "pair_key_a_2", "screen_a_1", "screen_a_64", "screen_a_128"}
+            "pair_key_a_2", "screen_a_1", "screen_a_64", "screen_a_128", "hash_out_e1_0",
+            "hash_out_both_infinity"}
 
     def add(name, runs, known=""):
         case = Case(name, known, name in solo)
@@ -372,6 +404,31 @@ def build_cases(rng):
     add("pair_key_c_infinity_unscreened", [pair_key_run(*infinity, False, 5)])
     add("pair_key_c_outside", [pair_key_run(*compressed_words(outside[2]), False, 6)])
     add("pair_key_c_non_residue", [pair_key_run(*raw_compressed(bad_x, True), False, 7)])
+
+    # hash output: images on E1, mostly outside G1, in random projective scaling
+    e1 = [corners.random_g1_point(rng) for _ in range(6)]
+    for k in range(4):
+        add(f"hash_out_e1_{k}", [hash_out_run(e1[k:k + 2], rng)])
+    add("hash_out_e1_unscaled", [hash_out_run(e1[4:6], rng, scale=False)])
+    add("hash_out_g1", [hash_out_run([good[0], good[1]], rng)])
+    add("hash_out_image0_infinity", [hash_out_run([None, e1[0]], rng, scale=False)])
+    add("hash_out_image1_infinity", [hash_out_run([e1[1], None], rng)])
+    add("hash_out_both_infinity", [hash_out_run([None, None], rng, scale=False)])
+    add("hash_out_both_infinity_scaled", [hash_out_run([None, None], rng)])
+    add("hash_out_equal", [hash_out_run([e1[2], e1[2]], rng)])
+    add("hash_out_opposite", [hash_out_run([e1[3], G1.neg(e1[3])], rng)])
+    add("hash_out_opposite_g1", [hash_out_run([good[2], G1.neg(good[2])], rng)])
+
+    # Points of small order are cleared to infinity, and their partial sums reach infinity
+    # inside the ladder.
+    order3 = corners.G1_ORDER3
+    torsion11, _ = corners.g1_torsion_point(11, rng)
+    add("hash_out_order3", [hash_out_run([order3, None], rng)])
+    add("hash_out_order3_pair", [hash_out_run([order3, order3], rng)])
+    add("hash_out_order3_plus_g1", [hash_out_run([order3, good[3]], rng)])
+    add("hash_out_sum_order3", [hash_out_run([G1.add(e1[4], order3), G1.neg(e1[4])], rng)])
+    add("hash_out_order11", [hash_out_run([torsion11, G1.neg(order3)], rng)])
+    add("hash_out_order11_plus_e1", [hash_out_run([e1[5], torsion11], rng)])
 
     # flush in mid-routine, then a clean run in the same context
     for routine, first, after in (("aggregate", aggregate_runs(comp[:3], False)[0], 2_000),

@@ -28,6 +28,9 @@ module tb_g1;
     logic            check_store;
     fp_t             store_x;
     fp_t             store_y;
+    logic            check_out;
+    fp_t             out_x;
+    fp_t             out_y;
   } run_t;
 
   typedef struct {
@@ -154,6 +157,10 @@ module tb_g1;
                         runs[runs.size()-1].store_y));
           runs[runs.size()-1].check_store = 1'b1;
         end
+        "out": begin
+          void'($sscanf(line, "out %h %h", runs[runs.size()-1].out_x, runs[runs.size()-1].out_y));
+          runs[runs.size()-1].check_out = 1'b1;
+        end
         "end": cases.push_back(current);
         default: $fatal(1, "unknown vector line: %s", line);
       endcase
@@ -261,6 +268,9 @@ module tb_g1;
         u_exec.pair_store[slot][PW_PX] = '1;
         u_exec.pair_store[slot][PW_PY] = '1;
       end
+      if (run.check_out) begin
+        for (int unsigned w = 0; w < 16; w++) u_exec.out_words[Ctx][w] = '1;
+      end
       barriers = u_exec.barriers[Ctx];
       feeding = 1'b1;
       fed = 0;
@@ -326,6 +336,15 @@ module tb_g1;
         check(u_exec.pair_store[slot][PW_PX] == run.store_x &&
                   u_exec.pair_store[slot][PW_PY] == run.store_y, $sformatf(
               "%s: P of pair %0d (slot %0d)", run.name, run.pair, slot), case_index);
+      end
+      if (run.check_out) begin
+        logic others_kept;
+        others_kept = 1'b1;
+        for (int unsigned w = 2; w < 16; w++) others_kept &= u_exec.out_words[Ctx][w] == '1;
+        check(u_exec.out_words[Ctx][0] == run.out_x && u_exec.out_words[Ctx][1] == run.out_y,
+              $sformatf("%s: result (%h, %h)", run.name, u_exec.out_words[Ctx][0],
+                        u_exec.out_words[Ctx][1]), case_index);
+        check(others_kept, $sformatf("%s: result word beyond y written", run.name), case_index);
       end
       if (cases[case_index].solo) begin
         $display("%-24s %-9s %5d %9d %9d %9d %9d", cases[case_index].name, run.name, run.count,
