@@ -76,6 +76,21 @@ package hbv_g1_microcode_pkg;
   localparam hbv_opnd_t SB = S2;  // b scaled for raw keys
   localparam hbv_opnd_t SL = S3;  // left side, y^2
 
+  // Homogeneous doubling of A1 in place. ZX8 and V are prepared from Z before each doubling.
+  localparam hbv_opnd_t HU = reg_opnd(3);  // Y^2
+  localparam hbv_opnd_t HW = reg_opnd(4);  // 8 Y Z
+  localparam hbv_opnd_t HM = reg_opnd(12);  // X Y
+  localparam hbv_opnd_t HT = reg_opnd(13);  // Y^2 - 36 Z^2
+  localparam hbv_opnd_t HS = reg_opnd(14);  // Y^2 + 12 Z^2
+  localparam hbv_opnd_t HYA = reg_opnd(16);
+  localparam hbv_opnd_t HYB = reg_opnd(17);
+  localparam hbv_opnd_t V = reg_opnd(8);  // 12 Z^2
+  localparam hbv_opnd_t VX3 = reg_opnd(9);
+  localparam hbv_opnd_t VX8 = reg_opnd(10);
+  localparam hbv_opnd_t ZX4 = reg_opnd(18);
+  localparam hbv_opnd_t ZX3 = reg_opnd(19);
+  localparam hbv_opnd_t ZX8 = reg_opnd(20);
+
   // hash output: image 0 arrives in A1, image 1 here
   localparam hbv_opnd_t IMAGE1_X = reg_opnd(HASH_G1_IMAGE1);
   localparam hbv_opnd_t IMAGE1_Y = reg_opnd(HASH_G1_IMAGE1 + 1);
@@ -147,8 +162,11 @@ package hbv_g1_microcode_pkg;
   localparam int unsigned L_KEY_A = L_KEY_C + 40;  // 5 per slot pair
   localparam int unsigned L_TAIL_C = L_KEY_A + 20;
   localparam int unsigned L_TAIL_A = L_TAIL_C + 6;
-  localparam int unsigned L_HASH_OUT = L_TAIL_A + 13;
-  localparam int unsigned L_END = L_HASH_OUT + 22;
+  localparam int unsigned L_HDBL = L_TAIL_A + 13;
+  localparam int unsigned L_HPREP = L_HDBL + 17;
+  localparam int unsigned L_HLADDER = L_HPREP + 5;
+  localparam int unsigned L_HASH_OUT = L_HLADDER + 16;
+  localparam int unsigned L_END = L_HASH_OUT + 18;
 
   localparam int unsigned L_FAIL_INF = L_FAIL;
   localparam int unsigned L_FAIL_CURVE = L_FAIL + 1;
@@ -621,6 +639,52 @@ package hbv_g1_microcode_pkg;
       L_TAIL_A + 11: i = flag_op(F_REJECTED, F_REJECTED, F_OK, TRUTH_OR);
       L_TAIL_A + 12: i = ret();
 
+      // HOMOGENEOUS DOUBLING IN PLACE, complete on E1
+      // X3 = 2 X Y (Y^2 - 36 Z^2), Y3 = (Y^2 - 36 Z^2)(Y^2 + 12 Z^2) + 96 Y^2 Z^2, Z3 = 8 Y^3 Z.
+      // The preparation for the next doubling is issued before the last add, so that it waits on
+      // Z3 while Y3 completes.
+      L_HDBL + 0:  i = mop3(MOP_MUL_SD, HU, AY1, K_ZERO);
+      L_HDBL + 1:  i = mop3(MOP_MUL, HM, AX1, AY1);
+      L_HDBL + 2:  i = mop3(MOP_MUL, HW, AY1, ZX8);
+      L_HDBL + 3:  i = mop2(MOP_X3, VX3, V);
+      L_HDBL + 4:  i = mop2(MOP_X8, VX8, V);
+      L_HDBL + 5:  i = mop3(MOP_MUL, AZ1, HU, HW);
+      L_HDBL + 6:  i = mop3(MOP_MUL, HYB, HU, VX8);
+      L_HDBL + 7:  i = mop3(MOP_ADD, HS, HU, V);
+      L_HDBL + 8:  i = mop3(MOP_SUB, HT, HU, VX3);
+      L_HDBL + 9:  i = mop3(MOP_MUL_DBL, AX1, HM, HT);
+      L_HDBL + 10: i = mop3(MOP_MUL, HYA, HT, HS);
+      L_HDBL + 11: i = mop2(MOP_X4, ZX4, AZ1);
+      L_HDBL + 12: i = mop2(MOP_X3, ZX3, AZ1);
+      L_HDBL + 13: i = mop2(MOP_X8, ZX8, AZ1);
+      L_HDBL + 14: i = mop3(MOP_MUL, V, ZX4, ZX3);
+      L_HDBL + 15: i = mop3(MOP_ADD, AY1, HYA, HYB);
+      L_HDBL + 16: i = ret();
+
+      L_HPREP + 0: i = mop2(MOP_X4, ZX4, AZ1);
+      L_HPREP + 1: i = mop2(MOP_X3, ZX3, AZ1);
+      L_HPREP + 2: i = mop2(MOP_X8, ZX8, AZ1);
+      L_HPREP + 3: i = mop3(MOP_MUL, V, ZX4, ZX3);
+      L_HPREP + 4: i = ret();
+
+      // HOMOGENEOUS LADDER: A1 = [|x|] of the base in A2
+      L_HLADDER + 0:  i = exp_init(EXP_X_ABS);
+      L_HLADDER + 1:  i = exp_step(L_HLADDER + 15);
+      L_HLADDER + 2:  i = mop2(MOP_MOV, AX1, AX2);
+      L_HLADDER + 3:  i = mop2(MOP_MOV, AY1, AY2);
+      L_HLADDER + 4:  i = mop2(MOP_MOV, AZ1, AZ2);
+      L_HLADDER + 5:  i = call(L_HPREP);
+      L_HLADDER + 6:  i = exp_step(L_HLADDER + 15);
+      L_HLADDER + 7:  i = call(L_HDBL);
+      L_HLADDER + 8:  i = loop(ctrl(SEQ_NOP, 0, 0), 1'b0, L_HLADDER + 7);
+      L_HLADDER + 9:  i = skip_zero(call(L_ADD));
+      L_HLADDER + 10: i = skip_zero(mop2(MOP_MOV, AX1, AX3));
+      L_HLADDER + 11: i = skip_zero(mop2(MOP_MOV, AY1, AY3));
+      L_HLADDER + 12: i = skip_zero(mop2(MOP_MOV, AZ1, AZ3));
+      L_HLADDER + 13: i = skip_zero(call(L_HPREP));
+      L_HLADDER + 14: i = jump(L_HLADDER + 6);
+      L_HLADDER + 15: i = ret();
+
       // HASH OUTPUT: h_eff (P0 + P1) = P + [|x|]P
       L_HASH_OUT + 0: i = mop2(MOP_MOV, AX2, IMAGE1_X);
       L_HASH_OUT + 1: i = mop2(MOP_MOV, AY2, IMAGE1_Y);
@@ -628,27 +692,23 @@ package hbv_g1_microcode_pkg;
       L_HASH_OUT + 3: i = call(L_ADD);
 
       // the sum stays in A2 through the ladder
-      L_HASH_OUT + 4:  i = mop2(MOP_MOV, AX2, AX3);
-      L_HASH_OUT + 5:  i = mop2(MOP_MOV, AY2, AY3);
-      L_HASH_OUT + 6:  i = mop2(MOP_MOV, AZ2, AZ3);
-      L_HASH_OUT + 7:  i = call(L_LADDER);
-      L_HASH_OUT + 8:  i = mop3(MOP_MUL_SD, S0, JZ, K_ZERO);
-      L_HASH_OUT + 9:  i = mop3(MOP_MUL, AX1, JX, JZ);
-      L_HASH_OUT + 10: i = mop3(MOP_MUL, AZ1, S0, JZ);
-      L_HASH_OUT + 11: i = mop2(MOP_MOV, AY1, JY);
-      L_HASH_OUT + 12: i = call(L_ADD);
+      L_HASH_OUT + 4: i = mop2(MOP_MOV, AX2, AX3);
+      L_HASH_OUT + 5: i = mop2(MOP_MOV, AY2, AY3);
+      L_HASH_OUT + 6: i = mop2(MOP_MOV, AZ2, AZ3);
+      L_HASH_OUT + 7: i = call(L_HLADDER);
+      L_HASH_OUT + 8: i = call(L_ADD);
 
       // 1/Z is taken out of Montgomery form first, so that each coordinate needs one product.
       // At infinity 1/Z is 0 and both words are stored as 0.
-      L_HASH_OUT + 13: i = mop2(MOP_MOV, W1, AZ3);
-      L_HASH_OUT + 14: i = exp_init(EXP_INVERSE);
-      L_HASH_OUT + 15: i = call(L_POW);
-      L_HASH_OUT + 16: i = mop3(MOP_MUL, ZINV, ACC, K_RAW_ONE);
-      L_HASH_OUT + 17: i = mop3(MOP_MUL, OX, AX3, ZINV);
-      L_HASH_OUT + 18: i = mop3(MOP_MUL, OY, AY3, ZINV);
-      L_HASH_OUT + 19: i = mop2(MOP_STORE, out_opnd(0), OX);
-      L_HASH_OUT + 20: i = mop2(MOP_STORE, out_opnd(1), OY);
-      L_HASH_OUT + 21: i = done();
+      L_HASH_OUT + 9:  i = mop2(MOP_MOV, W1, AZ3);
+      L_HASH_OUT + 10: i = exp_init(EXP_INVERSE);
+      L_HASH_OUT + 11: i = call(L_POW);
+      L_HASH_OUT + 12: i = mop3(MOP_MUL, ZINV, ACC, K_RAW_ONE);
+      L_HASH_OUT + 13: i = mop3(MOP_MUL, OX, AX3, ZINV);
+      L_HASH_OUT + 14: i = mop3(MOP_MUL, OY, AY3, ZINV);
+      L_HASH_OUT + 15: i = mop2(MOP_STORE, out_opnd(0), OX);
+      L_HASH_OUT + 16: i = mop2(MOP_STORE, out_opnd(1), OY);
+      L_HASH_OUT + 17: i = done();
 
       // Each word of a repeated block is matched against the address. The table is filled at
       // elaboration, so none of these compares is built.
