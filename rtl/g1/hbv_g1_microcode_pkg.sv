@@ -91,6 +91,40 @@ package hbv_g1_microcode_pkg;
   localparam hbv_opnd_t ZX3 = reg_opnd(19);
   localparam hbv_opnd_t ZX8 = reg_opnd(20);
 
+  // Complete addition A1 = A1 + A2 in place. The six input sums are dead once their products
+  // issue, and their registers take later values.
+  localparam hbv_opnd_t QT0 = reg_opnd(8);  // X1 X2
+  localparam hbv_opnd_t QT1 = reg_opnd(9);  // Y1 Y2
+  localparam hbv_opnd_t QT2 = reg_opnd(10);  // Z1 Z2
+  localparam hbv_opnd_t QXZ1 = reg_opnd(12);
+  localparam hbv_opnd_t QXZ2 = reg_opnd(13);
+  localparam hbv_opnd_t QXY1 = reg_opnd(14);
+  localparam hbv_opnd_t QXY2 = reg_opnd(15);
+  localparam hbv_opnd_t QYZ1 = reg_opnd(16);
+  localparam hbv_opnd_t QYZ2 = reg_opnd(17);
+  localparam hbv_opnd_t QPXZ = reg_opnd(18);
+  localparam hbv_opnd_t QPXY = reg_opnd(19);
+  localparam hbv_opnd_t QPYZ = reg_opnd(20);
+  localparam hbv_opnd_t QT02 = reg_opnd(21);
+  localparam hbv_opnd_t QT0X3 = reg_opnd(3);
+  localparam hbv_opnd_t QT2X4 = reg_opnd(4);
+  localparam hbv_opnd_t QT01 = QXZ1;
+  localparam hbv_opnd_t QT12 = QXZ2;
+  localparam hbv_opnd_t QY3 = QXY1;  // X1 Z2 + X2 Z1
+  localparam hbv_opnd_t QT2X12 = reg_opnd(11);
+  localparam hbv_opnd_t QT3 = QYZ1;  // X1 Y2 + X2 Y1
+  localparam hbv_opnd_t QY3X4 = QXY2;
+  localparam hbv_opnd_t QT4 = reg_opnd(46);  // Y1 Z2 + Y2 Z1
+  localparam hbv_opnd_t QZ3 = reg_opnd(47);  // Y1 Y2 + 12 Z1 Z2
+  localparam hbv_opnd_t QT1M = reg_opnd(45);  // Y1 Y2 - 12 Z1 Z2
+  localparam hbv_opnd_t QY3X12 = QYZ2;
+  localparam hbv_opnd_t QZB = reg_opnd(44);
+  localparam hbv_opnd_t QXA = reg_opnd(43);
+  localparam hbv_opnd_t QZA = reg_opnd(50);
+  localparam hbv_opnd_t QYB = reg_opnd(48);
+  localparam hbv_opnd_t QXB = reg_opnd(49);
+  localparam hbv_opnd_t QYA = reg_opnd(51);
+
   // hash output: image 0 arrives in A1, image 1 here
   localparam hbv_opnd_t IMAGE1_X = reg_opnd(HASH_G1_IMAGE1);
   localparam hbv_opnd_t IMAGE1_Y = reg_opnd(HASH_G1_IMAGE1 + 1);
@@ -162,10 +196,11 @@ package hbv_g1_microcode_pkg;
   localparam int unsigned L_KEY_A = L_KEY_C + 40;  // 5 per slot pair
   localparam int unsigned L_TAIL_C = L_KEY_A + 20;
   localparam int unsigned L_TAIL_A = L_TAIL_C + 6;
-  localparam int unsigned L_HDBL = L_TAIL_A + 13;
+  localparam int unsigned L_HADD = L_TAIL_A + 13;
+  localparam int unsigned L_HDBL = L_HADD + 35;
   localparam int unsigned L_HPREP = L_HDBL + 17;
   localparam int unsigned L_HLADDER = L_HPREP + 5;
-  localparam int unsigned L_HASH_OUT = L_HLADDER + 16;
+  localparam int unsigned L_HASH_OUT = L_HLADDER + 13;
   localparam int unsigned L_END = L_HASH_OUT + 18;
 
   localparam int unsigned L_FAIL_INF = L_FAIL;
@@ -639,6 +674,43 @@ package hbv_g1_microcode_pkg;
       L_TAIL_A + 11: i = flag_op(F_REJECTED, F_REJECTED, F_OK, TRUTH_OR);
       L_TAIL_A + 12: i = ret();
 
+      // COMPLETE ADDITION IN PLACE, in order of need for in-order issue
+      L_HADD + 0:  i = mop3(MOP_MUL, QT0, AX1, AX2);
+      L_HADD + 1:  i = mop3(MOP_MUL, QT2, AZ1, AZ2);
+      L_HADD + 2:  i = mop3(MOP_MUL, QT1, AY1, AY2);
+      L_HADD + 3:  i = mop3(MOP_ADD, QXZ1, AX1, AZ1);
+      L_HADD + 4:  i = mop3(MOP_ADD, QXZ2, AX2, AZ2);
+      L_HADD + 5:  i = mop3(MOP_ADD, QXY1, AX1, AY1);
+      L_HADD + 6:  i = mop3(MOP_ADD, QXY2, AX2, AY2);
+      L_HADD + 7:  i = mop3(MOP_ADD, QYZ1, AY1, AZ1);
+      L_HADD + 8:  i = mop3(MOP_ADD, QYZ2, AY2, AZ2);
+      L_HADD + 9:  i = mop3(MOP_MUL, QPXZ, QXZ1, QXZ2);
+      L_HADD + 10: i = mop3(MOP_MUL, QPXY, QXY1, QXY2);
+      L_HADD + 11: i = mop3(MOP_MUL, QPYZ, QYZ1, QYZ2);
+      L_HADD + 12: i = mop3(MOP_ADD, QT02, QT0, QT2);
+      L_HADD + 13: i = mop2(MOP_X3, QT0X3, QT0);
+      L_HADD + 14: i = mop2(MOP_X4, QT2X4, QT2);
+      L_HADD + 15: i = mop3(MOP_ADD, QT01, QT0, QT1);
+      L_HADD + 16: i = mop3(MOP_ADD, QT12, QT1, QT2);
+      L_HADD + 17: i = mop3(MOP_SUB, QY3, QPXZ, QT02);
+      L_HADD + 18: i = mop2(MOP_X3, QT2X12, QT2X4);
+      L_HADD + 19: i = mop3(MOP_SUB, QT3, QPXY, QT01);
+      L_HADD + 20: i = mop2(MOP_X4, QY3X4, QY3);
+      L_HADD + 21: i = mop3(MOP_SUB, QT4, QPYZ, QT12);
+      L_HADD + 22: i = mop3(MOP_ADD, QZ3, QT1, QT2X12);
+      L_HADD + 23: i = mop3(MOP_SUB, QT1M, QT1, QT2X12);
+      L_HADD + 24: i = mop2(MOP_X3, QY3X12, QY3X4);
+      L_HADD + 25: i = mop3(MOP_MUL, QZB, QT0X3, QT3);
+      L_HADD + 26: i = mop3(MOP_MUL, QXA, QT3, QT1M);
+      L_HADD + 27: i = mop3(MOP_MUL, QZA, QZ3, QT4);
+      L_HADD + 28: i = mop3(MOP_MUL_SD, QYB, QT1, QT2X12);
+      L_HADD + 29: i = mop3(MOP_MUL, QXB, QT4, QY3X12);
+      L_HADD + 30: i = mop3(MOP_MUL, QYA, QY3X12, QT0X3);
+      L_HADD + 31: i = mop3(MOP_ADD, AZ1, QZA, QZB);
+      L_HADD + 32: i = mop3(MOP_SUB, AX1, QXA, QXB);
+      L_HADD + 33: i = mop3(MOP_ADD, AY1, QYA, QYB);
+      L_HADD + 34: i = ret();
+
       // HOMOGENEOUS DOUBLING IN PLACE, complete on E1
       // X3 = 2 X Y (Y^2 - 36 Z^2), Y3 = (Y^2 - 36 Z^2)(Y^2 + 12 Z^2) + 96 Y^2 Z^2, Z3 = 8 Y^3 Z.
       // The preparation for the next doubling is issued before the last add, so that it waits on
@@ -669,43 +741,40 @@ package hbv_g1_microcode_pkg;
 
       // HOMOGENEOUS LADDER: A1 = [|x|] of the base in A2
       L_HLADDER + 0:  i = exp_init(EXP_X_ABS);
-      L_HLADDER + 1:  i = exp_step(L_HLADDER + 15);
+      L_HLADDER + 1:  i = exp_step(L_HLADDER + 12);
       L_HLADDER + 2:  i = mop2(MOP_MOV, AX1, AX2);
       L_HLADDER + 3:  i = mop2(MOP_MOV, AY1, AY2);
       L_HLADDER + 4:  i = mop2(MOP_MOV, AZ1, AZ2);
       L_HLADDER + 5:  i = call(L_HPREP);
-      L_HLADDER + 6:  i = exp_step(L_HLADDER + 15);
+      L_HLADDER + 6:  i = exp_step(L_HLADDER + 12);
       L_HLADDER + 7:  i = call(L_HDBL);
       L_HLADDER + 8:  i = loop(ctrl(SEQ_NOP, 0, 0), 1'b0, L_HLADDER + 7);
-      L_HLADDER + 9:  i = skip_zero(call(L_ADD));
-      L_HLADDER + 10: i = skip_zero(mop2(MOP_MOV, AX1, AX3));
-      L_HLADDER + 11: i = skip_zero(mop2(MOP_MOV, AY1, AY3));
-      L_HLADDER + 12: i = skip_zero(mop2(MOP_MOV, AZ1, AZ3));
-      L_HLADDER + 13: i = skip_zero(call(L_HPREP));
-      L_HLADDER + 14: i = jump(L_HLADDER + 6);
-      L_HLADDER + 15: i = ret();
+      L_HLADDER + 9:  i = skip_zero(call(L_HADD));
+      L_HLADDER + 10: i = skip_zero(call(L_HPREP));
+      L_HLADDER + 11: i = jump(L_HLADDER + 6);
+      L_HLADDER + 12: i = ret();
 
       // HASH OUTPUT: h_eff (P0 + P1) = P + [|x|]P
       L_HASH_OUT + 0: i = mop2(MOP_MOV, AX2, IMAGE1_X);
       L_HASH_OUT + 1: i = mop2(MOP_MOV, AY2, IMAGE1_Y);
       L_HASH_OUT + 2: i = mop2(MOP_MOV, AZ2, IMAGE1_Z);
-      L_HASH_OUT + 3: i = call(L_ADD);
+      L_HASH_OUT + 3: i = call(L_HADD);
 
       // the sum stays in A2 through the ladder
-      L_HASH_OUT + 4: i = mop2(MOP_MOV, AX2, AX3);
-      L_HASH_OUT + 5: i = mop2(MOP_MOV, AY2, AY3);
-      L_HASH_OUT + 6: i = mop2(MOP_MOV, AZ2, AZ3);
+      L_HASH_OUT + 4: i = mop2(MOP_MOV, AX2, AX1);
+      L_HASH_OUT + 5: i = mop2(MOP_MOV, AY2, AY1);
+      L_HASH_OUT + 6: i = mop2(MOP_MOV, AZ2, AZ1);
       L_HASH_OUT + 7: i = call(L_HLADDER);
-      L_HASH_OUT + 8: i = call(L_ADD);
+      L_HASH_OUT + 8: i = call(L_HADD);
 
       // 1/Z is taken out of Montgomery form first, so that each coordinate needs one product.
       // At infinity 1/Z is 0 and both words are stored as 0.
-      L_HASH_OUT + 9:  i = mop2(MOP_MOV, W1, AZ3);
+      L_HASH_OUT + 9:  i = mop2(MOP_MOV, W1, AZ1);
       L_HASH_OUT + 10: i = exp_init(EXP_INVERSE);
       L_HASH_OUT + 11: i = call(L_POW);
       L_HASH_OUT + 12: i = mop3(MOP_MUL, ZINV, ACC, K_RAW_ONE);
-      L_HASH_OUT + 13: i = mop3(MOP_MUL, OX, AX3, ZINV);
-      L_HASH_OUT + 14: i = mop3(MOP_MUL, OY, AY3, ZINV);
+      L_HASH_OUT + 13: i = mop3(MOP_MUL, OX, AX1, ZINV);
+      L_HASH_OUT + 14: i = mop3(MOP_MUL, OY, AY1, ZINV);
       L_HASH_OUT + 15: i = mop2(MOP_STORE, out_opnd(0), OX);
       L_HASH_OUT + 16: i = mop2(MOP_STORE, out_opnd(1), OY);
       L_HASH_OUT + 17: i = done();
