@@ -77,6 +77,7 @@ package hbv_g1_microcode_pkg;
   localparam hbv_opnd_t SL = S3;  // left side, y^2
 
   // Homogeneous doubling of A1 in place. ZX8 and V are prepared from Z before each doubling.
+  // Here and in the addition below, the two sources of every operation sit in different banks.
   localparam hbv_opnd_t HU = reg_opnd(3);  // Y^2
   localparam hbv_opnd_t HW = reg_opnd(4);  // 8 Y Z
   localparam hbv_opnd_t HM = reg_opnd(12);  // X Y
@@ -91,8 +92,9 @@ package hbv_g1_microcode_pkg;
   localparam hbv_opnd_t ZX3 = reg_opnd(19);
   localparam hbv_opnd_t ZX8 = reg_opnd(20);
 
-  // Complete addition A1 = A1 + A2 in place. The six input sums are dead once their products
-  // issue, and their registers take later values.
+  // Complete addition A1 = A1 + A2 in place. It serves the hash output alone, so it may take the
+  // aggregate and key registers. The six input sums are dead once their products issue, and their
+  // registers take later values.
   localparam hbv_opnd_t QT0 = reg_opnd(8);  // X1 X2
   localparam hbv_opnd_t QT1 = reg_opnd(9);  // Y1 Y2
   localparam hbv_opnd_t QT2 = reg_opnd(10);  // Z1 Z2
