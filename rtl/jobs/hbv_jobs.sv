@@ -21,23 +21,24 @@ module hbv_jobs
     input logic rst_ni,
 
     // Descriptors, completions and host controls
-    input  logic                   desc_valid_i,
-    output logic                   desc_ready_o,
+    input  logic                    desc_valid_i,
+    output logic                    desc_ready_o,
     /* verilator lint_off UNUSEDSIGNAL */  // reserved descriptor bytes
-    input  desc_t                  desc_i,
+    input  desc_t                   desc_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic  [RING_IDX_W-1:0] desc_index_i,
-    output logic                   cpl_valid_o,
-    input  logic                   cpl_ready_i,
-    output cpl_t                   cpl_o,
-    input  logic                   abort_valid_i,
-    input  logic  [     TAG_W-1:0] abort_tag_i,
-    output logic                   jobs_busy_o,
-    input  logic                   const_locked_i,
-    input  logic  [ DST_SLOTS-1:0] dst_valid_i,
-    output logic                   log_valid_o,
-    output logic  [           7:0] log_code_o,
-    output logic  [          23:0] log_info_o,
+    input  logic  [ RING_IDX_W-1:0] desc_index_i,
+    output logic                    cpl_valid_o,
+    input  logic                    cpl_ready_i,
+    output cpl_t                    cpl_o,
+    input  logic                    abort_valid_i,
+    input  logic  [      TAG_W-1:0] abort_tag_i,
+    output logic                    jobs_busy_o,
+    input  logic                    const_locked_i,
+    input  logic  [CONST_PARTS-1:0] const_complete_i,
+    input  logic  [  DST_SLOTS-1:0] dst_valid_i,
+    output logic                    log_valid_o,
+    output logic  [            7:0] log_code_o,
+    output logic  [           23:0] log_info_o,
 
     // Routine starts
     output logic   map_start_valid_o,
@@ -185,29 +186,30 @@ module hbv_jobs
       .Cfg   (Cfg),
       .desc_t(desc_t)
   ) u_admit (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .desc_valid_i  (desc_valid_i),
-      .desc_ready_o  (desc_ready_o),
-      .desc_i        (desc_i),
-      .desc_index_i  (desc_index_i),
-      .abort_valid_i (abort_valid_i),
-      .abort_tag_i   (abort_tag_i),
-      .const_locked_i(const_locked_i),
-      .dst_valid_i   (dst_valid_i),
-      .free_i        (free),
-      .closed_i      (stage_closed),
-      .stage_valid_o (stage_valid_q),
-      .stage_o       (stage_q),
-      .stage_params_o(stage_params_q),
-      .stage_status_o(stage_status_q),
-      .stage_abort_o (stage_abort),
-      .admit_o       (admit),
-      .admit_ctx_o   (admit_ctx),
-      .reject_o      (reject),
-      .budget_valid_o(budget_valid_o),
-      .budget_ctx_o  (budget_ctx_o),
-      .budget_bytes_o(budget_bytes_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .desc_valid_i    (desc_valid_i),
+      .desc_ready_o    (desc_ready_o),
+      .desc_i          (desc_i),
+      .desc_index_i    (desc_index_i),
+      .abort_valid_i   (abort_valid_i),
+      .abort_tag_i     (abort_tag_i),
+      .const_locked_i  (const_locked_i),
+      .const_complete_i(const_complete_i),
+      .dst_valid_i     (dst_valid_i),
+      .free_i          (free),
+      .closed_i        (stage_closed),
+      .stage_valid_o   (stage_valid_q),
+      .stage_o         (stage_q),
+      .stage_params_o  (stage_params_q),
+      .stage_status_o  (stage_status_q),
+      .stage_abort_o   (stage_abort),
+      .admit_o         (admit),
+      .admit_ctx_o     (admit_ctx),
+      .reject_o        (reject),
+      .budget_valid_o  (budget_valid_o),
+      .budget_ctx_o    (budget_ctx_o),
+      .budget_bytes_o  (budget_bytes_o)
   );
 
   // COMMAND ISSUE
@@ -669,6 +671,31 @@ module hbv_jobs
   a_flush_not_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       flush_valid_o |-> !running_q[flush_ctx_o]);
+
+  // A job that writes a result commits OK only with the last write response of that result.
+  logic [MAX_CONTEXTS-1:0] writes_result;
+  logic [MAX_CONTEXTS-1:0] hash_g1;
+
+  for (genvar c = 0; c < MAX_CONTEXTS; c++) begin : g_result
+    assign writes_result[c] = hbv_job_writes_result(job_q[c]);
+    assign hash_g1[c] = job_q[c] == JOB_HASH_G1;
+
+    a_result_written :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        end_now[c] && end_status[c] == ST_OK && writes_result[c] |->
+        out_done_valid_i && int'(out_done_i.ctx) == c && out_done_i.gen == gen_q[c] &&
+        !out_done_i.err && wait_q[c][CMD_OUT]);
+  end
+
+  a_result_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load && issue_command_q[CMD_OUT] |->
+      writes_result[issue_ctx_q] && no_return_q[issue_ctx_q] &&
+      issue_phase_q.hash_g1 == hash_g1[issue_ctx_q]);
+  a_xmd_length :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load && issue_command_q[CMD_XMD] |-> issue_phase_q.hash_g1 == hash_g1[issue_ctx_q]);
+
   a_barrier_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       barrier_valid_i && running_q[barrier_i.ctx] |-> wait_q[barrier_i.ctx][CMD_ROUTINE]);

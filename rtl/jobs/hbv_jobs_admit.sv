@@ -10,16 +10,17 @@ module hbv_jobs_admit
     input logic rst_ni,
 
     // Descriptor and host state
-    input  logic                   desc_valid_i,
-    output logic                   desc_ready_o,
+    input  logic                    desc_valid_i,
+    output logic                    desc_ready_o,
     /* verilator lint_off UNUSEDSIGNAL */  // reserved descriptor bytes
-    input  desc_t                  desc_i,
+    input  desc_t                   desc_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic  [RING_IDX_W-1:0] desc_index_i,
-    input  logic                   abort_valid_i,
-    input  logic  [     TAG_W-1:0] abort_tag_i,
-    input  logic                   const_locked_i,
-    input  logic  [ DST_SLOTS-1:0] dst_valid_i,
+    input  logic  [ RING_IDX_W-1:0] desc_index_i,
+    input  logic                    abort_valid_i,
+    input  logic  [      TAG_W-1:0] abort_tag_i,
+    input  logic                    const_locked_i,
+    input  logic  [CONST_PARTS-1:0] const_complete_i,
+    input  logic  [  DST_SLOTS-1:0] dst_valid_i,
 
     // Context table
     input logic [MAX_CONTEXTS-1:0] free_i,
@@ -53,13 +54,15 @@ module hbv_jobs_admit
   logic            uses_count;
   logic            uses_message;
   logic            hashes;
+  logic            constants_ready;
   logic            count_bad;
 
   always_comb begin
     uses_keys = stage_q.job inside {JOB_VERIFY_FAST, JOB_VERIFY_AGG};
     uses_count = stage_q.job inside {JOB_VERIFY_FAST, JOB_VERIFY_AGG};
-    uses_message = stage_q.job inside {JOB_HASH_G2, JOB_VERIFY_FAST};
-    hashes = stage_q.job inside {JOB_HASH_G2, JOB_VERIFY_FAST, JOB_VERIFY_AGG};
+    uses_message = stage_q.job inside {JOB_HASH_G2, JOB_HASH_G1, JOB_VERIFY_FAST};
+    hashes = hbv_job_uses_constants(stage_q.job);
+    constants_ready = const_locked_i && hbv_job_part_complete(stage_q.job, const_complete_i);
     count_bad = (stage_q.count == '0) ||
         (stage_q.count > ((stage_q.job == JOB_VERIFY_AGG) ? 16'(AggMaxCount) : 16'(FastMaxCount)));
 
@@ -71,7 +74,7 @@ module hbv_jobs_admit
     else if (hashes && (stage_q.dst_slot >= 8'(DST_SLOTS) ||
                         !dst_valid_i[stage_q.dst_slot[DST_SLOT_W-1:0]]))
       check_status = ST_BAD_DST;
-    else if (hashes && !const_locked_i) check_status = ST_NO_CONSTANTS;
+    else if (hashes && !constants_ready) check_status = ST_NO_CONSTANTS;
     else check_status = ST_OK;
   end
 
@@ -152,7 +155,7 @@ module hbv_jobs_admit
 
   always_comb begin
     case (stage_q.job)
-      JOB_HASH_G2: budget_bytes = BudgetW'(stage_q.msg_len);
+      JOB_HASH_G2, JOB_HASH_G1: budget_bytes = BudgetW'(stage_q.msg_len);
       JOB_CHECK_G1: budget_bytes = BudgetW'(32'd96);
       JOB_CHECK_G2: budget_bytes = BudgetW'(32'd192);
       JOB_VERIFY_FAST: budget_bytes = BudgetW'(32'd192) + key_bytes + BudgetW'(stage_q.msg_len);
@@ -188,6 +191,11 @@ module hbv_jobs_admit
 `ifndef SYNTHESIS
   a_stage_one_outcome :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(admit && reject));
+  a_admit_constants :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) admit && hashes |-> constants_ready);
+  a_admit_built :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      admit |-> Cfg.has_g1 || !(stage_q.job inside {JOB_HASH_G1, JOB_CHECK_G1, JOB_VERIFY_FAST}));
 `endif
 
 endmodule

@@ -164,7 +164,7 @@ module hbv_jobs_output
             msg_addr: load_phase_i.per_record ? record_addr_i : params.msg_addr,
             msg_len: msg_len_i,
             dst_slot: dst_slot_i,
-            g1: 1'b0
+            g1: load_phase_i.hash_g1
         };
       end
       if (load_port_i == JOB_PORT_W'(JOB_PORT_PARSE)) begin
@@ -193,7 +193,12 @@ module hbv_jobs_output
         endcase
       end
       if (load_port_i == JOB_PORT_W'(JOB_PORT_OUT)) begin
-        out_q <= '{ctx: load_ctx_i, gen: gen_i, out_addr: params.out_addr, g1: 1'b0};
+        out_q <= '{
+            ctx: load_ctx_i,
+            gen: gen_i,
+            out_addr: params.out_addr,
+            g1: load_phase_i.hash_g1
+        };
       end
       if (load_port_i == JOB_PORT_W'(JOB_PORT_PAGES)) begin
         page_q <= '{ctx: load_ctx_i, gen: gen_i, pages: hbv_pages_for(count_i)};

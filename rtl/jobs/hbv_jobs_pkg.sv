@@ -10,7 +10,8 @@ package hbv_jobs_pkg;
     JOB_VERIFY_FAST,
     JOB_VERIFY_AGG,
     JOB_CHECK_G1,
-    JOB_CHECK_G2
+    JOB_CHECK_G2,
+    JOB_HASH_G1
   } hbv_job_e;
 
   typedef enum logic [1:0] {
@@ -58,6 +59,7 @@ package hbv_jobs_pkg;
     logic                 out;
     logic                 pages;          // pool pages for the pairs beyond the private two
     logic                 no_return;      // the result write follows this row
+    logic                 hash_g1;        // 128-byte expansion and 96-byte result
     logic                 last;
   } hbv_phase_t;
 
@@ -130,6 +132,28 @@ package hbv_jobs_pkg;
             row_phase.routine = 1'b1;
             row_phase.unit = UNIT_G2;
             row_phase.routine_id = RT_G2_CLEAR_OUT;
+            row_phase.no_return = 1'b1;
+          end
+          default: begin
+            row_phase.out  = 1'b1;
+            row_phase.last = 1'b1;
+          end
+        endcase
+      end
+
+      JOB_HASH_G1: begin
+        row_phase.hash_g1 = 1'b1;
+        case (row)
+          4'd0: begin
+            row_phase.routine = 1'b1;
+            row_phase.unit = UNIT_MAP;
+            row_phase.routine_id = RT_MAP_G1;
+            row_phase.xmd = 1'b1;
+          end
+          4'd1: begin
+            row_phase.routine = 1'b1;
+            row_phase.unit = UNIT_G1;
+            row_phase.routine_id = RT_G1_HASH_OUT;
             row_phase.no_return = 1'b1;
           end
           default: begin
@@ -320,6 +344,20 @@ package hbv_jobs_pkg;
     return row_phase;
   endfunction
 
+  // Jobs that write a result commit after its last write response.
+  function automatic logic hbv_job_writes_result(hbv_job_e job);
+    return job inside {JOB_HASH_G2, JOB_HASH_G1};
+  endfunction
+
+  // Jobs that read the loaded constants, and the part of the table each one reads.
+  function automatic logic hbv_job_uses_constants(hbv_job_e job);
+    return job inside {JOB_HASH_G2, JOB_HASH_G1, JOB_VERIFY_FAST, JOB_VERIFY_AGG};
+  endfunction
+
+  function automatic logic hbv_job_part_complete(hbv_job_e job, logic [CONST_PARTS-1:0] complete);
+    return (job == JOB_HASH_G1) ? complete[CONST_PART_G1] : complete[CONST_PART_G2];
+  endfunction
+
   // Opcode to job kind, with the known bit clear for an opcode the build lacks. Without G1 a
   // VERIFY_AGG runs only on trusted affine keys, which the G2 unit checks and stores.
   function automatic logic [JOB_W:0] hbv_job_decode(logic [7:0] opcode, logic [7:0] kfmt,
@@ -331,6 +369,7 @@ package hbv_jobs_pkg;
       return {has_pairing && (has_g1 || kfmt == KFMT_AFFINE_TRUSTED), JOB_VERIFY_AGG};
       OPC_CHECK_G1: return {has_g1, JOB_CHECK_G1};
       OPC_CHECK_G2: return {1'b1, JOB_CHECK_G2};
+      OPC_HASH_G1: return {has_g1, JOB_HASH_G1};
       default: return {1'b0, JOB_HASH_G2};
     endcase
   endfunction

@@ -106,6 +106,7 @@ module hbv_top
   logic        [         TAG_W-1:0] abort_tag;
   logic                             jobs_busy;
   logic                             const_locked;
+  logic        [   CONST_PARTS-1:0] const_complete;
   logic        [     DST_SLOTS-1:0] dst_valid;
   logic                             log_valid;
   logic        [               7:0] log_code;
@@ -290,6 +291,10 @@ module hbv_top
       .irq_o           (irq_o)
   );
 
+  // Every part counts as complete while the table is locked, until the register block reports
+  // the parts on its own port.
+  assign const_complete = {CONST_PARTS{const_locked}};
+
   // MEMORY MASTER
   // The ring client never writes results and xmd never writes, so their unused
   // write ports are tied off.
@@ -375,6 +380,7 @@ module hbv_top
       .abort_tag_i       (abort_tag),
       .jobs_busy_o       (jobs_busy),
       .const_locked_i    (const_locked),
+      .const_complete_i  (const_complete),
       .dst_valid_i       (dst_valid),
       .log_valid_o       (log_valid),
       .log_code_o        (log_code),
