@@ -37,6 +37,7 @@ module tb_hbv_jobs;
   logic [TAG_W-1:0] abort_tag;
   logic jobs_busy;
   logic const_locked;
+  logic [CONST_PARTS-1:0] const_complete;
   logic [DST_SLOTS-1:0] dst_valid;
   logic log_valid;
   logic [7:0] log_code;
@@ -89,6 +90,7 @@ module tb_hbv_jobs;
       .abort_tag_i(abort_tag),
       .jobs_busy_o(jobs_busy),
       .const_locked_i(const_locked),
+      .const_complete_i(const_complete),
       .dst_valid_i(dst_valid),
       .log_valid_o(log_valid),
       .log_code_o(log_code),
@@ -234,6 +236,17 @@ module tb_hbv_jobs;
         phase.out = 1;
         list.push_back(phase);
       end
+      OPC_HASH_G1: begin
+        phase = make_phase(0, RT_MAP_G1, 1);
+        phase.xmd = 1;
+        list.push_back(phase);
+        phase = make_phase(2, RT_G1_HASH_OUT, 1);
+        phase.no_return = 1;
+        list.push_back(phase);
+        phase = make_phase(NoUnit, RT_HASH_MAP, 0);
+        phase.out = 1;
+        list.push_back(phase);
+      end
       // The key of CHECK_G1 is compressed whatever kfmt says.
       OPC_CHECK_G1: begin
         phase = make_phase(2, RT_G1_SCREEN, 1);
@@ -336,7 +349,7 @@ module tb_hbv_jobs;
     longint key = (d.kfmt == KFMT_AFFINE_TRUSTED) ? 96 : 48;
     longint n = longint'(d.count);
     case (d.opcode)
-      OPC_HASH_G2: return longint'(d.msg_len);
+      OPC_HASH_G2, OPC_HASH_G1: return longint'(d.msg_len);
       OPC_CHECK_G1: return 2 * 48;
       OPC_CHECK_G2: return 2 * 96;
       OPC_VERIFY_FAST: return 2 * (96 + n * key) + longint'(d.msg_len);
@@ -397,6 +410,13 @@ module tb_hbv_jobs;
   int report_failures = 0;
   int collisions = 0;
   int aborts_waiting = 0;
+
+  // outcomes of HASH_G1 jobs
+  int g1_ok = 0;
+  int g1_result_errors = 0;  // BUS_ERROR from the result write
+  int g1_aborted[3] = '{0, 0, 0};  // by phase
+  int g1_aborts_late = 0;
+  int g1_no_constants = 0;
 
   function automatic void error(string text);
     errors++;
@@ -554,7 +574,9 @@ module tb_hbv_jobs;
     bit done;
     ref_phase_t phase;
     bit matched;
+    bit hash_g1;
     if (!jobs[id].admitted || jobs[id].committed) return 0;
+    hash_g1 = (jobs[id].desc.opcode == OPC_HASH_G1);
     phase = job_phases[id][jobs[id].phase];
     left  = jobs[id].waiting;
     if (ev.barrier) left[KindRoutine] = 0;
@@ -569,11 +591,16 @@ module tb_hbv_jobs;
     else if (ev.dma_fail) commit(id, ev.dma_status);
     else if (ev.parse_fail) commit(id, ev.parse_status);
     else if (ev.leg_fail) commit(id, ev.leg_status);
-    else if (ev.out && ev.out_err) commit(id, ST_BUS_ERROR);
-    else if (done && phase.last) commit(id, ST_OK);
-    else if (matched) begin
+    else if (ev.out && ev.out_err) begin
+      commit(id, ST_BUS_ERROR);
+      if (hash_g1) g1_result_errors++;
+    end else if (done && phase.last) begin
+      commit(id, ST_OK);
+      if (hash_g1) g1_ok++;
+    end else if (matched) begin
       commit(id, ST_ABORTED);
       aborts_effective++;
+      if (hash_g1) g1_aborted[jobs[id].phase]++;
     end else begin
       jobs[id].waiting = left;
       if (done) begin
@@ -585,6 +612,7 @@ module tb_hbv_jobs;
     end
     if (ev.abort && !matched) begin
       aborts_late++;
+      if (hash_g1) g1_aborts_late++;
     end
     return matched;
   endfunction
@@ -597,7 +625,8 @@ module tb_hbv_jobs;
     hbv_desc_t d;
     int pick = $urandom_range(99, 0);
     d = '0;
-    if (pick < 45) d.opcode = OPC_HASH_G2;
+    if (pick < 30) d.opcode = OPC_HASH_G2;
+    else if (pick < 45) d.opcode = OPC_HASH_G1;
     else if (pick < 58) d.opcode = OPC_CHECK_G1;
     else if (pick < 71) d.opcode = OPC_CHECK_G2;
     else if (pick < 86) d.opcode = OPC_VERIFY_FAST;
@@ -612,7 +641,7 @@ module tb_hbv_jobs;
       case ($urandom_range(
           5, 0
       ))
-        0: d.opcode = 8'($urandom_range(255, 6));
+        0: d.opcode = 8'($urandom_range(255, 7));
         1: d.kfmt = 8'($urandom_range(255, 2));
         2: d.count = $urandom_range(1, 0) ? 16'd0 : 16'($urandom_range(65535, 129));
         3: d.msg_len = 16'($urandom_range(65535, 4097));
@@ -769,7 +798,7 @@ module tb_hbv_jobs;
           len  = record_len(id, phase.record);
         end
         if (xmd_start.msg_addr != addr || xmd_start.msg_len != len ||
-            xmd_start.dst_slot != d.dst_slot[2:0])
+            xmd_start.dst_slot != d.dst_slot[2:0] || xmd_start.g1 != (d.opcode == OPC_HASH_G1))
           error($sformatf("job %0d xmd start fields", id));
         if (!jobs[id].budget_seen) error($sformatf("job %0d xmd start before its budget", id));
         hold(IdleXmd, int'(xmd_start.ctx));
@@ -829,8 +858,9 @@ module tb_hbv_jobs;
     if (out_valid && out_ready) begin
       int id = take_command(int'(out_req.ctx), int'(out_req.gen), KindOut, "result write");
       if (id >= 0) begin
-        if (out_req.out_addr != jobs[id].desc.out_addr)
-          error($sformatf("job %0d result address", id));
+        if (out_req.out_addr != jobs[id].desc.out_addr ||
+            out_req.g1 != (jobs[id].desc.opcode == OPC_HASH_G1))
+          error($sformatf("job %0d result address or length", id));
         if (!jobs[id].no_return && !jobs[id].committed)
           error($sformatf("job %0d result write before the point of no return", id));
         hold(IdleParse, int'(out_req.ctx));
@@ -1161,7 +1191,9 @@ module tb_hbv_jobs;
   task automatic drive_descriptor();
     if (desc_valid && desc_ready) begin
       int id = accepted_desc;
-      jobs[id].check = validate(Cfg, submit_queue[0], const_locked, dst_valid);
+      jobs[id].check = validate(Cfg, submit_queue[0], const_locked, const_complete, dst_valid);
+      if (jobs[id].check == ST_NO_CONSTANTS && submit_queue[0].opcode == OPC_HASH_G1)
+        g1_no_constants++;
       accepted_desc++;
       void'(submit_queue.pop_front());
       if (jobs[id].check == ST_OK) pending_valid.push_back(id);
@@ -1283,12 +1315,13 @@ module tb_hbv_jobs;
   // TESTS
   task automatic test_validation();
     hbv_desc_t d;
-    logic [7:0] opcodes[5] = '{
+    logic [7:0] opcodes[6] = '{
         OPC_HASH_G2,
         OPC_VERIFY_FAST,
         OPC_VERIFY_AGG,
         OPC_CHECK_G1,
-        OPC_CHECK_G2
+        OPC_CHECK_G2,
+        OPC_HASH_G1
     };
     int counts[8] = '{0, 1, 126, 127, 128, 129, 256, 65535};
     int lengths[6] = '{0, 1, 4095, 4096, 4097, 65535};
@@ -1331,7 +1364,8 @@ module tb_hbv_jobs;
     finish_test("validation");
 
     // constants unlocked, then both tables whole again
-    const_locked = 1'b0;
+    const_locked   = 1'b0;
+    const_complete = '0;
     repeat (3) step();
     foreach (opcodes[i]) begin
       add_desc(good_desc(opcodes[i]));
@@ -1340,9 +1374,53 @@ module tb_hbv_jobs;
       add_desc(d);
     end
     wait_all(100000);
-    const_locked = 1'b1;
+    const_locked   = 1'b1;
+    const_complete = '1;
     repeat (3) step();
     finish_test("no constants");
+  endtask
+
+  // A table locked with one part written serves the jobs of that part alone. A descriptor that
+  // fails an earlier check keeps that status.
+  task automatic test_constant_parts();
+    logic [CONST_PARTS-1:0] parts[3] = '{2'b01, 2'b10, 2'b00};
+    logic [7:0] opcodes[6] = '{
+        OPC_HASH_G2,
+        OPC_VERIFY_FAST,
+        OPC_VERIFY_AGG,
+        OPC_CHECK_G1,
+        OPC_CHECK_G2,
+        OPC_HASH_G1
+    };
+    defaults();
+    foreach (parts[k]) begin
+      int first = submitted;
+      const_complete = parts[k];
+      repeat (3) step();
+      foreach (opcodes[i]) begin
+        hbv_desc_t d = good_desc(opcodes[i]);
+        add_desc(d);
+        d.dst_slot = 8'd3;
+        add_desc(d);
+        d = good_desc(opcodes[i]);
+        d.msg_len = 16'd4097;
+        add_desc(d);
+      end
+      wait_all(100000);
+      for (int j = first; j < submitted; j++) begin
+        hbv_desc_t d = jobs[j].desc;
+        bit g1_part = (d.opcode == OPC_HASH_G1);
+        bit uses = d.opcode inside {OPC_HASH_G2, OPC_HASH_G1, OPC_VERIFY_FAST, OPC_VERIFY_AGG};
+        bit early = d.dst_slot == 8'd3 || (d.msg_len > 16'd4096 && d.opcode != OPC_VERIFY_AGG);
+        bit missing = uses && !parts[k][g1_part ? CONST_PART_G1 : CONST_PART_G2];
+        if ((jobs[j].status == ST_NO_CONSTANTS) != (missing && !early))
+          error($sformatf("job %0d (opcode %0d) with parts %b: %s", j, d.opcode, parts[k],
+                          jobs[j].status.name()));
+      end
+    end
+    const_complete = '1;
+    repeat (3) step();
+    finish_test("constant table parts");
   endtask
 
   task automatic test_in_flight();
@@ -1359,8 +1437,9 @@ module tb_hbv_jobs;
   endtask
 
   task automatic test_abort_phases();
-    logic [7:0] opcodes[5] = '{
+    logic [7:0] opcodes[6] = '{
         OPC_HASH_G2,
+        OPC_HASH_G1,
         OPC_CHECK_G1,
         OPC_CHECK_G2,
         OPC_VERIFY_FAST,
@@ -1383,6 +1462,34 @@ module tb_hbv_jobs;
     if (aborts_late == late_before) error("no abort after the point of no return");
     if (aborts_effective == effect_before) error("no abort took effect");
     finish_test("abort in every phase");
+  endtask
+
+  // HASH_G1 through its phases: result writes that end in an error response, and aborts in
+  // every phase, those of the result write after the point of no return.
+  task automatic test_hash_g1();
+    int ok_before = g1_ok;
+    int errors_before = g1_result_errors;
+    int late_before = g1_aborts_late;
+    int aborted_before[3] = g1_aborted;
+    for (int phase = 0; phase < 3; phase++) begin
+      defaults();
+      p_out_err = 250;
+      abort_phase_target = phase;
+      for (int i = 0; i < 40; i++) begin
+        hbv_desc_t d = good_desc((i % 4 == 3) ? OPC_HASH_G2 : OPC_HASH_G1);
+        d.msg_len = 16'($urandom_range(4096, 0));
+        add_desc(d);
+      end
+      wait_all(100000);
+    end
+    if (g1_ok == ok_before) error("no HASH_G1 committed OK");
+    if (g1_result_errors == errors_before) error("no HASH_G1 result write ended in BUS_ERROR");
+    if (g1_aborted[0] == aborted_before[0] || g1_aborted[1] == aborted_before[1])
+      error("no HASH_G1 aborted before its point of no return");
+    if (g1_aborted[2] != aborted_before[2])
+      error("a HASH_G1 aborted after its point of no return");
+    if (g1_aborts_late == late_before) error("no abort met a HASH_G1 during its result write");
+    finish_test("hash to G1");
   endtask
 
   task automatic test_waiting_abort();
@@ -1544,6 +1651,7 @@ module tb_hbv_jobs;
     page_grant_valid = 0;
     page_grant = '0;
     const_locked = 1;
+    const_complete = '1;
     dst_committed = 8'b1011_0111;
     dst_valid = dst_committed;
 
@@ -1553,8 +1661,10 @@ module tb_hbv_jobs;
     model_on = 1;
 
     test_validation();
+    test_constant_parts();
     test_in_flight();
     test_abort_phases();
+    test_hash_g1();
     test_unknown_abort();
     test_collisions();
     test_waiting_abort();
@@ -1579,6 +1689,10 @@ module tb_hbv_jobs;
     $display("routine failures %0d, reported failures %0d, aborts meeting other events %0d",
              routine_failures, report_failures, collisions);
     $display("aborts of descriptors waiting for a context %0d", aborts_waiting);
+    $display("HASH_G1: OK %0d, result write errors %0d, aborted %0d/%0d/%0d by phase, %s %0d",
+             g1_ok, g1_result_errors, g1_aborted[0], g1_aborted[1], g1_aborted[2],
+             "aborts after the point of no return", g1_aborts_late);
+    $display("HASH_G1 refused for missing constants %0d", g1_no_constants);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0 || errors != 0) $fatal(1, "job table tests failed");
     $finish;
@@ -1597,8 +1711,11 @@ module tb_hbv_jobs;
       .errors_o(build_errors[0])
   );
 
+  // Without G1 the table is locked with the G2 part alone, so a HASH_G1 that passed the opcode
+  // check would end NO_CONSTANTS instead of INVALID.
   tb_jobs_build #(
-      .Cfg(HBV_CFG_NO_G1)
+      .Cfg(HBV_CFG_NO_G1),
+      .ConstComplete(2'b01)
   ) u_no_g1 (
       .clk_i   (clk),
       .rst_ni  (rst_n),

@@ -2,7 +2,8 @@
 module tb_jobs_build #(
     parameter hbv_pkg::hbv_cfg_t Cfg = hbv_pkg::HBV_CFG_NO_PAIRING,
     parameter int unsigned Descriptors = 400,
-    parameter int unsigned FailPerMille = 30
+    parameter int unsigned FailPerMille = 30,
+    parameter logic [hbv_pkg::CONST_PARTS-1:0] ConstComplete = '1
 ) (
     input  logic clk_i,
     input  logic rst_ni,
@@ -58,6 +59,7 @@ module tb_jobs_build #(
       .abort_tag_i('0),
       .jobs_busy_o(jobs_busy),
       .const_locked_i(1'b1),
+      .const_complete_i(ConstComplete),
       .dst_valid_i(dst_valid),
       .log_valid_o(),
       .log_code_o(),
@@ -132,6 +134,9 @@ module tb_jobs_build #(
   logic [GEN_W-1:0] gen_seen[MAX_CONTEXTS];
   int trusted_keys_on_g2 = 0;
   int finished_ok = 0;
+  int hash_g1_ok = 0;
+  int hash_g1_refused = 0;
+  logic [7:0] opcode_of[int];
 
   function automatic void error(string text);
     errors_o++;
@@ -265,8 +270,12 @@ module tb_jobs_build #(
       if (desc_valid && desc_ready) begin
         int index;
         index = sent % RING_ENTRIES;
-        expected[index] = validate(Cfg, desc, 1'b1, dst_valid);
+        expected[index] = validate(Cfg, desc, 1'b1, ConstComplete, dst_valid);
         failed[index] = 0;
+        opcode_of[index] = desc.opcode;
+        // Without G1 the opcode is refused ahead of the DST and constant checks.
+        if (desc.opcode == OPC_HASH_G1 && !Cfg.has_g1 && expected[index] != ST_INVALID)
+          error($sformatf("reference gives %s for HASH_G1 without G1", expected[index].name()));
         if (expected[index] == ST_OK) admit_queue.push_back(index);
         sent++;
         taken = 1;
@@ -278,8 +287,12 @@ module tb_jobs_build #(
     if (jobs_busy) error("job table still busy");
     if (!Cfg.has_g1 && trusted_keys_on_g2 == 0) error("no trusted key reached the G2 unit");
     if (finished_ok == 0) error("no job finished OK");
+    if (Cfg.has_g1 && hash_g1_ok == 0) error("no HASH_G1 finished OK");
+    if (!Cfg.has_g1 && hash_g1_refused == 0) error("no HASH_G1 refused");
     $display("build check: %0d jobs finished OK, %0d trusted keys on the G2 unit", finished_ok,
              trusted_keys_on_g2);
+    $display("build check: HASH_G1 %0d finished OK, %0d refused as INVALID", hash_g1_ok,
+             hash_g1_refused);
     done_o = 1;
   end
 
@@ -294,6 +307,10 @@ module tb_jobs_build #(
         want = expected[index];
         if (want == ST_OK && failed[index]) want = FailStatus;
         if (want == ST_OK) finished_ok++;
+        if (opcode_of[index] == OPC_HASH_G1) begin
+          if (want == ST_OK) hash_g1_ok++;
+          if (cpl.status == 8'(ST_INVALID)) hash_g1_refused++;
+        end
         if (cpl.status != 8'(want))
           error($sformatf("ring index %0d status %0d, expected %s", index, cpl.status, want.name()));
         expected.delete(index);
