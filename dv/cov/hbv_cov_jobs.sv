@@ -8,15 +8,18 @@ module hbv_cov_jobs
     input hbv_status_e [MAX_CONTEXTS-1:0]           end_status_i,
     input hbv_job_e    [MAX_CONTEXTS-1:0]           job_i,
     input logic        [MAX_CONTEXTS-1:0][JOB_ROW_W-1:0] row_i,
+    input logic        [MAX_CONTEXTS-1:0]           advance_i,
     input logic                                     reject_i,
     input logic                                     stage_known_i,
     input hbv_job_e                                 stage_job_i,
     input logic                                     stage_abort_i,
     input hbv_status_e                              check_status_i,
+    input logic                                     const_locked_i,
+    input logic        [CONST_PARTS-1:0]            const_complete_i,
     input logic                                     jobs_busy_i
 );
 
-  localparam int unsigned NumJobs = 5;
+  localparam int unsigned NumJobs = 6;
   localparam int unsigned NumStatus = 12;
   localparam int unsigned NumRows = 2 ** JOB_ROW_W;
 
@@ -102,10 +105,63 @@ module hbv_cov_jobs
   `HBV_COV_STATUS(check_g2_bus_error, JOB_CHECK_G2, ST_BUS_ERROR)
   `HBV_COV_STATUS(check_g2_aborted, JOB_CHECK_G2, ST_ABORTED)
   `HBV_COV_STATUS(check_g2_no_constants, JOB_CHECK_G2, ST_NO_CONSTANTS)
+  `HBV_COV_STATUS(hash_g1_ok, JOB_HASH_G1, ST_OK)
+  `HBV_COV_STATUS(hash_g1_invalid, JOB_HASH_G1, ST_INVALID)
+  `HBV_COV_STATUS(hash_g1_bad_flags, JOB_HASH_G1, ST_BAD_FLAGS)
+  `HBV_COV_STATUS(hash_g1_x_out_of_range, JOB_HASH_G1, ST_X_OUT_OF_RANGE)
+  `HBV_COV_STATUS(hash_g1_not_on_curve, JOB_HASH_G1, ST_NOT_ON_CURVE)
+  `HBV_COV_STATUS(hash_g1_not_in_subgroup, JOB_HASH_G1, ST_NOT_IN_SUBGROUP)
+  `HBV_COV_STATUS(hash_g1_infinity, JOB_HASH_G1, ST_INFINITY)
+  `HBV_COV_STATUS(hash_g1_bad_length, JOB_HASH_G1, ST_BAD_LENGTH)
+  `HBV_COV_STATUS(hash_g1_bad_dst, JOB_HASH_G1, ST_BAD_DST)
+  `HBV_COV_STATUS(hash_g1_bus_error, JOB_HASH_G1, ST_BUS_ERROR)
+  `HBV_COV_STATUS(hash_g1_aborted, JOB_HASH_G1, ST_ABORTED)
+  `HBV_COV_STATUS(hash_g1_no_constants, JOB_HASH_G1, ST_NO_CONSTANTS)
   invalid_opcode : cover property (@(posedge clk_i) disable iff (!rst_ni)
       reject_i && !stage_known_i);
+  // the opcode of a build without G1
+  hash_g1_refused : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      reject_i && !stage_known_i && stage_job_i == JOB_HASH_G1);
 
 `undef HBV_COV_STATUS
+
+  // NO_CONSTANTS FROM AN INCOMPLETE PART
+  // The table is locked, so the part the job reads decides.
+  logic no_constants_locked;
+
+  assign no_constants_locked = reject_i && !stage_abort_i && check_status_i == ST_NO_CONSTANTS &&
+      const_locked_i;
+
+  no_constants_g2_part : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      no_constants_locked && stage_job_i != JOB_HASH_G1 && !const_complete_i[CONST_PART_G2]);
+  no_constants_g1_part : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      no_constants_locked && stage_job_i == JOB_HASH_G1 && !const_complete_i[CONST_PART_G1]);
+
+  // HASH_G1 PHASES
+  // Each row completes, and the result write ends with an error response.
+  logic [2:0] hash_g1_done;
+  logic       hash_g1_result_error;
+
+  always_comb begin
+    hash_g1_done = '0;
+    hash_g1_result_error = 1'b0;
+    for (int unsigned c = 0; c < MAX_CONTEXTS; c++) begin
+      if (job_i[c] == JOB_HASH_G1) begin
+        if (advance_i[c] && row_i[c] == 4'd0) hash_g1_done[0] = 1'b1;
+        if (advance_i[c] && row_i[c] == 4'd1) hash_g1_done[1] = 1'b1;
+        if (end_now_i[c] && row_i[c] == 4'd2) begin
+          if (end_status_i[c] == ST_OK) hash_g1_done[2] = 1'b1;
+          if (end_status_i[c] == ST_BUS_ERROR) hash_g1_result_error = 1'b1;
+        end
+      end
+    end
+  end
+
+  hash_g1_map_done : cover property (@(posedge clk_i) disable iff (!rst_ni) hash_g1_done[0]);
+  hash_g1_out_done : cover property (@(posedge clk_i) disable iff (!rst_ni) hash_g1_done[1]);
+  hash_g1_written : cover property (@(posedge clk_i) disable iff (!rst_ni) hash_g1_done[2]);
+  hash_g1_result_bus_error : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      hash_g1_result_error);
 
   // ABORT IN EVERY JOB PHASE
   // A phase is a row of the job's phase table, and the admission stage before it.
@@ -115,6 +171,8 @@ module hbv_cov_jobs
   abort_staged : cover property (@(posedge clk_i) disable iff (!rst_ni) reject_i && stage_abort_i);
   `HBV_COV_ABORT(abort_hash_g2_row0, JOB_HASH_G2, 0)
   `HBV_COV_ABORT(abort_hash_g2_row1, JOB_HASH_G2, 1)
+  `HBV_COV_ABORT(abort_hash_g1_row0, JOB_HASH_G1, 0)
+  `HBV_COV_ABORT(abort_hash_g1_row1, JOB_HASH_G1, 1)
   `HBV_COV_ABORT(abort_verify_fast_row0, JOB_VERIFY_FAST, 0)
   `HBV_COV_ABORT(abort_verify_fast_row1, JOB_VERIFY_FAST, 1)
   `HBV_COV_ABORT(abort_verify_fast_row2, JOB_VERIFY_FAST, 2)
@@ -156,16 +214,19 @@ module hbv_cov_jobs
 endmodule
 
 bind hbv_jobs hbv_cov_jobs cov_jobs (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .end_now_i     (end_now),
-    .end_status_i  (end_status),
-    .job_i         (job_q),
-    .row_i         (row_q),
-    .reject_i      (reject),
-    .stage_known_i (stage_q.known),
-    .stage_job_i   (stage_q.job),
-    .stage_abort_i (stage_abort),
-    .check_status_i(u_admit.check_status),
-    .jobs_busy_i   (jobs_busy_o)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .end_now_i       (end_now),
+    .end_status_i    (end_status),
+    .job_i           (job_q),
+    .row_i           (row_q),
+    .advance_i       (advance),
+    .reject_i        (reject),
+    .stage_known_i   (stage_q.known),
+    .stage_job_i     (stage_q.job),
+    .stage_abort_i   (stage_abort),
+    .check_status_i  (u_admit.check_status),
+    .const_locked_i  (const_locked_i),
+    .const_complete_i(const_complete_i),
+    .jobs_busy_i     (jobs_busy_o)
 );
