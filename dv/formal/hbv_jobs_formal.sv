@@ -13,6 +13,7 @@ module hbv_jobs_formal
     input logic                     abort_valid_i,
     input logic [TAG_W-1:0]         abort_tag_i,
     input logic                     const_locked_i,
+    input logic [CONST_PARTS-1:0]   const_complete_i,
     input logic [DST_SLOTS-1:0]     dst_valid_i,
     input logic [3:0]               start_ready_i,  // map, g2, g1, pair
     input logic                     barrier_valid_i,
@@ -163,8 +164,8 @@ module hbv_jobs_formal
     if (!started_q) assume (!rst_ni);
     if (desc_held_q) assume (desc_valid_i && desc_i == desc_prev_q);
     if (desc_valid_i) begin
-      assume (desc_i.opcode inside {OPC_CHECK_G1, OPC_CHECK_G2, OPC_HASH_G2, OPC_VERIFY_FAST,
-                                    OPC_VERIFY_AGG, 8'h00});
+      assume (desc_i.opcode inside {OPC_CHECK_G1, OPC_CHECK_G2, OPC_HASH_G2, OPC_HASH_G1,
+                                    OPC_VERIFY_FAST, OPC_VERIFY_AGG, 8'h00});
       assume (desc_i.tag < 8'd4);
       // A ring index comes round only after its completion, as in the unit testbench.
       assume (!u_props.outstanding_q[index_q[2:0]]);
@@ -200,6 +201,7 @@ module hbv_jobs_formal
       .abort_tag_i        (abort_tag_i),
       .jobs_busy_o        (jobs_busy),
       .const_locked_i     (const_locked_i),
+      .const_complete_i   (const_complete_i),
       .dst_valid_i        (dst_valid_i),
       .log_valid_o        (log_valid),
       .log_code_o         (log_code),
@@ -282,6 +284,7 @@ module hbv_jobs_formal
       .abort_tag_i       (abort_tag_i),
       .jobs_busy_o       (jobs_busy),
       .const_locked_i    (const_locked_i),
+      .const_complete_i  (const_complete_i),
       .dst_valid_i       (dst_valid_i),
       .barrier_valid_i   (barrier_valid_i),
       .barrier_i         (barrier_i),
@@ -324,7 +327,7 @@ module hbv_jobs_formal
 
   function automatic barriers_t barriers_last(hbv_jobs_pkg::hbv_job_e job, logic [7:0] count);
     case (job)
-      hbv_jobs_pkg::JOB_HASH_G2: return barriers_t'(1);
+      hbv_jobs_pkg::JOB_HASH_G2, hbv_jobs_pkg::JOB_HASH_G1: return barriers_t'(1);
       hbv_jobs_pkg::JOB_VERIFY_FAST: return barriers_t'(9);
       hbv_jobs_pkg::JOB_VERIFY_AGG: return barriers_t'(5) + barriers_t'({count, 2'b00});
       default: return barriers_t'(2);
@@ -440,6 +443,10 @@ module hbv_jobs_formal
         assert (u_props.outstanding_q[i] == (holder[i] != '0));
         assert ($countones(holder[i]) <= 1);
         if (u_props.committed_q[i]) assert (u_props.outstanding_q[i] && holder_committed[i]);
+        if (u_props.missing_q[i]) begin
+          assert (u_props.outstanding_q[i] && holder_committed[i] &&
+                  holder_status[i] == 8'(ST_NO_CONSTANTS));
+        end
         if (u_props.expect_abort_q[i]) begin
           assert (u_props.committed_q[i] && holder_status[i] == 8'(ST_ABORTED));
         end
@@ -598,11 +605,14 @@ module hbv_jobs_formal
           assert (u_props.followed[c] == !u_jobs.no_return_q[c]);
           assert (u_jobs.ring_index_q[c] < RING_IDX_W'(Indexes));
           assert (!u_props.committed_q[u_jobs.ring_index_q[c][2:0]]);
-          assert (job inside {hbv_jobs_pkg::JOB_HASH_G2, hbv_jobs_pkg::JOB_VERIFY_FAST,
-                              hbv_jobs_pkg::JOB_VERIFY_AGG, hbv_jobs_pkg::JOB_CHECK_G1,
-                              hbv_jobs_pkg::JOB_CHECK_G2});
+          assert (job inside {hbv_jobs_pkg::JOB_HASH_G2, hbv_jobs_pkg::JOB_HASH_G1,
+                              hbv_jobs_pkg::JOB_VERIFY_FAST, hbv_jobs_pkg::JOB_VERIFY_AGG,
+                              hbv_jobs_pkg::JOB_CHECK_G1, hbv_jobs_pkg::JOB_CHECK_G2});
           assert (row <= rows_last(job));
-          if (u_jobs.no_return_q[c]) assert (job == hbv_jobs_pkg::JOB_HASH_G2 && row == 4'd2);
+          if (u_jobs.no_return_q[c]) begin
+            assert (job inside {hbv_jobs_pkg::JOB_HASH_G2, hbv_jobs_pkg::JOB_HASH_G1} &&
+                    row == 4'd2);
+          end
           if (job inside {hbv_jobs_pkg::JOB_VERIFY_FAST, hbv_jobs_pkg::JOB_VERIFY_AGG}) begin
             assert (count != '0 && count <= 8'd128);
           end
@@ -623,7 +633,8 @@ module hbv_jobs_formal
         if (u_props.followed[c]) begin
           assert (u_props.run_index[c] == u_jobs.ring_index_q[c][2:0]);
           assert (u_props.run_tag[c] == u_jobs.tag_q[c]);
-          assert (u_props.run_hash[c] == (job == hbv_jobs_pkg::JOB_HASH_G2));
+          assert (u_props.run_hash[c] ==
+                  (job inside {hbv_jobs_pkg::JOB_HASH_G2, hbv_jobs_pkg::JOB_HASH_G1}));
           assert (u_props.run_last[c] == barriers_last(job, count));
           assert (u_props.run_barriers[c] <= u_props.run_last[c]);
           assert (u_props.run_barriers[c] ==
@@ -655,6 +666,12 @@ module hbv_jobs_formal
       u_props.run_barriers_q[0] != '0);
   c_verify_aborted : cover property (@(posedge clk_i)
       rst_ni && u_props.followed_q[1] && u_props.run_last_q[1] >= 10'd9 && u_props.aborted[1]);
+  c_g1_part_missing : cover property (@(posedge clk_i)
+      rst_ni && u_props.stage_missing && const_locked_i && const_complete_i[CONST_PART_G2] &&
+      u_props.stage_opcode_q == OPC_HASH_G1);
+  c_hash_g1_started : cover property (@(posedge clk_i)
+      rst_ni && xmd_start_valid && xmd_start.g1 && start_valid[0] &&
+      start[0].routine == RT_MAP_G1);
 `else
   // One VERIFY_AGG descriptor of one record, offered right after reset, and units that take
   // every command and answer it in the next cycle, without aborts or failure reports. Every
@@ -672,7 +689,8 @@ module hbv_jobs_formal
     agg.opcode = OPC_VERIFY_AGG;
     agg.count = 16'd1;
     assume (desc_valid_i == !offered_q && desc_i == agg);
-    assume (const_locked_i && dst_valid_i == '1 && unit_idle_i == '1 && cpl_ready_i);
+    assume (const_locked_i && const_complete_i == '1 && dst_valid_i == '1 && unit_idle_i == '1 &&
+            cpl_ready_i);
     assume (start_ready_i == '1 && xmd_start_ready_i && parse_cmd_ready_i && out_ready_i);
     assume (!abort_valid_i && abort_tag_i == '0);
     assume (!dma_fail_valid_i && !parse_fail_valid_i && !leg_fail_valid_i);

@@ -21,6 +21,7 @@ module hbv_jobs_props
     input logic [TAG_W-1:0]              abort_tag_i,
     input logic                          jobs_busy_o,
     input logic                          const_locked_i,
+    input logic [CONST_PARTS-1:0]        const_complete_i,
     input logic [DST_SLOTS-1:0]          dst_valid_i,
     input logic                          barrier_valid_i,
     input hbv_barrier_t                  barrier_i,
@@ -46,11 +47,12 @@ module hbv_jobs_props
   // that it has not committed. Each phase of a job that runs a routine ends with one barrier, so
   // the barriers count its phases. Its commit is seen at the ports when a failure report of its
   // generation, a failing barrier, its last barrier or an abort ends it. The second barrier of
-  // HASH_G2 ends the following without a commit, because the result write that follows makes
-  // the job immune to an abort.
+  // HASH_G2 and HASH_G1 ends the following without a commit, because the result write that
+  // follows makes the job immune to an abort.
   logic [Indexes-1:0]              outstanding_q;
   logic [Indexes-1:0]              expect_abort_q;
   logic [Indexes-1:0]              committed_q;  // commit seen at the ports
+  logic [Indexes-1:0]              missing_q;  // decided while its part of the table was incomplete
   logic [Indexes-1:0][Indexes-1:0] committed_before_q;
   logic                            stage_valid_q;
   logic                            stage_live_q;  // passed every check so far
@@ -76,6 +78,9 @@ module hbv_jobs_props
   logic                            stage_known;
   logic [BarrierW-1:0]             stage_last;
   logic                            stage_aborted;
+  logic                            stage_missing;
+  logic                            stage_part_missing;
+  logic                            stage_earlier_pass;
   logic [NumCtx-1:0]               followed;
   logic [NumCtx-1:0][IndexW-1:0]   run_index;
   logic [NumCtx-1:0][TAG_W-1:0]    run_tag;
@@ -100,29 +105,33 @@ module hbv_jobs_props
     logic verify;
     logic hashes;
     logic [15:0] count_max;
+    logic part_complete;
     verify = stage_opcode_q inside {OPC_VERIFY_FAST, OPC_VERIFY_AGG};
-    hashes = stage_opcode_q inside {OPC_HASH_G2, OPC_VERIFY_FAST, OPC_VERIFY_AGG};
+    hashes = stage_opcode_q inside {OPC_HASH_G2, OPC_HASH_G1, OPC_VERIFY_FAST, OPC_VERIFY_AGG};
     count_max = (stage_opcode_q == OPC_VERIFY_AGG) ? 16'(NumPairs - 1) : 16'd128;
+    part_complete = (stage_opcode_q == OPC_HASH_G1) ? const_complete_i[CONST_PART_G1] :
+                                                      const_complete_i[CONST_PART_G2];
     case (stage_opcode_q)
       OPC_HASH_G2, OPC_CHECK_G2: stage_known = 1'b1;
-      OPC_CHECK_G1: stage_known = HasG1;
+      OPC_CHECK_G1, OPC_HASH_G1: stage_known = HasG1;
       OPC_VERIFY_FAST: stage_known = HasPairing && HasG1;
       OPC_VERIFY_AGG: stage_known = HasPairing && (HasG1 || stage_kfmt_q == KFMT_AFFINE_TRUSTED);
       default: stage_known = 1'b0;
     endcase
-    stage_checks_pass = stage_known &&
+    stage_earlier_pass = stage_known &&
         !(verify && stage_kfmt_q > KFMT_AFFINE_TRUSTED) &&
         !(verify && (stage_count_q == '0 || stage_count_q > count_max)) &&
-        !(stage_opcode_q inside {OPC_HASH_G2, OPC_VERIFY_FAST} &&
+        !(stage_opcode_q inside {OPC_HASH_G2, OPC_HASH_G1, OPC_VERIFY_FAST} &&
           stage_msg_len_q > MSG_LEN_W'(MSG_MAX_BYTES)) &&
         !(hashes && (stage_dst_slot_q >= 8'(DST_SLOTS) ||
-                     !dst_valid_i[stage_dst_slot_q[DST_SLOT_W-1:0]])) &&
-        !(hashes && !const_locked_i);
+                     !dst_valid_i[stage_dst_slot_q[DST_SLOT_W-1:0]]));
+    stage_part_missing = hashes && !(const_locked_i && part_complete);
+    stage_checks_pass = stage_earlier_pass && !stage_part_missing;
 
     // barriers of the job but its last, one per phase with a routine (architecture document,
     // Phases)
     case (stage_opcode_q)
-      OPC_HASH_G2: stage_last = BarrierW'(1);
+      OPC_HASH_G2, OPC_HASH_G1: stage_last = BarrierW'(1);
       OPC_VERIFY_FAST: stage_last = BarrierW'(9);
       OPC_VERIFY_AGG:
       stage_last = BarrierW'(4) + BarrierW'(HasG1 || stage_kfmt_q != KFMT_AFFINE_TRUSTED) +
@@ -133,6 +142,10 @@ module hbv_jobs_props
 
   assign stage_aborted = abort_valid_i && stage_live_q && stage_checks_pass && !budget_valid_o &&
       stage_tag_q == abort_tag_i;
+
+  // The staged descriptor is decided in this cycle, and the constants alone refuse it.
+  assign stage_missing = stage_valid_q && stage_live_q && !budget_valid_o && stage_earlier_pass &&
+      stage_part_missing;
 
   always_comb begin
     commit_now = '0;
@@ -156,7 +169,7 @@ module hbv_jobs_props
         followed[c] = stage_valid_q && stage_known;
         run_index[c] = stage_index_q;
         run_tag[c] = stage_tag_q;
-        run_hash[c] = stage_opcode_q == OPC_HASH_G2;
+        run_hash[c] = stage_opcode_q inside {OPC_HASH_G2, OPC_HASH_G1};
         run_last[c] = stage_last;
         run_barriers[c] = '0;
       end
@@ -169,7 +182,7 @@ module hbv_jobs_props
           (out_done_valid_i && out_done_i.ctx == CTX_W'(c) && out_done_i.gen == gen);
       aborted[c] = followed[c] && !ends[c] && abort_valid_i && run_tag[c] == abort_tag_i;
 
-      // Every end but the second barrier of HASH_G2 commits the job in its own cycle, and so
+      // Every end but the second barrier of a hash commits the job in its own cycle, and so
       // does an abort.
       if (followed[c] && (aborted[c] || (ends[c] &&
           !(run_hash[c] && barrier_hit && !barrier_i.fail)))) begin
@@ -188,6 +201,7 @@ module hbv_jobs_props
       outstanding_q      <= '0;
       expect_abort_q     <= '0;
       committed_q        <= '0;
+      missing_q          <= '0;
       committed_before_q <= '0;
       stage_valid_q      <= 1'b0;
       stage_live_q       <= 1'b0;
@@ -224,6 +238,7 @@ module hbv_jobs_props
       end
 
       if (stage_valid_q && !budget_valid_o && !stage_checks_pass) stage_live_q <= 1'b0;
+      if (stage_missing) missing_q[stage_index_q] <= 1'b1;
       if (budget_valid_o || stage_aborted) begin
         stage_valid_q <= 1'b0;
         stage_live_q  <= 1'b0;
@@ -250,6 +265,7 @@ module hbv_jobs_props
         outstanding_q[cpl_index]  <= 1'b0;
         expect_abort_q[cpl_index] <= 1'b0;
         committed_q[cpl_index]    <= 1'b0;
+        missing_q[cpl_index]      <= 1'b0;
         for (int unsigned i = 0; i < Indexes; i++) committed_before_q[i][cpl_index] <= 1'b0;
       end
       if (take) outstanding_q[take_index] <= 1'b1;
@@ -269,17 +285,21 @@ module hbv_jobs_props
   // ends every followed job of its tag, and a staged descriptor of its tag that passed its
   // checks, with ABORTED (interface specification, Abort and Ordering rules). The table holds
   // at most the contexts plus four descriptors without a completion (interface specification,
-  // Rings).
+  // Rings). A descriptor decided while the part of the constant table that it reads is
+  // incomplete, or while the table is unlocked, never completes OK (interface specification,
+  // Constant table).
   logic cpl_known;
   logic cpl_status_ok;
   logic cpl_in_order;
   logic take_fresh;
+  logic cpl_constants_ok;
 
   assign cpl_known     = outstanding_q[cpl_index] && 32'(cpl_o.ring_index) < Indexes;
   assign cpl_status_ok = !expect_abort_q[cpl_index] || cpl_o.status == 8'(ST_ABORTED);
   assign cpl_in_order  = !committed_q[cpl_index] ||
       (committed_before_q[cpl_index] & committed_q & outstanding_q) == '0;
   assign take_fresh    = !outstanding_q[take_index];
+  assign cpl_constants_ok = !missing_q[cpl_index] || cpl_o.status == 8'(ST_NO_CONSTANTS);
 
 `ifdef FORMAL
   f_completion_known : assert property (@(posedge clk_i) !rst_ni || !complete || cpl_known);
@@ -289,6 +309,7 @@ module hbv_jobs_props
       !rst_ni || jobs_busy_o || cpl_valid_o || outstanding_q == '0);
   f_held_bound : assert property (@(posedge clk_i)
       !rst_ni || 32'(outstanding_count) <= NumCtx + 4);
+  f_no_constants : assert property (@(posedge clk_i) !rst_ni || !complete || cpl_constants_ok);
 `else
   a_index_fresh : assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> take_fresh);
   a_completion_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -301,6 +322,8 @@ module hbv_jobs_props
       !jobs_busy_o && !cpl_valid_o |-> outstanding_q == '0);
   a_held_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(outstanding_count) <= NumCtx + 4);
+  a_no_constants : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      complete |-> cpl_constants_ok);
 `endif
 
 endmodule
