@@ -1724,7 +1724,7 @@ module tb_hbv_jobs;
   );
 
   // WATCHDOG
-  // The whole run takes about 106,000 cycles, so a hang stops at five times that.
+  // The whole run takes about 110,000 cycles, and a hang stops at 500,000.
   initial begin
     repeat (500_000) @(posedge clk);
     $display("ERROR watchdog");
