@@ -1406,7 +1406,7 @@ module tb_hbv_jobs;
         d.msg_len = 16'd4097;
         add_desc(d);
       end
-      wait_all(100000);
+      wait_all(10000);
       for (int j = first; j < submitted; j++) begin
         hbv_desc_t d = jobs[j].desc;
         bit g1_part = (d.opcode == OPC_HASH_G1);
@@ -1480,7 +1480,7 @@ module tb_hbv_jobs;
         d.msg_len = 16'($urandom_range(4096, 0));
         add_desc(d);
       end
-      wait_all(100000);
+      wait_all(10000);
     end
     if (g1_ok == ok_before) error("no HASH_G1 committed OK");
     if (g1_result_errors == errors_before) error("no HASH_G1 result write ended in BUS_ERROR");
