@@ -275,6 +275,7 @@ module hbv_top
       .abort_tag_o     (abort_tag),
       .jobs_busy_i     (jobs_busy),
       .const_locked_o  (const_locked),
+      .const_complete_o(const_complete),
       .dst_valid_o     (dst_valid),
       .log_valid_i     (log_valid),
       .log_code_i      (log_code),
@@ -290,10 +291,6 @@ module hbv_top
       .perf_lin_issue_i(perf_lin_issue),
       .irq_o           (irq_o)
   );
-
-  // Every part counts as complete while the table is locked, until the register block reports
-  // the parts on its own port.
-  assign const_complete = {CONST_PARTS{const_locked}};
 
   // MEMORY MASTER
   // The ring client never writes results and xmd never writes, so their unused
