@@ -88,7 +88,7 @@ clean:
 # Units whose own tests pass; their rows of the mutant table run in CI. The equivalence proofs of
 # the surviving rows run first. MUTANT_ROWS (for example "M17 M32") runs those rows alone, after
 # the proofs of the chosen rows that survive.
-MUTANT_UNITS ?= fmul csr dma xmd parse orf jobs g2 sched seq pair g1 top
+MUTANT_UNITS ?= fmul csr dma xmd parse orf jobs g2 sched seq pair g1 map top
 MUTANT_ROWS ?=
 mutants: mutant-proofs
 	@if [ -z "$(strip $(MUTANT_UNITS))" ]; then echo "mutants: no unit has drawn mutants" >&2; exit 1; fi

@@ -5,6 +5,7 @@ unit=$1
 count=$2
 test_target=$3
 seed=${4:-$unit}
+base=${5:-}
 table=dv/mutants/mutants.tsv
 
 # Operators, tried in this order on a drawn line; the first that applies is the fault.
@@ -36,7 +37,20 @@ logic_lines() {
   awk '/`ifndef SYNTHESIS/ { skip = 1 } !skip { print FILENAME ":" FNR ":" $0 } /`endif/ { skip = 0 }' "$@"
 }
 
-candidates=$(logic_lines rtl/"$unit"/*.sv |
+# With a base revision, only lines whose text the unit did not hold at that revision are drawn,
+# so that code moved between files does not count as new.
+changed_lines() {
+  local path
+  for path in $(git ls-tree -r --name-only "$base" rtl/"$unit"/); do
+    git show "$base:$path"
+  done | awk 'NR == FNR { old[$0] = 1; next } !($0 in old) { print FILENAME ":" FNR ":" }' - rtl/"$unit"/*.sv
+}
+
+candidates=$(logic_lines rtl/"$unit"/*.sv | if [[ -n "$base" ]]; then
+  grep -F -f <(changed_lines) || true
+else
+  cat
+fi |
   grep -v -E '^[^:]*:[0-9]+:\s*(//|$)|assert|\$error|\$display|:\s*(input|output|parameter|localparam|typedef|module|import)\b' | grep -F -e '==' -e '!=' -e '&&' -e '||' -e '>=' -e "1'b" -e ' + ' -e ' - ' \
   -e '(!' -e ' & ' -e ' | ' -e ' ^ ' -e ' < ' || true)
 
