@@ -80,7 +80,7 @@ Operand store
      - 4 banks by register index bits [1:0], 256 words of 384 bits each
      - Two 1R1W copies per bank, written together, one read by each lane
    * - Constant table
-     - 128 words of 384 bits, 0 to 63 fixed, 64 to 127 loaded
+     - 192 words of 384 bits, 0 to 63 fixed, 64 to 191 loaded
      - One read per lane per cycle
    * - Load buffer
      - 16 slots of 384 bits per context, with valid, side bits and generation
@@ -247,10 +247,12 @@ branch waits on a flag only for rejections and loop exits.
    * - Unit
      - Routines
    * - hbv_map
-     - hash_to_field from the eight xmd words, two simplified SWU maps in
-       lockstep with the exceptional case resolved by SEL, sqrt_ratio by one
-       exponentiation with a 3-bit sliding window, the 3-isogeny without
-       inversion, and the complete addition of the two points
+     - For G2: hash_to_field from the eight xmd words, two simplified SWU maps
+       in lockstep with the exceptional case resolved by SEL, sqrt_ratio by
+       one exponentiation with a 3-bit sliding window, the 3-isogeny without
+       inversion, and the complete addition of the two points. For G1: the
+       same steps over Fp from four words, sqrt_ratio by the exponent (p−3)/4
+       and c2, and the 11-isogeny, leaving both images to hbv_g1
    * - hbv_g2
      - Cofactor clearing by the ψ method, affine conversion by one inversion,
        output or STORE as Q of a pair. Signature screen, decompression and
@@ -258,7 +260,9 @@ branch waits on a flag only for rejections and loop exits.
        without G1, the curve check of trusted keys and their STORE as P
    * - hbv_g1
      - Key screen of either format, decompression, subgroup check, tree
-       aggregation of up to 128 keys, affine conversion, STORE as P of a pair
+       aggregation of up to 128 keys, affine conversion, STORE as P of a pair.
+       For HASH_G1, the sum of the two map images, cofactor clearing, affine
+       conversion and the STORE of the result
    * - hbv_pair
      - Miller loop shared by up to 128 pairs with sparse line multiplication,
        final exponentiation and the test for one
@@ -280,7 +284,8 @@ hbv_g1, and an assertion checks that a call never finds it full.
 Routines pass points in fixed registers. The map leaves Q0 + Q1 in homogeneous
 coordinates (X : Y : Z) in register pairs 48, 50 and 52, and the G2 cofactor
 routine reads it there. Signature decompression leaves (x, y, 1) in the same
-registers for the subgroup check.
+registers for the subgroup check. The G1 map leaves its two images in
+registers 0 to 2 and 24 to 26, where the G1 hash output reads them.
 
 Inversion is exponentiation by p−2. Every addition that hostile input can
 drive into an exceptional case uses complete formulas. A map image with Z = 0,
@@ -320,8 +325,8 @@ is zero the result is written as the infinity encoding (first byte 0x40, every
 other byte 0), because (0, 0) lies on neither curve.
 
 The load buffer has a fixed slot plan. hbv_xmd writes slots 0 to 7 for
-HASH_G2 and slots 0 to 3 for HASH_G1: slot 2i holds the first 32 bytes of the i-th 64-byte chunk of the expanded message and
-slot 2i+1 the next 32, each as a raw big-endian integer. hbv_parse writes point
+HASH_G2 and slots 0 to 3 for HASH_G1: slot 2i holds the first 32 bytes of the
+i-th 64-byte chunk of the expanded message and slot 2i+1 the next 32, each as a raw big-endian integer. hbv_parse writes point
 coordinates from slot 8 up, wrapping from 15 back to 8. A G1 affine key takes x
 then y, and a G2 x coordinate takes x.c0 then x.c1. Every slot of a point
 carries its sign and infinity bits. A LOAD clears its slot's valid bit.
@@ -350,6 +355,10 @@ Phases
    * - HASH_G2
      - validate, xmd and map, g2 cofactor clearing and affine conversion,
        result write (192 bytes), commit after the last write response
+   * - HASH_G1
+     - validate, xmd (128 bytes) and the G1 map, g1 sum, cofactor clearing and
+       affine conversion, result write (96 bytes), commit after the last write
+       response
    * - CHECK_G1, CHECK_G2
      - first pass with screen, decompression, subgroup check
    * - VERIFY_FAST
@@ -372,6 +381,38 @@ every key before it takes pair-pool pages or hashes any message.
 
 The pairing of a VERIFY_FAST is budgeted at about 35,000 cycles for the Miller
 loop of its 2 pairs and about 45,000 for the final exponentiation.
+
+Hash to G1
+----------
+
+HASH_G1 hashes to G1 for the minimal-signature variant and reuses the field
+unit, hbv_xmd and the G1 unit. Its descriptor is that of HASH_G2 with its own
+opcode, and its phases follow HASH_G2's, so the result write, the point of no
+return and the commit after the last write response are shared by both.
+
+* hbv_xmd expands the message to 128 bytes (ℓ = 4) into slots 0 to 3, and
+  waits for those four slots before it starts.
+* hbv_map reduces two 64-byte chunks to u0 and u1 and runs both SWU maps over
+  Fp in lockstep as dual instructions. sqrt_ratio for p ≡ 3 (mod 4) is one
+  exponentiation by (p−3)/4 on the existing digit ROM, then a product by
+  c2 = √(−Z). sgn0 is the parity of the canonical value, read from a product by
+  raw one.
+* The 11-isogeny runs in homogeneous Horner form on x = xn/xd. The four
+  polynomials step together on the powers of xd, so each power is formed once
+  and held in one register. An image whose denominator product is zero is a
+  kernel point and is set to (0 : 1 : 0) by SEL.
+* hbv_g1 adds the two images with complete formulas, clears the cofactor as
+  P + [\|x\|]P with a homogeneous ladder over the digits of \|x\|, inverts Z by
+  the exponent p−2 and STOREs x and y as out words 0 and 1.
+* The result encoder writes 96 bytes. At infinity the inversion of Z = 0 gives
+  x = y = 0, and the encoder writes the infinity encoding.
+
+The G1 constants sit in entries 128 to 184 of the loaded table: A', B', Z, c2
+and the 53 isogeny coefficients (12, 10, 16 and 15, the leading ones of the two
+denominators implied). A written bit per loaded entry and the part record
+taken at lock let a table that holds only the G2 part serve every job but
+HASH_G1, which then ends NO_CONSTANTS. HASH_G1 runs in the default build and
+in the build without pairing. The build without G1 refuses it at validation.
 
 Flow control and ordering
 -------------------------
@@ -509,9 +550,12 @@ are ``rtl/hbv_default.f``, ``rtl/hbv_no_pairing.f``, ``rtl/hbv_no_g1.f`` and
      - ``hbv_seq_core``
      - ``hbv_seq_pkg`` (instruction format and listing helpers), the generated
        ``hbv_exp_rom_pkg``
-   * - ``map``, ``g2``, ``g1``
-     - ``hbv_map``, ``hbv_g2``, ``hbv_g1``
+   * - ``map``, ``g2``
+     - ``hbv_map``, ``hbv_g2``
      - Listing inside the module
+   * - ``g1``
+     - ``hbv_g1``
+     - ``hbv_g1_microcode_pkg`` (listing)
    * - ``pair``
      - ``hbv_pair``
      - ``hbv_pair_microcode_pkg`` (listing), ``hbv_pair_pages``

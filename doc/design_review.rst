@@ -725,3 +725,75 @@ LOAD of the pair store after a STORE (2 cycles) and the Legendre operand
      - The paths are timed as they stand and listed in the architecture's
        Floorplan section.
      - Layout timing report.
+
+Review of hash to G1
+--------------------
+
+The hash to G1 plan was read once more before its RTL, across the whole design:
+ordinary operation, limits and errors, and the budgets. The reading recounted
+the work of one HASH_G1 (about 2,350 products and a dependent chain of about
+1,360) and found the expansion length, hash_to_field, the sqrt_ratio exponent,
+the exceptional case, the polynomial degrees, the cofactor, the builds and the
+release 1.0 targets sound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 7 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1-1
+     - The commit rule named HASH_G2 alone, so a HASH_G1 would commit OK at
+       its DONE barrier. An error response on its result write would be lost,
+       and the host could read OK before the 96 bytes were in memory.
+     - high
+     - Every opcode that writes a result commits after the last write
+       response of that result, and an error response commits BUS_ERROR. The
+       point of no return is the start of the result write for both hashes.
+     - ``test-top-hash-g1``: the result split at a 4 KiB boundary with an
+       error response on its last part completes BUS_ERROR. The completion
+       checker requires the result bytes before an OK completion.
+       ``test-top-hash-g1-abort``: an abort after the point of no return
+       leaves OK and the whole result. Unit: ``test-jobs``, and the job
+       table's assertion that a job writing a result commits OK only after an
+       error-free write response.
+   * - G1-2
+     - A host loads and locks the G2 part of the constant table alone. A
+       HASH_G1 reads entries that were never written and completes OK with a
+       point off E1.
+     - medium
+     - A written bit per loaded entry, cleared at unlock and set by the
+       entry's twelfth word. The lock records whether each part is complete,
+       and a job whose part is incomplete ends NO_CONSTANTS.
+     - ``test-top-hash-g1-consts``: the G2 part alone (HASH_G1 NO_CONSTANTS,
+       HASH_G2 OK), the G1 part alone (the reverse) and one entry short of
+       its last word. Unit: ``test-csr``, ``test-jobs``. Formal: the job
+       table's proof that a job admitted with its part incomplete never
+       commits OK, also run as concurrent SVA.
+   * - G1-3
+     - A u that maps onto a kernel point of the 11-isogeny makes the x
+       denominator zero. The homogeneous image is (0 : 0 : 0), the complete
+       formulas keep it, and the hash writes the infinity encoding with OK
+       instead of the hash of the other image. The model could not find a
+       kernel polynomial of degree 5 by factoring, because the 11-division
+       polynomial splits into linear factors.
+     - medium
+     - The image is set to the identity by SEL on the zero flag of its
+       denominator product. The model builds its kernel polynomial from a
+       point of order 11 and solves for every u that reaches the kernel.
+     - ``test-map``: each of the 16 kernel values of u as u0 and as u1, both
+       together, and a kernel value beside an exceptional one, against the
+       model. ``test-g1``: identity images and opposite images through the
+       sum, cofactor clearing and affine conversion.
+   * - G1-4
+     - The budgets named no message length. A 4 KiB message takes 73 SHA-256
+       blocks (about 18,700 cycles on one stream), past 50,000 cycles idle from
+       about 1.2 KiB and past 3,500 cycles per completion from about 2.9 KiB.
+     - low
+     - Both budgets are stated for 32-byte messages and a 43-byte DST, as the
+       HASH_G2 target is. Long messages are bound by SHA-256.
+     - ``make perf-g1`` for the throughput and the idle figure at 32 bytes.
+       ``test-top-hash-g1`` runs a 4,096-byte HASH_G1 and reports its cycles.
