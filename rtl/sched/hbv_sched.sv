@@ -116,6 +116,18 @@ module hbv_sched
     $error("a younger write could reach the forward window of an older read");
   end
 
+  // The bank reservation window looks up multiply write-backs as far as ResvBase + ResvWindow - 1
+  // cycles ahead, which the multiply write-back table must still hold.
+  localparam int unsigned MulLatMargin = ResvBase + ResvWindow - 1 - LinWbLat;
+  if (ResvBase + ResvWindow > MulPendDepth) begin : g_lane_latency_check
+    $error(
+        "multiply lane of %0d cycles is shorter than the linear lane of %0d + %0d cycles",
+        MulLat,
+        LinLat,
+        MulLatMargin
+    );
+  end
+
   typedef struct packed {
     logic             wr;
     logic             store;
