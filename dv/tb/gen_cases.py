@@ -421,9 +421,10 @@ def verify_cases(cases):
     cases.close(cases.verify_fast("fast_64_affine_keys", secrets, kfmt=txn.KFMT_AFFINE_TRUSTED), ok)
     cases.close(cases.verify_fast("fast_one_key_128_times", [secrets[0]] * 128), ok)
     s = secrets[1]
-    cases.close(cases.verify_fast("fast_keys_sum_to_infinity", [s, R_ORDER - s]), Status.INFINITY)
-    cases.close(cases.verify_fast("fast_keys_sum_to_infinity_affine", [s, secrets[2], R_ORDER - s - secrets[2]],
-                                  kfmt=txn.KFMT_AFFINE_TRUSTED), Status.INFINITY)
+    cases.close(cases.verify_fast("fast_opposite_keys_infinity_signature", [s, R_ORDER - s]), Status.INFINITY)
+    cases.close(cases.verify_fast("fast_three_affine_keys_infinity_signature",
+                                  [s, secrets[2], R_ORDER - s - secrets[2]], kfmt=txn.KFMT_AFFINE_TRUSTED),
+                Status.INFINITY)
     cases.close(cases.verify_fast("fast_msg_len_4097", secrets[:2], msg_len=4097), Status.BAD_LENGTH)
     cases.close(cases.verify_fast("fast_msg_len_0", secrets[:2], msg_len=0), ok)
     case = cases.verify_fast("fast_key_table_last_beat_error", secrets)
@@ -458,6 +459,7 @@ def verify_cases(cases):
             cases.close(cases.verify_agg(f"busy_agg_{k}", 2), ok)
         else:
             cases.close(*cases.hash_job(f"busy_hash_{k}"))
+    cs.fast_aggregate_infinity_cases(cases, secrets)
 
 
 def verify_agg_127_cases(cases):

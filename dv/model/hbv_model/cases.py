@@ -231,8 +231,8 @@ def directed_cases(cases):
     cases.close(cases.verify_fast("fast_msg_len_4096", secrets[:4], msg_len=4096), ok)
     cases.close(cases.verify_fast("fast_wrong_signature", secrets[:8], sig_secret_delta=1), Status.INVALID)
     s = secrets[1]
-    cases.close(cases.verify_fast("fast_keys_sum_to_infinity", [s, R_ORDER - s]), Status.INFINITY)
-    cases.close(cases.verify_fast("fast_keys_sum_to_infinity_affine", [s, R_ORDER - s],
+    cases.close(cases.verify_fast("fast_opposite_keys_infinity_signature", [s, R_ORDER - s]), Status.INFINITY)
+    cases.close(cases.verify_fast("fast_opposite_affine_keys_infinity_signature", [s, R_ORDER - s],
                                   kfmt=txn.KFMT_AFFINE_TRUSTED), Status.INFINITY)
     cases.close(cases.verify_fast("fast_infinity_signature", secrets[:4], sig_override=cn.INFINITY_G2),
                 Status.INFINITY)
@@ -287,6 +287,20 @@ def directed_cases(cases):
     case.desc.count = 128
     cases.close(case, Status.INVALID)
     agg_extra_cases(cases)
+    fast_aggregate_infinity_cases(cases, secrets)
+
+
+def fast_aggregate_infinity_cases(cases, secrets):
+    """Keys of the subgroup that sum to infinity, under a signature of another secret, so that the
+    job gets past its signature and ends on the aggregate."""
+    s, t = secrets[1], secrets[2]
+    for name, keys, kfmt in (("fast_keys_sum_to_infinity", [s, R_ORDER - s], txn.KFMT_COMPRESSED),
+                             ("fast_keys_sum_to_infinity_affine", [s, R_ORDER - s], txn.KFMT_AFFINE_TRUSTED),
+                             ("fast_three_keys_sum_to_infinity", [s, t, (-s - t) % R_ORDER], txn.KFMT_COMPRESSED)):
+        case = cases.close(cases.verify_fast(name, keys, kfmt=kfmt, sig_secret_delta=cases.secret()),
+                           Status.INFINITY)
+        if not case.outcome.reason.startswith("key aggregate"):
+            raise AssertionError(f"case {name} ends on {case.outcome.reason}, not on the aggregate")
 
 
 def _flip_byte(case, addr):
@@ -320,7 +334,7 @@ def fast_extra_cases(cases, secrets):
     s = secrets[6]
     cases.close(cases.verify_fast("fast_partial_sum_infinity", [s, R_ORDER - s, secrets[7]]), ok)
     cases.close(cases.verify_fast("fast_key_and_its_double", [s, 2 * s % R_ORDER]), ok)
-    cases.close(cases.verify_fast("fast_three_keys_sum_to_infinity", [s, secrets[7], (-s - secrets[7]) % R_ORDER]),
+    cases.close(cases.verify_fast("fast_three_keys_infinity_signature", [s, secrets[7], (-s - secrets[7]) % R_ORDER]),
                 Status.INFINITY)
     order3 = enc.g1_uncompressed(cn.G1_ORDER3)
     cases.close(cases.verify_fast("fast_affine_order_3_keys_sum_to_infinity", secrets[:3], kfmt=affine,
