@@ -1,14 +1,15 @@
 import argparse
+import copy
 import pathlib
 import sys
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
 
 from hbv_model import cases as cs  # noqa: E402
-from hbv_model import corners as cn  # noqa: E402
 from hbv_model import encoding as enc  # noqa: E402
+from hbv_model import hash_to_curve as h2c  # noqa: E402
 from hbv_model import txn  # noqa: E402
-from hbv_model.curve import G1, G1_GEN  # noqa: E402
+from hbv_model.curve import E2, G1, G1_GEN  # noqa: E402
 from hbv_model.encoding import Status  # noqa: E402
 from hbv_model.field import R_ORDER  # noqa: E402
 
@@ -148,21 +149,71 @@ def ring_reuse_cases(cases):
     cases.close(agg, Status.OK)
     cases.close(*cases.hash_job("ring_old_hash", msg_len=64))
 
-    # descriptors written at the same indices while those run, each with another status. The new
-    # verify jobs fail before their hash, so their status would not change if they took the message
-    # or signature of the job they replace.
-    s = cases.secret()
-    fast = cases.verify_fast("ring_new_fast", [s, R_ORDER - s], kfmt=txn.KFMT_AFFINE_TRUSTED,
-                             msg_len=96, sig_override=cases.valid_signature())
-    agg = cases.verify_agg("ring_new_agg", 2, msg_len=48,
-                           key_override={1: enc.g1_compress(cn.g1_outside_subgroup(cases.rng))})
+    # descriptors written at the same indices while those run, early and near their end
+    early = ring_round(cases, "ring_new", (fast, agg), fast_verifies=True, out_shift=0x40,
+                       fast_kfmt=txn.KFMT_AFFINE_TRUSTED, fast_msg_len=96, hash_msg_len=20)
+    ring_round(cases, "ring_late", early, fast_verifies=False, out_shift=0x80,
+               fast_kfmt=txn.KFMT_COMPRESSED, fast_msg_len=7, hash_msg_len=130)
+
+
+def first_message(case):
+    """The message of a VERIFY_FAST, or of a VERIFY_AGG's first record."""
+    if case.desc.opcode == txn.OPC_VERIFY_FAST:
+        return case.memory.read(case.desc.msg_addr, case.desc.msg_len)
+    _, addr, length = txn.unpack_pair_record(case.memory.read(case.desc.key_addr, txn.PAIR_RECORD_BYTES))
+    return case.memory.read(addr, length)
+
+
+def status_on_replaced_input(cases, case, old, name):
+    """The model's status for a job that took the signature, or the message (of its first record),
+    of the job it replaces."""
+    memory = txn.HostMemory.from_regions(dict(old.memory.regions() + case.memory.regions()))
+    desc = copy.copy(case.desc)
+    if name == "signature":
+        desc.sig_addr = old.desc.sig_addr
+    elif desc.opcode == txn.OPC_VERIFY_FAST:
+        desc.msg_addr, desc.msg_len = old.desc.msg_addr, old.desc.msg_len
+    else:
+        record = memory.read(desc.key_addr, txn.PAIR_RECORD_BYTES)
+        old_record = memory.read(old.desc.key_addr, txn.PAIR_RECORD_BYTES)
+        memory.write(desc.key_addr, record[:8] + old_record[8:18] + record[18:])
+    return txn.run_job(desc, memory, cs.DST_TABLE, table=cases.table).status
+
+
+def ring_round(cases, prefix, replaced, fast_verifies, out_shift, fast_kfmt, fast_msg_len, hash_msg_len):
+    """A VERIFY_FAST, a VERIFY_AGG and a HASH_G2 for ring indices 0 to 2, with messages and
+    signatures unlike those of the verify jobs they replace. Both verify jobs run through their
+    hash and pairing. The one that verifies would fail on the replaced job's message or
+    signature. The other is signed over the replaced job's message, so it would verify on that."""
+    old_fast, old_agg = replaced
+    dst = cs.DST_TABLE[cs.DST_MAIN]
+    secrets = [cases.secret() for _ in range(2 if fast_kfmt == txn.KFMT_AFFINE_TRUSTED else 1)]
+    if fast_verifies:
+        fast = cases.verify_fast(f"{prefix}_fast", secrets, kfmt=fast_kfmt, msg_len=fast_msg_len)
+        pair_secrets = [cases.secret(), cases.secret()]
+        messages = [cases.message(48), cases.message(48)]
+        signed = [(pair_secrets[0], first_message(old_agg)), (pair_secrets[1], messages[1])]
+        agg = cases.verify_agg(f"{prefix}_agg", 2, kfmt=txn.KFMT_AFFINE_TRUSTED, secrets=pair_secrets,
+                               messages=messages, signed=signed)
+    else:
+        hashed = h2c.hash_to_g2(first_message(old_fast), dst, cases.table)
+        signature = enc.g2_compress(E2.mul(hashed, sum(secrets) % R_ORDER))
+        fast = cases.verify_fast(f"{prefix}_fast", secrets, kfmt=fast_kfmt, msg_len=fast_msg_len,
+                                 sig_override=signature)
+        agg = cases.verify_agg(f"{prefix}_agg", 1, msg_len=100)
     for case in (fast, agg):
-        case.desc.out_addr = case.base + cs.OUT_OFFSET + 0x40
-    cases.close(fast, Status.INFINITY)
-    cases.close(agg, Status.NOT_IN_SUBGROUP)
-    case, _ = cases.hash_job("ring_new_hash", msg_len=20)
-    case.desc.out_addr = case.base + cs.OUT_OFFSET + 0x40
+        case.desc.out_addr = case.base + cs.OUT_OFFSET + out_shift
+    cases.close(fast, Status.OK if fast_verifies else Status.INVALID)
+    cases.close(agg, Status.INVALID if fast_verifies else Status.OK)
+    for case, old in ((fast, old_fast), (agg, old_agg)):
+        inputs = ("message", "signature") if case.outcome.status == Status.OK else ("message",)
+        for name in inputs:
+            if status_on_replaced_input(cases, case, old, name) == case.outcome.status:
+                raise AssertionError(f"{case.name} keeps its status on the {name} of {old.name}")
+    case, _ = cases.hash_job(f"{prefix}_hash", msg_len=hash_msg_len)
+    case.desc.out_addr = case.base + cs.OUT_OFFSET + out_shift
     cases.close(case, Status.OK)
+    return fast, agg
 
 
 def unlocked_spec_cases(cases):
