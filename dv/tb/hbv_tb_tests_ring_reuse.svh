@@ -8,7 +8,7 @@ localparam longint RING_REUSE_CYCLES = 800_000;  // about 620,000
 localparam longint RING_LAP_CYCLES = 20_000;  // about 4,300
 localparam longint RING_TAIL_CYCLES = 5_000;  // about 200
 // The third lap starts this many cycles after the first jobs are posted, so that the late verify
-// jobs read their signatures about 20,000 cycles before the first VERIFY_FAST completes. It
+// jobs read their signatures about 16,000 cycles before the first VERIFY_FAST completes. It
 // follows the length of a verify job and needs retuning when the microcode changes.
 localparam longint RING_LATE_CYCLES = 300_000;
 localparam longint RING_JOBS_CYCLES = 450_000;  // the last job ends about 310,000 after the tail
