@@ -12,6 +12,7 @@ module hbv_tb_checker
   // handshake, and a failed job may only have touched its result when a write of it failed.
   function automatic void check_result(int unsigned tag, int unsigned status, longint cpl_aw);
     job_case_t   c = cases[expected[tag].case_index];
+    int unsigned length = result_bytes(c.opcode);
     int unsigned touched = 0;
     int unsigned late = 0;
     int unsigned wrong = 0;
@@ -21,15 +22,15 @@ module hbv_tb_checker
         touched++;
         if (ack_cycle_of[addr] < 0 || ack_cycle_of[addr] >= cpl_aw) late++;
       end
-      if (status == ST_OK && c.has_result && mem_peek(addr) != c.result[i]) wrong++;
+      if (status == ST_OK && c.has_result && i < length && mem_peek(addr) != c.result[i]) wrong++;
     end
     if (status == ST_OK && c.has_result) begin
-      check(touched == RESULT_BYTES && wrong == 0, $sformatf(
-            "tag %0d (%s): %0d of %0d result bytes written, %0d differ from the model",
+      check(touched == length && wrong == 0, $sformatf(
+            "tag %0d (%s): %0d bytes written from the result address, expected %0d, %0d differ from the model",
             tag,
             c.name,
             touched,
-            RESULT_BYTES,
+            length,
             wrong
             ));
       check(late == 0, $sformatf(

@@ -35,7 +35,7 @@ package hbv_tb_pkg;
 
   localparam logic [31:0] ID_VALUE = 32'h4842_4C53;
   localparam logic [7:0] VERSION_MAJOR = 8'd1;
-  localparam logic [7:0] VERSION_MINOR = 8'd0;
+  localparam logic [7:0] VERSION_MINOR = 8'd1;
   localparam logic [31:0] STATUS_RESET = 32'h11;
 
   // Register fields
@@ -48,6 +48,9 @@ package hbv_tb_pkg;
   localparam int unsigned STATUS_BUS_IDLE = 4;
   localparam int unsigned IRQ_COMPLETION = 0;
   localparam int unsigned IRQ_ERROR = 1;
+  localparam int unsigned CONST_LOCK = 0;
+  localparam int unsigned CONST_G2_COMPLETE = 1;
+  localparam int unsigned CONST_G1_COMPLETE = 2;
 
   // Error log codes, STICKY bit is code - 1
   localparam int unsigned EV_UNLOCK_REFUSED = 1;
@@ -64,9 +67,11 @@ package hbv_tb_pkg;
   localparam int unsigned ST_NOT_ON_CURVE = 4;
   localparam int unsigned ST_BUS_ERROR = 9;
   localparam int unsigned ST_ABORTED = 10;
+  localparam int unsigned ST_NO_CONSTANTS = 11;
   localparam int unsigned ST_FROM_CASE = 255;  // expected status as the case file gives it
 
-  localparam int unsigned RESULT_BYTES = 192;
+  localparam int unsigned RESULT_BYTES = 192;  // the longer result, of HASH_G2
+  localparam int unsigned G1_RESULT_BYTES = 96;
   localparam int unsigned BEAT_BYTES = 16;
   localparam int unsigned DESC_BYTES = 64;
   localparam int unsigned CPL_BYTES = 16;
@@ -77,6 +82,10 @@ package hbv_tb_pkg;
   localparam int unsigned OPC_VERIFY_AGG = 3;
   localparam int unsigned OPC_CHECK_G1 = 4;
   localparam int unsigned OPC_CHECK_G2 = 5;
+  localparam int unsigned OPC_HASH_G1 = 6;
+
+  localparam int unsigned CONST_FIRST_LOADED = 64;
+  localparam int unsigned CONST_LAST_LOADED = 191;
 
   // CYCLE BUDGETS
   // A job alone takes about its solo cycles. Each further job in flight adds about its share,
@@ -91,6 +100,8 @@ package hbv_tb_pkg;
   localparam longint VERIFY_SHARE = 60_000;
   localparam longint AGG_PAIR_SOLO = 140_000;  // hash of the pair's message and its Miller loop
   localparam longint AGG_PAIR_SHARE = 12_000;
+  localparam longint HASH_G1_SOLO = 70_000;  // 50,000 idle and the SHA-256 blocks of 4 KiB
+  localparam longint HASH_G1_SHARE = 3_500;
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -303,6 +314,13 @@ package hbv_tb_pkg;
     logic [63:0]  abort_anchor;  // beat whose read bursts are counted
     int unsigned  abort_reading;  // 0 waits for the completion instead
     int unsigned  abort_delay;
+    string        table_setting;  // table directives as written, empty for the whole table locked
+    int unsigned  table_ranges;
+    int unsigned  table_first[4];
+    int unsigned  table_last[4];
+    int unsigned  table_short;  // entry given eleven words, 0 for none
+    bit           table_lock;
+    logic [1:0]   table_complete;  // G1_COMPLETE and G2_COMPLETE expected once locked
   } job_case_t;
 
   job_case_t cases[$];
@@ -371,6 +389,11 @@ package hbv_tb_pkg;
           current.has_offending = 0;
           current.alt_status = ST_FROM_CASE;
           current.has_abort = 0;
+          current.table_setting = "";
+          current.table_ranges = 0;
+          current.table_short = 0;
+          current.table_lock = 1;
+          current.table_complete = 2'b11;
         end
         "mem": begin
           void'($sscanf(line, "mem %h %d %h", addr, length, value));
@@ -412,6 +435,33 @@ package hbv_tb_pkg;
           void'($sscanf(line, "abort_after %h %d %d", current.abort_anchor, current.abort_reading,
                         current.abort_delay));
           current.has_abort = 1;
+        end
+        "table_range": begin
+          int unsigned first;
+          int unsigned last;
+          void'($sscanf(line, "table_range %d %d", first, last));
+          if (current.table_ranges == 4) $fatal(1, "case %s has over 4 table ranges", current.name);
+          current.table_first[current.table_ranges] = first;
+          current.table_last[current.table_ranges]  = last;
+          current.table_ranges++;
+          current.table_setting = {current.table_setting, line};
+        end
+        "table_short": begin
+          void'($sscanf(line, "table_short %d", current.table_short));
+          current.table_setting = {current.table_setting, line};
+        end
+        "table_lock": begin
+          int unsigned lock;
+          void'($sscanf(line, "table_lock %d", lock));
+          current.table_lock = lock != 0;
+          current.table_setting = {current.table_setting, line};
+        end
+        "table_complete": begin
+          int unsigned g2;
+          int unsigned g1;
+          void'($sscanf(line, "table_complete %d %d", g2, g1));
+          current.table_complete = {g1 != 0, g2 != 0};
+          current.table_setting = {current.table_setting, line};
         end
         "alt_status": begin
           void'($sscanf(line, "alt_status %d", current.alt_status));
@@ -481,6 +531,10 @@ package hbv_tb_pkg;
         solo  = 80_000;
         share = 10_000;
       end
+      OPC_HASH_G1: begin
+        solo  = HASH_G1_SOLO;
+        share = HASH_G1_SHARE;
+      end
       OPC_CHECK_G1: begin
         solo  = CHECK_G1_SOLO;
         share = CHECK_G1_SHARE;
@@ -536,6 +590,10 @@ package hbv_tb_pkg;
       if (solo > batch_solo) batch_solo = solo;
       batch_share += share;
     end
+  endfunction
+
+  function automatic int unsigned result_bytes(int unsigned opcode);
+    return opcode == OPC_HASH_G1 ? G1_RESULT_BYTES : RESULT_BYTES;
   endfunction
 
   function automatic bit allows(expect_t entry, int unsigned status);

@@ -140,7 +140,7 @@ task automatic test_regs();
   rw_field(REG_CQ_HEAD, 32'hFFFF_FFFF, 32'hFF, 32'h0);
   rw_field(REG_IRQ_ENABLE, 32'hFFFF_FFFF, 32'h3, 32'h0);
   rw_field(REG_IRQ_COALESCE, 32'hFFFF_FFFF, 32'hFFFF_00FF, 32'h1);
-  rw_field(REG_CONST_INDEX, 32'hFFFF_FFFF, 32'h7F, 32'h0);
+  rw_field(REG_CONST_INDEX, 32'hFFFF_FFFF, 32'hFF, 32'h0);
   rw_field(REG_DST_STAGE_LEN, 32'hFFFF_FFFF, 32'hFF, 32'h0);
   ignored_write(REG_ID);
   ignored_write(REG_BUILD);
@@ -555,29 +555,28 @@ task automatic test_abort();
 endtask
 
 // PERFORMANCE
-task automatic test_perf();
-  longint      cycles     [2];
-  longint      mul        [2];
-  longint      lin        [2];
-  longint      done       [2];
+// Every case of the loaded file, kept at most 48 posted ahead of the completions, measured by the
+// performance counters from the first post to the last completion
+task automatic perf_batch(output longint cycles, output longint mul, output longint lin,
+                          output longint done);
+  longint      at_start    [4];
+  longint      at_end      [4];
+  longint      start;
   int unsigned posted = 0;
   int unsigned jobs;
-  longint      start;
-  real         mul_use;
-  real         lin_use;
-  real         per_job;
+  int unsigned seen_before;
 
-  load_cases("dv/tests/cases/top_batch.cases", RESP_DECERR);
   jobs = unsigned'(cases.size());
-  bring_up();
-  host.read64(REG_PERF_CYCLES, cycles[0]);
-  host.read64(REG_PERF_MUL_ISSUES, mul[0]);
-  host.read64(REG_PERF_LIN_ISSUES, lin[0]);
-  host.read64(REG_PERF_COMPLETIONS, done[0]);
+  seen_before = completions_seen;
+
+  host.read64(REG_PERF_CYCLES, at_start[0]);
+  host.read64(REG_PERF_MUL_ISSUES, at_start[1]);
+  host.read64(REG_PERF_LIN_ISSUES, at_start[2]);
+  host.read64(REG_PERF_COMPLETIONS, at_start[3]);
   start = cycle;
-  while (completions_seen < jobs && cycle - start < 20_000_000) begin
-    if (posted < jobs && posted - completions_seen < 48) begin
-      while (posted < jobs && posted - completions_seen < 48) begin
+  while (completions_seen - seen_before < jobs && cycle - start < 20_000_000) begin
+    if (posted < jobs && posted - (completions_seen - seen_before) < 48) begin
+      while (posted < jobs && posted - (completions_seen - seen_before) < 48) begin
         post(posted);
         posted++;
       end
@@ -586,19 +585,38 @@ task automatic test_perf();
     wait_cycles(256);
     service_completions();
   end
-  host.read64(REG_PERF_CYCLES, cycles[1]);
-  host.read64(REG_PERF_MUL_ISSUES, mul[1]);
-  host.read64(REG_PERF_LIN_ISSUES, lin[1]);
-  host.read64(REG_PERF_COMPLETIONS, done[1]);
+  host.read64(REG_PERF_CYCLES, at_end[0]);
+  host.read64(REG_PERF_MUL_ISSUES, at_end[1]);
+  host.read64(REG_PERF_LIN_ISSUES, at_end[2]);
+  host.read64(REG_PERF_COMPLETIONS, at_end[3]);
   wait_all(100_000);
 
-  check(completions_seen == jobs, $sformatf(
-        "perf run finished %0d of %0d jobs", completions_seen, jobs));
-  mul_use = 100.0 * real'(mul[1] - mul[0]) / real'(cycles[1] - cycles[0]);
-  lin_use = 100.0 * real'(lin[1] - lin[0]) / real'(cycles[1] - cycles[0]);
-  per_job = real'(cycles[1] - cycles[0]) / real'(jobs);
-  $display("perf: %0d jobs, %0d cycles, PERF_COMPLETIONS %0d", jobs, cycles[1] - cycles[0],
-           done[1] - done[0]);
+  check(completions_seen - seen_before == jobs, $sformatf(
+        "perf run finished %0d of %0d jobs", completions_seen - seen_before, jobs));
+  cycles = at_end[0] - at_start[0];
+  mul = at_end[1] - at_start[1];
+  lin = at_end[2] - at_start[2];
+  done = at_end[3] - at_start[3];
+endtask
+
+task automatic test_perf();
+  longint cycles;
+  longint mul;
+  longint lin;
+  longint done;
+  int unsigned jobs;
+  real    mul_use;
+  real    lin_use;
+  real    per_job;
+
+  load_cases("dv/tests/cases/top_batch.cases", RESP_DECERR);
+  jobs = unsigned'(cases.size());
+  bring_up();
+  perf_batch(cycles, mul, lin, done);
+  mul_use = 100.0 * real'(mul) / real'(cycles);
+  lin_use = 100.0 * real'(lin) / real'(cycles);
+  per_job = real'(cycles) / real'(jobs);
+  $display("perf: %0d jobs, %0d cycles, PERF_COMPLETIONS %0d", jobs, cycles, done);
   $display("perf: multiplier issue slots used %.1f%% (target at least 80%%)", mul_use);
   $display("perf: cycles per completion %.0f (target at most 14000)", per_job);
   $display("perf: linear lane issue slots used %.1f%% (no target)", lin_use);

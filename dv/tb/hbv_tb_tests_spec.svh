@@ -501,7 +501,7 @@ task automatic spec_jobs();
   wait_log_count(16, "64 fixed entries");
   clear_log();
   bring_up();
-  expect_no_error("loading entries 64 to 127");
+  expect_no_error("loading entries 64 to 191");
 
   step("unused fields, admission order, beat read errors, unaligned inputs and result");
   foreach (error_windows[i]) begin

@@ -279,7 +279,10 @@ module hbv_tb_top;
     fabric_rst_n = 1'b1;
   endtask
 
-  task automatic load_consts(string path);
+  // Entries of the file from first to last. The short entry gets eleven words, and the next
+  // index write moves on without its twelfth.
+  task automatic load_consts(string path, int unsigned first = CONST_FIRST_LOADED,
+                             int unsigned last = CONST_LAST_LOADED, int unsigned short_entry = 0);
     int            fd;
     logic  [ 31:0] index;
     logic  [383:0] value;
@@ -291,8 +294,11 @@ module hbv_tb_top;
     ) > 0) begin
       if (line.substr(0, 1) == "//") continue;
       if ($sscanf(line, "%d %h", index, value) != 2) continue;
+      if (index < first || index > last) continue;
       host.write(REG_CONST_INDEX, index);
-      for (int w = 0; w < 12; w++) host.write(REG_CONST_DATA, value[32*w+:32]);
+      for (int w = 0; w < (index == short_entry ? 11 : 12); w++) begin
+        host.write(REG_CONST_DATA, value[32*w+:32]);
+      end
     end
     $fclose(fd);
   endtask
@@ -482,6 +488,7 @@ module hbv_tb_top;
   // TESTS
   `include "hbv_tb_tests.svh"
   `include "hbv_tb_tests_transport.svh"
+  `include "hbv_tb_tests_hash_g1.svh"
 
   // SEQUENCE
   string test_name;
@@ -510,7 +517,7 @@ module hbv_tb_top;
     #0.5 rst_n = 1'b0;
     fabric_rst_n = 1'b0;
     reset_dut();
-    if (!(test inside {"regs", "rings", "validate", "hash", "split", "abort", "perf", "no_pairing", "check_g2", "check_g1", "reset_drain", "verify", "verify_agg_127", "verify_figure", "mix", "no_g1", "verify_latency", "perf_robust", "verify_busy", "sign", "reuse", "stale_pair", "pool", "rewrite", "abort_verify", "abort_pool", "abort_pairing", "build", "abort_agg_wait", "spec", "abort_transport", "ring_reuse"})) begin
+    if (!(test inside {"regs", "rings", "validate", "hash", "split", "abort", "perf", "no_pairing", "check_g2", "check_g1", "reset_drain", "verify", "verify_agg_127", "verify_figure", "mix", "no_g1", "verify_latency", "perf_robust", "verify_busy", "sign", "reuse", "stale_pair", "pool", "rewrite", "abort_verify", "abort_pool", "abort_pairing", "build", "abort_agg_wait", "spec", "abort_transport", "ring_reuse", "hash_g1", "hash_g1_mix", "hash_g1_abort", "hash_g1_consts", "perf_g1"})) begin
       $fatal(1, "unknown test %s", test);
     end
     test_name = test;
@@ -769,6 +776,46 @@ module hbv_tb_top;
     wait (test_go);
     if (test_name == "ring_reuse") begin
       test_ring_reuse();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "hash_g1") begin
+      test_hash_g1();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "hash_g1_mix") begin
+      test_hash_g1_mix();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "hash_g1_abort") begin
+      test_hash_g1_abort();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "hash_g1_consts") begin
+      test_hash_g1_consts();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "perf_g1") begin
+      test_perf_g1();
       end_test();
     end
   end

@@ -1,7 +1,7 @@
 # TOP-LEVEL TESTS
 TB_FILES := dv/tb/hbv_tb_pkg.sv dv/tb/hbv_tb_mem.sv dv/tb/hbv_tb_host.sv dv/tb/hbv_tb_checker.sv \
 	dv/tb/hbv_tb_top.sv
-TB_INCLUDES := dv/tb/hbv_tb_tests.svh dv/tb/hbv_tb_tests_transport.svh
+TB_INCLUDES := dv/tb/hbv_tb_tests.svh dv/tb/hbv_tb_tests_transport.svh dv/tb/hbv_tb_tests_hash_g1.svh
 # The pool write checker reaches into the pair store, which the build without pairing lacks.
 TB_PAIR_FILES = dv/tb/hbv_tb_pool_writes.sv
 TB_DEFAULT := $(BUILD)/tb/default/hbv_tb_top
@@ -220,3 +220,26 @@ $(TB_DEFAULT) $(TB_NO_PAIRING) $(TB_NO_G1) $(TB_LAYOUT) $(TB_LONG): \
 
 test-top-ring-reuse: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +test=ring_reuse
+
+# HASH_G1
+# Directed lengths, DSTs and random messages with the idle and 4 KiB figures, rejections and bus
+# errors; sixteen in flight beside a VERIFY_FAST and HASH_G2; aborts in each phase and a reset;
+# the parts of the constant table
+TOP_TESTS += test-top-hash-g1 test-top-hash-g1-mix test-top-hash-g1-abort test-top-hash-g1-consts
+
+test-top-hash-g1: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=hash_g1
+
+test-top-hash-g1-mix: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=hash_g1_mix +ready=random
+
+test-top-hash-g1-abort: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=hash_g1_abort
+
+test-top-hash-g1-consts: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=hash_g1_consts
+
+# Outside make test: one idle HASH_G1, then 256 of 32 bytes with memory ready half of the time
+.PHONY: perf-g1
+perf-g1: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=perf_g1 +ready=random
