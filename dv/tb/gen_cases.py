@@ -5,6 +5,7 @@ import sys
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
 
 from hbv_model import cases as cs  # noqa: E402
+from hbv_model import consts  # noqa: E402
 from hbv_model import corners as cn  # noqa: E402
 from hbv_model import encoding as enc  # noqa: E402
 from hbv_model import field as fd  # noqa: E402
@@ -42,7 +43,7 @@ def hash_cases(cases):
 
 
 def validate_cases(cases):
-    for opcode in (0x00, 0x06, 0x80, 0xFF):
+    for opcode in (0x00, 0x07, 0x80, 0xFF):
         cases.close(cases.new(f"opcode_{opcode:02x}", opcode, msg_len=32), Status.INVALID)
     secret = [cases.secret()]
     for name, kfmt, count in (("fast_kfmt_2", 2, 1), ("fast_kfmt_ff", 0xFF, 1), ("fast_count_0", 0, 0),
@@ -60,7 +61,7 @@ def validate_cases(cases):
     cases.close(*cases.hash_job("hash_dst_uncommitted", dst_slot=cs.DST_UNCOMMITTED, expected=Status.BAD_DST))
     cases.close(*cases.hash_job("hash_dst_slot_9", dst_slot=9, expected=Status.BAD_DST))
     cases.close(*cases.hash_job("hash_len_4097_bad_dst", msg_len=4097, dst_slot=9, expected=Status.BAD_LENGTH))
-    case = cases.new("opcode_06_len_4097", 0x06, msg_len=4097, dst_slot=9)
+    case = cases.new("opcode_07_len_4097", 0x07, msg_len=4097, dst_slot=9)
     cases.close(case, Status.INVALID)
     cases.close(*cases.hash_job("hash_ok"))
 
@@ -89,6 +90,8 @@ def no_pairing_cases(cases):
     cases.close(cases.verify_fast("fast", [cases.secret()]), Status.INVALID)
     cases.close(cases.verify_agg("agg", 1), Status.INVALID)
     build_check_cases(cases)
+    hash_g1(cases, "hash_g1")
+    hash_g1(cases, "hash_g1_dst_uncommitted", Status.BAD_DST, dst_slot=cs.DST_UNCOMMITTED)
 
 
 def build_check_cases(cases):
@@ -107,6 +110,190 @@ def no_g1_cases(cases):
     cases.close(cases.verify_fast("fast_affine", [cases.secret()], kfmt=txn.KFMT_AFFINE_TRUSTED))
     cases.close(cases.verify_agg("agg", 2))
     cases.close(cases.verify_agg("agg_affine", 2, kfmt=txn.KFMT_AFFINE_TRUSTED))
+
+    # the missing opcode is refused ahead of the length, DST and constant checks
+    hash_g1(cases, "hash_g1", Status.INVALID)
+    hash_g1(cases, "hash_g1_dst_uncommitted", Status.INVALID, dst_slot=cs.DST_UNCOMMITTED)
+    hash_g1(cases, "hash_g1_len_4097", Status.INVALID, msg_len=4097)
+
+
+# HASH_G1
+
+def _g1_add(p1, p2):
+    """Affine sum on y^2 = x^3 + 4, None for the point at infinity."""
+    if p1 is None:
+        return p2
+    if p2 is None:
+        return p1
+    (x1, y1), (x2, y2) = p1, p2
+    if x1 == x2:
+        if (y1 + y2) % P == 0:
+            return None
+        slope = 3 * x1 * x1 * pow(2 * y1, -1, P) % P
+    else:
+        slope = (y2 - y1) * pow(x2 - x1, -1, P) % P
+    x3 = (slope * slope - x1 - x2) % P
+    return x3, (slope * (x1 - x3) - y1) % P
+
+
+def _g1_mul(point, k):
+    result = None
+    for bit in bin(k)[2:]:
+        result = _g1_add(result, result)
+        if bit == "1":
+            result = _g1_add(result, point)
+    return result
+
+
+def check_hash_g1_result(case):
+    """The model's result of an OK HASH_G1 is a point of E1 of order r, checked here with
+    arithmetic of its own. No message reaches infinity, so the infinity encoding fails too."""
+    if case.outcome.status != Status.OK:
+        return
+    (addr, data), = case.outcome.writes
+    assert addr == case.desc.out_addr and len(data) == txn.RESULT_BYTES_G1, case.name
+    assert data[0] & enc.FLAG_MASK == 0, f"case {case.name}: flag bits set in the result"
+    x = int.from_bytes(data[:48], "big")
+    y = int.from_bytes(data[48:], "big")
+    assert x < P and y < P, f"case {case.name}: coordinate not below p"
+    assert (y * y - x * x * x - 4) % P == 0, f"case {case.name}: result not on E1"
+    assert _g1_mul((x, y), R_ORDER) is None, f"case {case.name}: result not annihilated by r"
+
+
+def hash_g1(cases, name, expected=Status.OK, out_shift=None, write_error=None, read_error=None, **options):
+    """A HASH_G1 job closed against the model. out_shift moves the result to that distance
+    below a 4 KiB boundary, and the error windows are offsets from the result or message."""
+    case, _ = cs.hash_g1_job(cases, name, **options)
+    if out_shift is not None:
+        case.desc.out_addr = case.base + 0x3000 - out_shift
+    if write_error is not None:
+        case.memory.write_errors.append((case.desc.out_addr + write_error[0], write_error[1]))
+    if read_error is not None:
+        case.memory.read_errors.append((case.desc.msg_addr + read_error[0], read_error[1]))
+    cases.close(case, expected)
+    check_hash_g1_result(case)
+    return case
+
+
+G1_DST_SLOTS = sorted(cs.DST_TABLE)
+
+
+def hash_g1_cases(cases):
+    rng = cases.rng
+    half = txn.RESULT_BYTES_G1 // 2
+
+    # figures, lengths, DSTs of 1 and 255 bytes, random messages
+    hash_g1(cases, "g1_idle_32")
+    for length in (0, 1, 32, 4096):
+        hash_g1(cases, f"g1_len_{length}", msg_len=length)
+    assert len(cs.DST_TABLE[0]) == 1 and len(cs.DST_TABLE[2]) == 255
+    hash_g1(cases, "g1_dst_1", dst_slot=0)
+    hash_g1(cases, "g1_dst_255", dst_slot=2)
+    hash_g1(cases, "g1_dst_slot_5", dst_slot=5)
+    hash_g1(cases, "g1_unaligned_msg", msg_len=33, msg_shift=3)
+    for k in range(8):
+        length = rng.randrange(257, 4097) if k % 4 == 3 else rng.randrange(257)
+        hash_g1(cases, f"g1_random_{k}", msg_len=length, dst_slot=rng.choice(G1_DST_SLOTS))
+
+    # admission, bus errors, the result across 4 KiB
+    hash_g1(cases, "g1_reject_len_4097", Status.BAD_LENGTH, msg_len=4097)
+    hash_g1(cases, "g1_reject_len_65535", Status.BAD_LENGTH, msg_len=0xFFFF)
+    hash_g1(cases, "g1_reject_dst_uncommitted", Status.BAD_DST, dst_slot=cs.DST_UNCOMMITTED)
+    hash_g1(cases, "g1_reject_dst_slot_9", Status.BAD_DST, dst_slot=9)
+    hash_g1(cases, "g1_reject_len_4097_dst_slot_9", Status.BAD_LENGTH, msg_len=4097, dst_slot=9)
+    hash_g1(cases, "g1_msg_read_error", Status.BUS_ERROR, msg_len=100, read_error=(96, 4))
+    hash_g1(cases, "g1_split_4k", out_shift=half)
+    hash_g1(cases, "g1_split_4k_write_error", Status.BUS_ERROR, out_shift=half, write_error=(half, half))
+
+    # abort targets and their neighbours, then the jobs cut by a reset
+    for phase in ("queued", "xmd", "map", "cofactor", "affine", "write", "neighbour"):
+        hash_g1(cases, f"g1_abort_{phase}", msg_len=4096 if phase == "xmd" else 32)
+    for k in range(3):
+        hash_g1(cases, f"g1_neighbour_{k}", msg_len=rng.randrange(129))
+    for k in range(4):
+        hash_g1(cases, f"g1_reset_{k}", msg_len=rng.randrange(129))
+    hash_g1(cases, "g1_after_reset")
+
+
+def hash_g1_mix_cases(cases):
+    rng = cases.rng
+    cases.close(cases.verify_fast("mix_fast", [cases.secret() for _ in range(2)]), Status.OK)
+    cases.close(*cases.hash_job("mix_hash_g2_0"))
+    for k in range(16):
+        hash_g1(cases, f"g1_flight_{k}", msg_len=rng.choice((0, 1, 32, 64, 100, 200)),
+                dst_slot=rng.choice(G1_DST_SLOTS))
+    cases.close(*cases.hash_job("mix_hash_g2_1", msg_len=100))
+
+
+# Table settings of the part cases: ranges of the loaded file, the entry left one word short, and
+# whether the table is locked. Each setting is a group of cases that the testbench runs together.
+TABLE_AT = {}
+WHOLE_TABLE = ((consts.CONST_LOADED_BASE, 191),)
+TABLE_GROUPS = (
+    ("unlocked", WHOLE_TABLE, 0, False),
+    ("g2_part", ((consts.CONST_LOADED_BASE, 127),), 0, True),
+    ("g1_part", ((128, 191),), 0, True),
+    ("g1_short_last", WHOLE_TABLE, consts.CONST_G1_LAST, True),
+    ("g1_short_middle", WHOLE_TABLE, 140, True),
+    ("g2_short", WHOLE_TABLE, consts.CONST_G2_LAST, True),
+    ("reserved_only", ((100, 127), (185, 191)), 0, True),
+    ("relocked_empty", (), 0, True),
+    ("whole", WHOLE_TABLE, 0, True),
+)
+
+
+def loaded_indices(path):
+    """Entry indices of the loaded table file."""
+    indices = set()
+    for line in pathlib.Path(path).read_text().splitlines():
+        words = line.split()
+        if len(words) == 2 and not line.startswith("//"):
+            indices.add(int(words[0]))
+    return indices
+
+
+def hash_g1_consts_cases(cases, table_file):
+    file_indices = loaded_indices(table_file)
+    for group, ranges, short, locked in TABLE_GROUPS:
+        written = {index for first, last in ranges for index in range(first, last + 1)} & file_indices
+        written.discard(short)
+        state = txn.TableState(locked=locked, written=frozenset(written))
+        cases.consts_locked = state
+        complete = (int(state.part_complete(txn.PART_G2)), int(state.part_complete(txn.PART_G1)))
+        names = [hash_g1(cases, f"{group}_hash_g1", None).name,
+                 cases.close(cases.hash_job(f"{group}_hash_g2")[0]).name]
+        if group in ("unlocked", "g2_part"):
+            names.append(hash_g1(cases, f"{group}_hash_g1_dst_uncommitted", Status.BAD_DST,
+                                 dst_slot=cs.DST_UNCOMMITTED).name)
+            names.append(hash_g1(cases, f"{group}_hash_g1_len_4097", Status.BAD_LENGTH, msg_len=4097).name)
+        if group == "unlocked":
+            case = cases.new(f"{group}_check_g1", txn.OPC_CHECK_G1)
+            case.desc.key_addr = case.put(cs.KEY_OFFSET, enc.g1_compress(G1.mul(G1_GEN, cases.secret())))
+            names.append(cases.close(case, Status.OK).name)
+        if group == "g1_part":
+            names.append(cases.close(cases.verify_fast(f"{group}_fast", [cases.secret()]), Status.NO_CONSTANTS).name)
+            names.append(cases.close(cases.verify_agg(f"{group}_agg", 1), Status.NO_CONSTANTS).name)
+        for name in names:
+            TABLE_AT[name] = (ranges, short, locked, complete)
+
+
+def add_table_settings(path):
+    """The table directives of each part case ahead of its end."""
+    lines = []
+    name = None
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if words and words[0] == "case":
+            name = words[2]
+        if words == ["end"] and name in TABLE_AT:
+            ranges, short, locked, complete = TABLE_AT[name]
+            lines += [f"table_range {first} {last}" for first, last in ranges]
+            if short:
+                lines.append(f"table_short {short}")
+            lines.append(f"table_lock {int(locked)}")
+            lines.append(f"table_complete {complete[0]} {complete[1]}")
+        lines.append(line)
+    path.write_text("\n".join(lines) + "\n")
 
 
 def g2_point_real_y(rng):
@@ -564,7 +751,7 @@ def robust_cases(cases, count):
         g2 = txn.OPC_CHECK_G2
         opcode = rng.choice((txn.OPC_VERIFY_FAST, txn.OPC_VERIFY_AGG))
         if kind == 0:
-            return cases.new(name, rng.choice((0x00, 0x06, 0x7F, 0xFF)))
+            return cases.new(name, rng.choice((0x00, 0x07, 0x7F, 0xFF)))
         if kind == 1:
             return cases.hash_job(name, msg_len=4097)[0]
         if kind == 2:
@@ -722,7 +909,7 @@ def mix_cases(cases, count):
             case = cases.verify_fast(name, [cases.secret() for _ in range(4)])
             case.memory.read_errors.append((case.desc.key_addr + 48 * rng.randrange(4), 16))
             return case
-        return cases.new(name, rng.choice((0x00, 0x06, 0x7F)))
+        return cases.new(name, rng.choice((0x00, 0x07, 0x7F)))
 
     for k in range(count):
         cases.close(draw(f"mix_{k}"))
@@ -1182,6 +1369,11 @@ def main(argv=None):
         ("top_abort_pairing.cases", cs.CaseList(args.seed + 21), abort_pairing_cases),
         ("top_abort_agg_wait.cases", cs.CaseList(args.seed + 22), abort_agg_wait_cases),
         ("top_abort_transport.cases", cs.CaseList(args.seed + 22), abort_transport_cases),
+        ("top_hash_g1.cases", cs.CaseList(args.seed + 23), hash_g1_cases),
+        ("top_hash_g1_mix.cases", cs.CaseList(args.seed + 24), hash_g1_mix_cases),
+        ("top_hash_g1_consts.cases", cs.CaseList(args.seed + 25),
+         lambda c: hash_g1_consts_cases(c, out / "loaded_consts.hex")),
+        ("top_batch_g1.cases", cs.CaseList(args.seed + 26), lambda c: cs.hash_g1_batch_cases(c, 256)),
     ]
     for name, cases, fill in lists:
         if args.only and name not in args.only:
@@ -1194,6 +1386,7 @@ def main(argv=None):
         add_offending(path)
         add_rewrites(path)
         add_abort_points(path)
+        add_table_settings(path)
         print(f"{name}: {len(cases.cases)} cases")
     return 0
 

@@ -200,6 +200,9 @@ endtask
 // otherwise. CONST_CTRL is read back before and after the lock.
 task automatic apply_table(job_case_t c);
   logic [31:0] expected_ctrl;
+
+  // Lock first, so that the write of 0 unlocks a locked table even after an unlocked group.
+  lock_consts();
   host.write(REG_CONST_CTRL, 32'h0);
   expect_bit(REG_STATUS, STATUS_CONST_LOCKED, 0, "unlock between groups");
   host.expect_reg(REG_CONST_CTRL, 32'h0, '1, "CONST_CTRL after the unlock");

@@ -547,6 +547,19 @@ def hash_batch_cases(cases, count):
     for k in range(count):
         cases.close(*cases.hash_job(f"hash_batch_{k}"))
 
+
+def hash_g1_job(cases, name, msg_len=32, expected=Status.OK, msg_shift=0, dst_slot=DST_MAIN, **fields):
+    """A HASH_G1 job laid out as a HASH_G2 job of the same arguments."""
+    case, expected = cases.hash_job(name, msg_len=msg_len, expected=expected, msg_shift=msg_shift,
+                                    dst_slot=dst_slot, **fields)
+    case.desc.opcode = txn.OPC_HASH_G1
+    return case, expected
+
+
+def hash_g1_batch_cases(cases, count):
+    for k in range(count):
+        cases.close(*hash_g1_job(cases, f"hash_g1_batch_{k}"))
+
 # WRITERS
 
 
