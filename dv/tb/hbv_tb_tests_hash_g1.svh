@@ -68,12 +68,25 @@ task automatic test_hash_g1();
 endtask
 
 // SIXTEEN HASH_G1 IN FLIGHT
-// A VERIFY_FAST and a HASH_G2 take the first contexts, so the sixteen HASH_G1 run beside them and
-// the last ones wait for a context. Memory is ready at random.
+// First the sixteen HASH_G1 take every context and the VERIFY_FAST and HASH_G2 jobs follow them in.
+// Then the VERIFY_FAST and a HASH_G2 go first, so that the long job runs beside all of them.
+// Memory is ready at random.
 task automatic test_hash_g1_mix();
   longint start;
   load_cases("dv/tests/cases/top_hash_g1_mix.cases", RESP_SLVERR);
   bring_up();
+
+  step("sixteen HASH_G1 ahead of a VERIFY_FAST and two HASH_G2");
+  start = cycle;
+  for (int unsigned k = 0; k < 16; k++) post(find_case($sformatf("g1_flight_%0d", k)));
+  post(find_case("mix_fast"));
+  post(find_case("mix_hash_g2_0"));
+  post(find_case("mix_hash_g2_1"));
+  doorbell();
+  wait_all();
+  $display("sixteen HASH_G1 first: %0d cycles", last_completion_cycle - start);
+
+  step("a VERIFY_FAST and a HASH_G2 ahead of sixteen HASH_G1 and a HASH_G2");
   start = cycle;
   post(find_case("mix_fast"));
   post(find_case("mix_hash_g2_0"));
@@ -81,8 +94,7 @@ task automatic test_hash_g1_mix();
   post(find_case("mix_hash_g2_1"));
   doorbell();
   wait_all();
-  $display("16 HASH_G1 beside a VERIFY_FAST and two HASH_G2: %0d cycles",
-           last_completion_cycle - start);
+  $display("VERIFY_FAST first: %0d cycles", last_completion_cycle - start);
   expect_no_error("HASH_G1 mix");
 endtask
 
