@@ -253,6 +253,13 @@ task automatic test_hash_g1_consts();
   expect_error(EV_CONST_WRITE_REFUSED, 200, "entry 200");
   clear_events();
 
+  step("a write of 0 to the unlocked table keeps its written bits");
+  load_consts("dv/tests/cases/loaded_consts.hex");
+  host.write(REG_CONST_CTRL, 32'h0);
+  host.expect_reg(REG_CONST_CTRL, 32'h0, '1, "whole table written, unlocked");
+  lock_consts();
+  host.expect_reg(REG_CONST_CTRL, 32'h7, '1, "lock after a write of 0 to the unlocked table");
+
   foreach (cases[i]) begin
     if (first || cases[i].table_setting != setting) begin
       if (pending > 0) begin
