@@ -85,14 +85,21 @@ clean:
 	rm -rf $(BUILD)
 
 # MUTANTS
-# Units whose own tests pass; their rows of the mutant table run in CI. The equivalence proofs of
-# the surviving rows run first. MUTANT_ROWS (for example "M17 M32") runs those rows alone, after
-# the proofs of the chosen rows that survive.
+# Units whose own tests pass; their rows of the mutant table run in CI. MUTANT_ROWS (for example
+# "M17 M32") runs those rows alone, with the proofs of the chosen rows that survive.
+# The equivalence proofs run beside the rows, and their report follows that of the rows. They took
+# 56 s on one core, which the rows would otherwise wait for. The target fails when either fails.
 MUTANT_UNITS ?= fmul csr dma xmd parse orf jobs g2 sched seq pair g1 top
 MUTANT_ROWS ?=
-mutants: mutant-proofs
+mutants:
 	@if [ -z "$(strip $(MUTANT_UNITS))" ]; then echo "mutants: no unit has drawn mutants" >&2; exit 1; fi
-	bash dv/mutants/run.sh $(if $(strip $(MUTANT_ROWS)),$(MUTANT_ROWS),$(MUTANT_UNITS))
+	@mkdir -p $(BUILD)/mutants
+	PROOF_JOBS=$(JOBS) bash dv/mutants/prove.sh $(MUTANT_ROWS) > $(BUILD)/mutants/proofs.log 2>&1 & \
+	proofs=$$!; \
+	bash dv/mutants/run.sh $(if $(strip $(MUTANT_ROWS)),$(MUTANT_ROWS),$(MUTANT_UNITS)); rows=$$?; \
+	wait $$proofs; proved=$$?; \
+	cat $(BUILD)/mutants/proofs.log; \
+	[ $$rows -eq 0 ] && [ $$proved -eq 0 ]
 
 mutant-proofs:
 	PROOF_JOBS=$(JOBS) bash dv/mutants/prove.sh $(MUTANT_ROWS)

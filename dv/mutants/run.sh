@@ -4,9 +4,12 @@ cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 work=${BUILD:-build}/mutants
 # One row per core, each built on one job: a build spends much of its time in the single-threaded
-# front end, so rows side by side use the cores better than jobs within a build.
+# front end, so rows side by side use the cores better than jobs within a build. A top-level row
+# compiles about 200 s of C++ where its objects are not in the cache, and the last of them sets the
+# end of the run, so those rows build on half the slots.
 build_jobs=${MUTANT_JOBS:-1}
 parallel=${MUTANT_PARALLEL:-$(nproc)}
+top_jobs=${MUTANT_TOP_JOBS:-$(( parallel > 3 ? parallel / 2 : 1 ))}
 # Every copy compiles through one cache, so only the C++ of the changed module is built anew.
 export CCACHE_DIR=${CCACHE_DIR:-$(realpath -m "${BUILD:-build}")/ccache}
 mkdir -p "$work"
@@ -39,7 +42,9 @@ run_one() {
   # and the run. No run of make test builds that testbench, so the cache holds none of its objects.
   local coverage=1
   [[ $target == test-top-no-g1 ]] && coverage=0
-  timeout "$limit" make -C "$copy" --no-print-directory -j"$build_jobs" BUILD=build JOBS="$build_jobs" \
+  local jobs=$build_jobs
+  [[ $target == test-top-* ]] && jobs=$top_jobs
+  timeout "$limit" make -C "$copy" --no-print-directory -j"$jobs" BUILD=build JOBS="$jobs" \
     COVERAGE=$coverage "$target" > "$copy/run.log" 2>&1
   local status=$? took="($((SECONDS - start)) s)"
   if [[ $status -eq 0 ]]; then
@@ -63,16 +68,19 @@ run_one() {
   return 0
 }
 export -f run_one
-export work build_jobs
+export work build_jobs top_jobs
 
 # Rows start longest first, so that no slot is left with one long row at the end. Targets are
-# ranked by the times of their rows on two cores, and a target not ranked here goes last. Rows of
-# one target keep the table's order, and the later ones find the first one's objects in the cache.
-longest_first=" test-top-no-g1 test-top-no-pairing test-sched test-orf test-g1 test-map test-jobs \
-  test-pages test-dma test-csr test-xmd test-parse test-seq test-fmul "
+# ranked by the times of their rows on two cores. A top-level target not ranked here goes after the
+# ranked top-level ones, and any other target not ranked goes last. Rows of one target keep the
+# table's order, and the later ones find the first one's objects in the cache.
+longest_first=" test-top-no-g1 test-top-no-pairing test-top-* test-sched test-orf test-g1 test-map \
+  test-jobs test-pages test-dma test-csr test-xmd test-parse test-seq test-fmul "
 rows=$(grep -v -e '^#' -e '^id' "$table" | while IFS=$'\t' read -r id unit file line kind old new target survives; do
   [[ "$chosen" == "  " || "$chosen" == *" $unit "* || "$chosen" == *" $id "* ]] || continue
-  ahead=${longest_first%% $target *}
+  rank=$target
+  [[ "$longest_first" != *" $target "* && $target == test-top-* ]] && rank='test-top-*'
+  ahead=${longest_first%% "$rank" *}
   [[ "$ahead" == "$longest_first" ]] && ahead+=" last"
   printf '%d %s\n' "$(wc -w <<< "$ahead")" "$id"
 done | sort -s -k1,1n | cut -d' ' -f2)
@@ -85,9 +93,9 @@ for id in $rows; do
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$target"
 done | xargs -0 -n 6 -P "$parallel" bash -c 'run_one "$@"' _ | tee "$results"
 
-# A survivor passes only where its row says it is proved equivalent (the proofs run before this
-# script) or waived, and a waiver needs its reason in known_survivors.txt. A row proved
-# equivalent that its test fails is a failure too.
+# A survivor passes only where its row says it is proved equivalent (the proofs run beside this
+# script, and make mutants fails on theirs) or waived, and a waiver needs its reason in
+# known_survivors.txt. A row proved equivalent that its test fails is a failure too.
 known=dv/mutants/known_survivors.txt
 killed=0
 failed=0
