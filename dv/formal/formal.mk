@@ -4,10 +4,11 @@ FORMAL_BUILD = $(BUILD)/formal
 # PROOFS
 # Each entry is FILE.TASK of a proof file in dv/formal. The file states the size, the engine and,
 # for a bounded check, the depth. The longest tasks come first, so that make -j starts them first
-# and the short ones fill the other slots.
-FORMAL_PROOFS = sched.bmc sched.mul jobs.prove dma.prove arbiter.age arbiter.requesters jobs.cover \
+# and the short ones fill the other slots. On two cores sched.bmc took 158 s, sched.mul 95 s,
+# dma.prove 38 s, arbiter.age 30 s and the others 21 s or less.
+FORMAL_PROOFS = sched.bmc sched.mul dma.prove arbiter.age jobs.prove arbiter.requesters jobs.cover \
 	dma.cover dma.bmc pages.owner pages.wait pages.cover pages.order fifo.depth4 fifo.depth3 \
-	fifo.depth1 ram.write_through ram.no_collision
+	ram.no_collision fifo.depth1 ram.write_through
 
 # Tasks that take too long for CI, run by make formal-deep. sched.reach fails when its one cover
 # point (c_forward_multiply) is not reached within its depth.
@@ -117,10 +118,17 @@ done; \
 exit $$bad
 endef
 
-formal: $(addprefix $(FORMAL_BUILD)/,$(addsuffix .status,$(FORMAL_PROOFS) $(addprefix sva-,$(SVA_RUNS))))
+FORMAL_STATUS = $(addprefix $(FORMAL_BUILD)/,$(addsuffix .status,$(FORMAL_PROOFS) $(addprefix sva-,$(SVA_RUNS))))
+
+formal: $(FORMAL_STATUS)
 	$(call formal_report,$(FORMAL_PROOFS),$(SVA_RUNS))
+
+# The runs alone, without the report. Their recipes record every outcome in the status file and
+# do not fail, so CI can give them the job slots that make test leaves idle and still tell a
+# failed test from a failed proof. make formal then reports from the status files.
+formal-runs: $(FORMAL_STATUS)
 
 formal-deep: $(addprefix $(FORMAL_BUILD)/,$(addsuffix .status,$(FORMAL_DEEP)))
 	$(call formal_report,$(FORMAL_DEEP),)
 
-.PHONY: formal formal-deep
+.PHONY: formal formal-deep formal-runs
