@@ -71,11 +71,15 @@ $(BUILD)/lint/slang-%: rtl/hbv_%.f $(RTL_FILES)
 # Under make -jN the longest runs are started first, so that no core is left with one long run at
 # the end. Make starts the prerequisites in list order and passes over those whose testbench is
 # still being built, so the top-level tests come first: the unit tests then fill the cores while
-# the top-level testbenches are built, and the next pass starts the long top-level runs.
-LONG_TESTS := test-top-abort-pool test-top-verify test-top-abort-pairing test-top-abort-transport \
-	test-top-mix test-top-verify-busy test-top-pool test-top-no-pairing test-top-check-g2 \
-	test-top-abort-verify test-top-stale-pair test-top-reuse test-top-hash test-top-ring-reuse \
-	test-top-sign test-top-check-g1 test-pair test-g1 test-sched test-map test-orf
+# the top-level testbenches are built, and the next pass starts the long top-level runs. The order
+# is that of their CPU times in one run of make -j2 test (test-top-mix 291 s, test-top-abort-pool
+# 256 s, test-top-verify 236 s, down to 55 s for test-top-reset-drain), and test-orf, whose
+# recipe builds its three testbenches, leads the unit tests.
+LONG_TESTS := test-top-mix test-top-abort-pool test-top-verify test-top-abort-transport \
+	test-top-abort-pairing test-top-verify-busy test-top-pool test-top-check-g2 test-top-check-g1 \
+	test-top-abort-verify test-top-hash test-top-reuse test-top-stale-pair test-top-sign \
+	test-top-ring-reuse test-top-no-pairing test-top-verify-rejections test-top-abort \
+	test-top-reset-drain test-orf test-g1 test-pair test-sched test-map
 test: $(filter $(TOP_TESTS),$(LONG_TESTS)) $(TOP_TESTS) $(filter $(UNIT_TESTS),$(LONG_TESTS)) \
 		$(UNIT_TESTS)
 	@echo "known issues (failing tests that do not fail this target): $(if $(KNOWN_FAIL_TESTS),$(KNOWN_FAIL_TESTS),none)"
