@@ -44,7 +44,7 @@ make lint test elab coverage formal mutants
 | `make coverage` | merges the coverage files of the last `make test` and reports lines, branches and cover points (no simulation of its own) |
 | `make formal` | the proofs of `dv/formal` and the same properties as concurrent SVA in simulator runs |
 | `make formal-deep` | the proofs too long for CI (`sched.deep`, `sched.reach`, `jobs.commit`), outside `make formal` |
-| `make mutants` | the equivalence proofs of the surviving mutants, then all 30 mutant rows (deliberate test bugs, applied to copies) |
+| `make mutants` | all 30 mutant rows (deliberate test bugs, applied to copies), with the equivalence proofs of the surviving mutants beside them |
 | `make synth`, `make synth-<unit>` | synthesis of the whole default build, or of one unit, at the ASAP7 slow corner, 2.5 ns, with its report |
 | `make pnr` | layout of hbv_fmul alone and of the four-context build around it, each from the proved unit netlists of `make eqv` joined into one, with the report of each |
 | `make gl-reset-default`, `make gl-hash-default` | the synthesized default-build netlist of `make synth` leaving reset from unknown state, and one HASH_G2 on it |
@@ -170,10 +170,11 @@ proof sets it small. `make formal-deep` runs the three proofs that are too
 long for CI. Formal checks, in `dv/formal`, gives each proof's size, depth and
 time.
 
-`make mutants` runs the equivalence proofs of the four surviving mutants, then
-applies each of the 30 rows of `dv/mutants/mutants.tsv` to a copy of the tree
-and runs the row's test. A survivor passes only if its row says it is proved
-equivalent (or waived, which no row is). Rows can be run alone by naming them
+`make mutants` applies each of the 30 rows of `dv/mutants/mutants.tsv` to a
+copy of the tree and runs the row's test, while the equivalence proofs of the
+four surviving mutants run beside the rows. A survivor passes only if its row
+says it is proved equivalent (or waived, which no row is), and the target fails
+when a proof fails. Rows can be run alone by naming them
 in `MUTANT_ROWS` (for example `make mutants MUTANT_ROWS="M17 M32"`). Only the
 proofs of the chosen rows then run, and a name that is not a row of the table
 stops the target before anything is built.
@@ -181,9 +182,11 @@ stops the target before anything is built.
 ## CI time
 
 `.ci/run` on a clean clone with an empty HOME runs the six targets, prints the
-time of each and one `N passed, N failed` line. It must pass well inside 120
-minutes on two cores, and we aim at half an hour on the eight cores of this
-machine. On two cores the release tree took 3,100 s (52 min). On the eight
+time of each and one `N passed, N failed` line. The proofs and simulator runs
+of `make formal` are made by the same make as `make test`, so the time printed
+for `make test` includes them, and `make formal` then only reports. It must
+pass well inside 120 minutes on two cores, and we aim at half an hour on the
+eight cores of this machine. On two cores the release tree took 3,100 s (52 min). On the eight
 cores of this machine it took 2,202 s (37 min), beyond the half-hour aim. Both
 runs went at the same time, and the eight-core run shared its cores with the
 two-core run, with the two 127-record runs for its first 28 minutes and with a
@@ -213,17 +216,49 @@ What keeps it short:
   the top-level testbench's own coroutines without optimization: it cut the
   build by more than half but made the runs 17% longer, so it was not kept.
 - `make test` lists the top-level tests first, the longest of them ahead
-  (`LONG_TESTS` in the Makefile). Under `make -j2` the simulator builds take
-  both job slots until they are done, so the long top-level runs start first
-  once their testbench is ready.
+  (`LONG_TESTS` in the Makefile, in the order of their CPU times). Under
+  `make -j2` the simulator builds take both job slots until they are done, so
+  the long top-level runs start first once their testbench is ready. One
+  `make -j2 test` of this tree on the shared machine took 2,417 s and 4,731 s
+  of CPU. The top-level testbench took 803 s of CPU to build, of which 53 s
+  verilating and 155 s compiling the one file that holds the test program's
+  coroutine, and the testbench without pairing 362 s. The 26 top-level runs
+  took 2,531 s of CPU, the unit testbenches 742 s to build and their runs
+  little more than 100 s.
 - `make formal` starts the two scheduler tasks first. `sched.bmc` runs bmc3
   with CaDiCaL, and the covers of the job table and the memory master run on
   yices. On two cores of a loaded machine the target took 6 min 1 s, against
-  7 min 19 s before.
-- `make mutants` starts its rows longest first and gives each row's time.
-  Most rows find their objects in the cache that `make test` filled. The copy
-  of M33, the only row whose testbench `make test` does not build, is built
-  without coverage.
+  7 min 19 s before. On this tree it took 219 s and 523 s of CPU on two cores,
+  158 s of them in `sched.bmc`, so on eight cores most of its slots stood idle.
+- CI makes the formal runs (`formal-runs` in `dv/formal/formal.mk`) as the last
+  goal of the make that runs `make test`, so they take the job slots that the
+  test runs leave idle. Their recipes record each outcome in a status file and
+  never fail, so that this make fails on a test only, and `make formal`
+  reports from the status files. We could not time this on eight cores of the
+  shared machine. A model of `make -j8` that replays the CPU times of that
+  `make -j2 test` with sleeps, through the same Makefile order and job
+  server, gave 685 s for the tests and formal runs together against 624 s and
+  158 s one after the other. At `-j2` the two came within 1% of each other
+  (2,644 s and 2,626 s), and the same model at `-j2` gave 2,384 s for `make
+  test` against the 2,417 s measured. On eight cores the model is optimistic,
+  because it takes the CPU times of a two-job run.
+- `make mutants` starts its rows longest first and gives each row's time. A
+  top-level target that `dv/mutants/run.sh` does not rank starts after the
+  ranked top-level ones and ahead of every unit target. Most rows find their
+  objects in the cache that `make test` filled. The copy of M33, the only row
+  whose testbench `make test` does not build, is built without coverage.
+- A row of a top-level target builds on half the slots (`MUTANT_TOP_JOBS`,
+  four jobs on eight cores, one on two or three), because the last top-level
+  row sets the end of `make mutants`. M33 verilates in 43 s, compiles 221 s of
+  C++ at -O0 when the cache holds none of its objects, and runs for 235 s. Only
+  4 of its 149 C++ files differ from those of the unchanged build without G1,
+  so building that testbench in `make test` would save its compile, but it
+  would add about 270 s of CPU to `make test`, more than the four jobs save on
+  eight cores, so it is not done. With the cache of one `make test`, M33 took
+  506 s on one job beside M32 (its build 275 s) and 410 s on two jobs alone
+  (its build 157 s), and M32 took 128 s and 107 s.
+- The equivalence proofs of the surviving rows run beside the rows rather than
+  before them. All four took 56 s on one core.
 - Two top-level tests run part of their batch in CI, and their full forms are
   targets of their own.
 
@@ -261,7 +296,8 @@ test-top-hash`, taken before the host model's change, put about 13% in the
 sequencers' per-context arrays, which are written element by element in
 loops, and about 11% in the scheduler's sixteen ready checks. On eight cores
 `make mutants` lasts about as long as its row M33, which builds and runs the
-testbench without G1 without optimization.
+testbench without G1 without optimization. On four jobs its build should
+take about 100 s, which leaves about 350 s for the row.
 
 Runs of earlier trees:
 
