@@ -71,12 +71,17 @@ $(BUILD)/lint/slang-%: rtl/hbv_%.f $(RTL_FILES)
 # Under make -jN the longest runs are started first, so that no core is left with one long run at
 # the end. Make starts the prerequisites in list order and passes over those whose testbench is
 # still being built, so the top-level tests come first: the unit tests then fill the cores while
-# the top-level testbenches are built, and the next pass starts the long top-level runs.
-LONG_TESTS := test-top-abort-pool test-top-verify test-top-abort-pairing test-top-abort-transport \
-	test-top-mix test-top-verify-busy test-top-pool test-top-no-pairing test-top-check-g2 \
-	test-top-abort-verify test-top-stale-pair test-top-reuse test-top-hash test-top-ring-reuse \
-	test-top-sign test-top-check-g1 test-top-hash-g1-mix test-top-hash-g1 test-top-hash-g1-abort \
-	test-top-hash-g1-consts test-pair test-g1 test-sched test-map test-orf
+# the top-level testbenches are built, and the next pass starts the long top-level runs. The order
+# is that of their CPU times in one run of make -j2 test (test-top-mix 291 s, test-top-abort-pool
+# 256 s, test-top-verify 236 s, down to 55 s for test-top-reset-drain), with the hash to G1 runs
+# and the longer ring reuse run placed by their own times, and test-orf, whose recipe builds its
+# three testbenches, leads the unit tests.
+LONG_TESTS := test-top-mix test-top-abort-pool test-top-verify test-top-abort-transport \
+	test-top-abort-pairing test-top-verify-busy test-top-ring-reuse test-top-hash-g1-mix \
+	test-top-pool test-top-check-g2 test-top-check-g1 test-top-abort-verify test-top-hash-g1-consts \
+	test-top-hash test-top-reuse test-top-stale-pair test-top-sign test-top-no-pairing \
+	test-top-verify-rejections test-top-abort test-top-hash-g1-abort test-top-hash-g1 \
+	test-top-reset-drain test-orf test-g1 test-pair test-sched test-map
 test: $(filter $(TOP_TESTS),$(LONG_TESTS)) $(TOP_TESTS) $(filter $(UNIT_TESTS),$(LONG_TESTS)) \
 		$(UNIT_TESTS)
 	@echo "known issues (failing tests that do not fail this target): $(if $(KNOWN_FAIL_TESTS),$(KNOWN_FAIL_TESTS),none)"
@@ -86,14 +91,28 @@ clean:
 	rm -rf $(BUILD)
 
 # MUTANTS
+<<<<<<< HEAD
 # Units whose own tests pass; their rows of the mutant table run in CI. The equivalence proofs of
 # the surviving rows run first. MUTANT_ROWS (for example "M17 M32") runs those rows alone, after
 # the proofs of the chosen rows that survive.
 MUTANT_UNITS ?= fmul csr dma xmd parse orf jobs g2 sched seq pair g1 map top
+=======
+# Units whose own tests pass; their rows of the mutant table run in CI. MUTANT_ROWS (for example
+# "M17 M32") runs those rows alone, with the proofs of the chosen rows that survive.
+# The equivalence proofs run beside the rows, and their report follows that of the rows. They took
+# 56 s on one core, which the rows would otherwise wait for. The target fails when either fails.
+MUTANT_UNITS ?= fmul csr dma xmd parse orf jobs g2 sched seq pair g1 top
+>>>>>>> citime
 MUTANT_ROWS ?=
-mutants: mutant-proofs
+mutants:
 	@if [ -z "$(strip $(MUTANT_UNITS))" ]; then echo "mutants: no unit has drawn mutants" >&2; exit 1; fi
-	bash dv/mutants/run.sh $(if $(strip $(MUTANT_ROWS)),$(MUTANT_ROWS),$(MUTANT_UNITS))
+	@mkdir -p $(BUILD)/mutants
+	PROOF_JOBS=$(JOBS) bash dv/mutants/prove.sh $(MUTANT_ROWS) > $(BUILD)/mutants/proofs.log 2>&1 & \
+	proofs=$$!; \
+	bash dv/mutants/run.sh $(if $(strip $(MUTANT_ROWS)),$(MUTANT_ROWS),$(MUTANT_UNITS)); rows=$$?; \
+	wait $$proofs; proved=$$?; \
+	cat $(BUILD)/mutants/proofs.log; \
+	[ $$rows -eq 0 ] && [ $$proved -eq 0 ]
 
 mutant-proofs:
 	PROOF_JOBS=$(JOBS) bash dv/mutants/prove.sh $(MUTANT_ROWS)
