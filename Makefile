@@ -91,18 +91,11 @@ clean:
 	rm -rf $(BUILD)
 
 # MUTANTS
-<<<<<<< HEAD
-# Units whose own tests pass; their rows of the mutant table run in CI. The equivalence proofs of
-# the surviving rows run first. MUTANT_ROWS (for example "M17 M32") runs those rows alone, after
-# the proofs of the chosen rows that survive.
-MUTANT_UNITS ?= fmul csr dma xmd parse orf jobs g2 sched seq pair g1 map top
-=======
 # Units whose own tests pass; their rows of the mutant table run in CI. MUTANT_ROWS (for example
 # "M17 M32") runs those rows alone, with the proofs of the chosen rows that survive.
 # The equivalence proofs run beside the rows, and their report follows that of the rows. They took
 # 56 s on one core, which the rows would otherwise wait for. The target fails when either fails.
-MUTANT_UNITS ?= fmul csr dma xmd parse orf jobs g2 sched seq pair g1 top
->>>>>>> citime
+MUTANT_UNITS ?= fmul csr dma xmd parse orf jobs g2 sched seq pair g1 map top
 MUTANT_ROWS ?=
 mutants:
 	@if [ -z "$(strip $(MUTANT_UNITS))" ]; then echo "mutants: no unit has drawn mutants" >&2; exit 1; fi
