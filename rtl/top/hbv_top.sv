@@ -106,6 +106,7 @@ module hbv_top
   logic        [         TAG_W-1:0] abort_tag;
   logic                             jobs_busy;
   logic                             const_locked;
+  logic        [   CONST_PARTS-1:0] const_complete;
   logic        [     DST_SLOTS-1:0] dst_valid;
   logic                             log_valid;
   logic        [               7:0] log_code;
@@ -274,6 +275,7 @@ module hbv_top
       .abort_tag_o     (abort_tag),
       .jobs_busy_i     (jobs_busy),
       .const_locked_o  (const_locked),
+      .const_complete_o(const_complete),
       .dst_valid_o     (dst_valid),
       .log_valid_i     (log_valid),
       .log_code_i      (log_code),
@@ -375,6 +377,7 @@ module hbv_top
       .abort_tag_i       (abort_tag),
       .jobs_busy_o       (jobs_busy),
       .const_locked_i    (const_locked),
+      .const_complete_i  (const_complete),
       .dst_valid_i       (dst_valid),
       .log_valid_o       (log_valid),
       .log_code_o        (log_code),
