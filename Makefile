@@ -74,9 +74,9 @@ $(BUILD)/lint/slang-%: rtl/hbv_%.f $(RTL_FILES)
 # the top-level testbenches are built, and the next pass starts the long top-level runs.
 LONG_TESTS := test-top-abort-pool test-top-verify test-top-abort-pairing test-top-abort-transport \
 	test-top-mix test-top-verify-busy test-top-pool test-top-no-pairing test-top-check-g2 \
-	test-top-abort-verify test-top-stale-pair test-top-reuse test-top-hash test-top-ring-reuse \
-	test-top-sign test-top-check-g1 test-top-hash-g1-mix test-top-hash-g1 test-top-hash-g1-abort \
-	test-top-hash-g1-consts test-pair test-g1 test-sched test-map test-orf
+	test-top-abort-verify test-top-stale-pair test-top-reuse test-top-hash-g1-mix \
+	test-top-hash-g1-consts test-top-hash test-top-ring-reuse test-top-sign test-top-check-g1 \
+	test-top-hash-g1-abort test-top-hash-g1 test-pair test-g1 test-sched test-map test-orf
 test: $(filter $(TOP_TESTS),$(LONG_TESTS)) $(TOP_TESTS) $(filter $(UNIT_TESTS),$(LONG_TESTS)) \
 		$(UNIT_TESTS)
 	@echo "known issues (failing tests that do not fail this target): $(if $(KNOWN_FAIL_TESTS),$(KNOWN_FAIL_TESTS),none)"
