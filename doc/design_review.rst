@@ -674,9 +674,9 @@ LOAD of the pair store after a STORE (2 cycles) and the Legendre operand
        reaches reads of linear results and Legendre operands in flight, and
        ``sched.deep`` (``make formal-deep``) reaches a read of a multiply
        result in flight on one register, at a multiply lane of 8 cycles. A
-       multiply lane shorter than the linear lane + 5 cycles does not
-       elaborate, because the bank reservation window then reaches past the
-       multiply write-back table. The same check flags a word written
+       multiply lane shorter than the linear lane + 5 cycles is stopped by
+       an elaboration check that names the limit, because the bank
+       reservation window then reaches past the multiply write-back table. The same check flags a word written
        by a younger macro-operation. An elaboration error on the unit's own
        lane latencies stops a build in which a younger write could reach
        the forward window of an older read. It fires at a linear lane of 1
