@@ -331,9 +331,9 @@ coordinates from slot 8 up, wrapping from 15 back to 8. A G1 affine key takes x
 then y, and a G2 x coordinate takes x.c0 then x.c1. Every slot of a point
 carries its sign and infinity bits. A LOAD clears its slot's valid bit.
 
-The read budget of a job is its message length for HASH_G2, 96 bytes for
-CHECK_G1 (two readings of a 48-byte key whatever kfmt says), 192 bytes for
-CHECK_G2, 192 bytes plus twice the key table plus the message for VERIFY_FAST,
+The read budget of a job is its message length for HASH_G2 and HASH_G1, 96
+bytes for CHECK_G1 (two readings of a 48-byte key whatever kfmt says), 192
+bytes for CHECK_G2, 192 bytes plus twice the key table plus the message for VERIFY_FAST,
 and 192 bytes plus n times (96 bytes, three times the key size and 4096 bytes)
 for VERIFY_AGG, whose records and keys are read three times.
 
