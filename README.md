@@ -2,8 +2,8 @@
 
 Hodder-BLS is a BLS12-381 aggregate-signature verifier written in
 SystemVerilog for an ASAP7 accelerator at about 400 MHz. It hashes messages to
-G2, checks keys and signatures, aggregates keys and runs a multi-pairing, with
-16 jobs in flight on one pipelined field unit, behind an AXI4-Lite register port
+G2 and to G1, checks keys and signatures, aggregates keys and runs a
+multi-pairing, with 16 jobs in flight on one pipelined field unit, behind an AXI4-Lite register port
 and an AXI4 memory port.
 
 ```
@@ -44,13 +44,14 @@ make lint test elab coverage formal mutants
 | `make coverage` | merges the coverage files of the last `make test` and reports lines, branches and cover points (no simulation of its own) |
 | `make formal` | the proofs of `dv/formal` and the same properties as concurrent SVA in simulator runs |
 | `make formal-deep` | the proofs too long for CI (`sched.deep`, `sched.reach`, `jobs.commit`), outside `make formal` |
-| `make mutants` | all 30 mutant rows (deliberate test bugs, applied to copies), with the equivalence proofs of the surviving mutants beside them |
+| `make mutants` | all 38 mutant rows (deliberate test bugs, applied to copies), with the equivalence proofs of the surviving mutants beside them |
 | `make synth`, `make synth-<unit>` | synthesis of the whole default build, or of one unit, at the ASAP7 slow corner, 2.5 ns, with its report |
 | `make pnr` | layout of hbv_fmul alone and of the four-context build around it, each from the proved unit netlists of `make eqv` joined into one, with the report of each |
 | `make gl-reset-default`, `make gl-hash-default` | the synthesized default-build netlist of `make synth` leaving reset from unknown state, and one HASH_G2 on it |
 | `make gl-reset`, `make gl-hash` | the same on the four-context netlists that layout takes in |
 | `make eqv`, `make eqv-routed` | equivalence with the RTL of the units of the two layout builds, synthesized as layout takes them; then, for each build, the unit proofs, the joined netlist and the routed netlist against it, one chain (`make eqv-routed-fmul`, `make eqv-routed-top` for one build) |
 | `make perf` | 256 HASH_G2 jobs, 16 in flight, memory ready half of the time |
+| `make perf-g1` | one HASH_G1 on an idle engine, then 256 HASH_G1 jobs of 32 bytes with a 43-byte DST, 16 in flight, memory ready half of the time |
 | `make perf-robust` | the 256 good jobs alone, then with a malformed job after every good one, in one run. The good jobs alone are also measured by the performance counters, as `make perf` measures its jobs |
 | `make figure-verify-fast` | VERIFY_FAST with 64 AFFINE_TRUSTED keys on an idle engine |
 | `make test-top-verify-full`, `make test-top-mix-full` | the whole verify batch and the whole random mix |
@@ -67,20 +68,29 @@ run grows while it runs.
 ## Features
 
 Built, and tested at unit level and at the top level in the default build:
-- HASH_G2, CHECK_G1, CHECK_G2, VERIFY_FAST (1 to 128 keys, either key format)
-  and VERIFY_AGG (1 to 127 pair records), with every status of the
+- HASH_G2, HASH_G1, CHECK_G1, CHECK_G2, VERIFY_FAST (1 to 128 keys, either
+  key format) and VERIFY_AGG (1 to 127 pair records), with every status of the
   specification reached at the top level through each command that can give
   it (`make coverage` lists the pairs);
+- hash to G1 for the minimal-signature variant: a 128-byte expansion, two SWU
+  maps over Fp in lockstep with sqrt_ratio by the exponent (p−3)/4, the
+  11-isogeny with its kernel sent to the identity, the sum, cofactor clearing
+  by P + [\|x\|]P and a 96-byte result; the infinity encoding for a hash
+  result of either hash at infinity; the G1 part of the constant table (entries
+  128 to 184), with a written bit per loaded entry and a part record taken at
+  lock, so that a job whose part is incomplete ends NO_CONSTANTS;
 - the field unit with its multiply, linear and Legendre lanes, the operand
   store with the generated constant table, the load buffer and the pair store,
   and the scheduler with its in-flight result table and two lane arbiters;
 - the microsequencer and its four microcode units, each program a table of
   1,024 words filled at elaboration from its hand-written listing: hbv_map
-  (hash to field, two SWU maps, sqrt_ratio, isogeny, sum), hbv_g2 (cofactor
+  (hash to field, two SWU maps, sqrt_ratio, isogeny, sum, and the same over Fp
+  with the 11-isogeny for G1), hbv_g2 (cofactor
   clearing, affine output, signature screen, decompression, subgroup check,
   pair-store writes), hbv_g1 (key screen for both formats, decompression,
   subgroup check by the endomorphism, tree aggregation of up to 128 keys,
-  pair-store writes) and hbv_pair (Miller loop shared by up to 128 pairs with
+  pair-store writes, and the sum, cofactor clearing and output of HASH_G1)
+  and hbv_pair (Miller loop shared by up to 128 pairs with
   sparse line products, one final exponentiation, test for one);
 - the pair-pool page allocator (16 pages of 8 pair slots, all-or-nothing
   grants in request order, release at the job's end) and the ownership check of
@@ -88,19 +98,24 @@ Built, and tested at unit level and at the top level in the default build:
 - the register slave, the memory master, the job table with its phases and
   commit order, the parser with infinity rejection and the pair-record path,
   and expand_message_xmd over SHA-256;
-- the three builds: default, without pairing (HASH_G2, CHECK_G1, CHECK_G2) and
-  without G1 (HASH_G2, CHECK_G2, VERIFY_AGG with trusted keys), and the
-  four-context layout build;
+- the three builds: default, without pairing (HASH_G2, HASH_G1, CHECK_G1,
+  CHECK_G2) and without G1 (HASH_G2, CHECK_G2, VERIFY_AGG with trusted keys),
+  and the four-context layout build;
 - port properties at the top (no transfer in reset, outputs held until taken,
   the interrupt only with a pending enabled cause);
-- the reference model with the derived constant table, the multi-pairing, the
+- the reference model with the derived constant tables of both hashes (the G1
+  table from a kernel of order 11 by Vélu's formulas), the multi-pairing, the
   G1 checks and the rule for a key or signature rewritten between its readings.
 
 ## Measured results
 
 Figures are from the simulator on this machine unless marked as synthesis or
-layout. Every figure below was measured on the release tree 05db8d7 by the
-target that it names, on fixed seeds. Only document commits follow that tree.
+layout. The figures of release 1.0 were measured on the release tree 05db8d7
+by the target that each names, on fixed seeds. Hash to G1 came after it. Its
+rows, and the figures of release 1.0 marked "with hash to G1", were measured
+again on the tree that adds it, by the same targets. Layout, equivalence and
+the gate-level runs were not run on that tree, so their rows are of release
+1.0 only.
 The layout and routed equivalence figures are from a second run of `make pnr`
 in the same clone, because the first stopped on a full disk after its sign-off
 report, while the flow copied the top's GDS. The second run redid the top from
@@ -108,25 +123,31 @@ placement and gave the same figures.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| 256 HASH_G2 of 32 bytes, 16 in flight, memory ready 50% random: multiplier issue slots used | 83.7% | at least 80% | `make perf` |
-| Same run: cycles per completion | 9,381 | at most 14,000 | `make perf` |
-| Same run: linear-lane issue slots used | 41.9% | none | `make perf` |
-| VERIFY_FAST with 64 AFFINE_TRUSTED keys, idle engine, doorbell to completion write | 273,642 cycles, the same in the four-context build (272,823 before the transport registers) | at most 300,000 | `make figure-verify-fast`, `make test-top-layout-verify-fast` |
-| BAD_FLAGS, X_OUT_OF_RANGE in CHECK_G1 / CHECK_G2, deciding byte to completion write, idle and behind 15 HASH_G2 | 11 to 13 cycles | 1,000 | `make test-top-check-g1`, `make test-top-check-g2` |
-| NOT_ON_CURVE in CHECK_G1 / CHECK_G2, idle and behind 15 HASH_G2 | 583 to 746 cycles | 60,000 | `make test-top-check-g1`, `make test-top-check-g2` |
-| NOT_ON_CURVE in VERIFY_FAST / VERIFY_AGG: signature, last compressed key (128th of VERIFY_FAST, 127th of VERIFY_AGG), last trusted affine key, idle and busy | 559 to 2,348 cycles | 60,000 | `make test-top-verify-rejections` |
-| BAD_FLAGS, X_OUT_OF_RANGE of a signature or key, BAD_LENGTH of a message or record, in both verify commands, idle | 11 to 20 cycles | 1,000 | `make test-top-verify-rejections` |
-| Good-job throughput with half the jobs malformed, both runs in one `make perf-robust` | 9,379 cycles per good completion for the 256 good jobs alone, by the performance counters as `make perf` reads them and from the start to the last completion write (2,401,006 cycles), 10,210 with a malformed job after each good one, 8.1% lower | at most 10% lower | `make perf-robust` |
+| 256 HASH_G1 of 32 bytes with a 43-byte DST, 16 in flight, memory ready 50% random: cycles per completion | 2,939 (752,476 cycles for the 256) | at most 3,500 | `make perf-g1` |
+| Same run: multiplier / linear-lane issue slots used | 79.8% / 28.1% | none | `make perf-g1` |
+| One HASH_G1 of 32 bytes with a 43-byte DST, idle engine, doorbell to completion | 34,702 cycles (34,704 in `make perf-g1`) | at most 50,000 | `make test-top-hash-g1`, `make perf-g1` |
+| One HASH_G1 of 4,096 bytes with a 43-byte DST, idle engine | 51,086 cycles, bound by SHA-256 (73 blocks on one stream) | none (the budgets are for 32-byte messages) | `make test-top-hash-g1` |
+| G1 map routine on the ideal field engine, 32-byte message: macro-operations, products, dependent products | 1,399, 1,260, 513 (about 1,220 products and a chain of about 530 budgeted) | none | `make test-map` |
+| G1 hash output routine on the ideal field engine: products (sum and cofactor clearing, inversion and output) | 1,086 (594 and about 460; about 1,120 budgeted) | none | `make test-g1` |
+| 256 HASH_G2 of 32 bytes, 16 in flight, memory ready 50% random: multiplier issue slots used | 83.7%, with hash to G1 83.8% | at least 80% | `make perf` |
+| Same run: cycles per completion | 9,381, with hash to G1 9,372 | at most 14,000 | `make perf` |
+| Same run: linear-lane issue slots used | 41.9%, with hash to G1 42.0% | none | `make perf` |
+| VERIFY_FAST with 64 AFFINE_TRUSTED keys, idle engine, doorbell to completion write | 273,642 cycles, the same in the four-context build (272,823 before the transport registers); with hash to G1 273,645 (four-context build not run) | at most 300,000 | `make figure-verify-fast`, `make test-top-layout-verify-fast` |
+| BAD_FLAGS, X_OUT_OF_RANGE in CHECK_G1 / CHECK_G2, deciding byte to completion write, idle and behind 15 HASH_G2 | 11 to 13 cycles, the same with hash to G1 | 1,000 | `make test-top-check-g1`, `make test-top-check-g2` |
+| NOT_ON_CURVE in CHECK_G1 / CHECK_G2, idle and behind 15 HASH_G2 | 583 to 746 cycles, with hash to G1 581 to 745 | 60,000 | `make test-top-check-g1`, `make test-top-check-g2` |
+| NOT_ON_CURVE in VERIFY_FAST / VERIFY_AGG: signature, last compressed key (128th of VERIFY_FAST, 127th of VERIFY_AGG), last trusted affine key, idle and busy | 559 to 2,348 cycles, with hash to G1 560 to 2,446 | 60,000 | `make test-top-verify-rejections` |
+| BAD_FLAGS, X_OUT_OF_RANGE of a signature or key, BAD_LENGTH of a message or record, in both verify commands, idle | 11 to 20 cycles, the same with hash to G1 | 1,000 | `make test-top-verify-rejections` |
+| Good-job throughput with half the jobs malformed, both runs in one `make perf-robust` | 9,379 cycles per good completion for the 256 good jobs alone, by the performance counters as `make perf` reads them and from the start to the last completion write (2,401,006 cycles), 10,210 with a malformed job after each good one, 8.1% lower; with hash to G1 9,379 alone (2,401,015 cycles) and 10,201 with the malformed jobs, 8.1% lower | at most 10% lower | `make perf-robust` |
 | VERIFY_AGG of 127 records plus the signature, every pool page granted | Both jobs complete with the model's status (OK, and INVALID for the one changed message), 51 ms of simulated time each (about 20.4 million cycles with bring-up), 3,673 and 3,702 s of CPU at -O2 | none | `make test-top-verify-agg-127`, `make test-top-verify-agg-127-invalid` |
-| One HASH_G2 of 32 bytes, idle, doorbell to completion | 73,427 cycles, the same in the four-context build | none | `make test-top-hash`, `make test-top-layout-hash` |
+| One HASH_G2 of 32 bytes, idle, doorbell to completion | 73,427 cycles, the same in the four-context build; with hash to G1 73,434 (four-context build not run) | none | `make test-top-hash`, `make test-top-layout-hash` |
 | 2-pair Miller loop / final exponentiation, sequencer steps × 3 (one context advances every third cycle) | 33,885 / 42,345 cycles | about 35,000 / 45,000 (budget of the architecture document, Phases) | `make test-pair` |
 | 128-pair Miller loop, sequencer steps per bit | 8,435 | none | `make test-pair` |
 | G1 routines on the ideal field engine: screen of 128 trusted keys, decompression, subgroup check, aggregate of 128 trusted keys | 9,099 / 2,459 / 13,220 / 36,458 cycles | none | `make test-g1` |
 | 128 Legendre symbols | 14,407 cycles | 30,000 | `make test-fmul` |
 | Product to dependent product | 25 cycles (Fp), 27 (Fp2 multiply) | 28 cycles plus the two transport registers on that path (30) | `make test-sched` |
 | Parser rejection of a bad flag, range or length byte | at most 30 cycles after the word | 1,000 cycles | `make test-parse` |
-| Whole default build, synthesis, built with 150 ps held back, slack against 2.5 ns | 782,982 cells, 139,960 registers, 175,681.4 um², 222 fakeregfile_128x64 macros, slack 167 ps (latest path in hbv_fmul's multiply lane, `product_q` to `level2_q`) | 2.5 ns | `make synth` |
-| Units alone, synthesis, slack at 2.5 ns with 150 ps held back | csr 247, dma 231, fmul 160, g1 349, g2 244, jobs 184, map 697, orf 156, pair 247, pair_pages 264, parse 152, sched 178, xmd 166 ps | at least 150 ps | `make synth-<unit>` |
+| Whole default build, synthesis, built with 150 ps held back, slack against 2.5 ns | 782,982 cells, 139,960 registers, 175,681.4 um², 222 fakeregfile_128x64 macros, slack 167 ps (latest path in hbv_fmul's multiply lane, `product_q` to `level2_q`); with hash to G1 782,575 cells, 140,327 registers, 175,699.0 um², 222 macros, slack 156 ps (latest path in hbv_fmul's multiply lane, `pick_real_q` to `combined_q`) | 2.5 ns | `make synth` |
+| Units alone, synthesis, slack at 2.5 ns with 150 ps held back | csr 247, dma 231, fmul 160, g1 349, g2 244, jobs 184, map 697, orf 156, pair 247, pair_pages 264, parse 152, sched 178, xmd 166 ps; with hash to G1 (units it changed) csr 269, g1 254, jobs 168, map 202, orf 178, parse 183, xmd 166 ps | at least 150 ps | `make synth-<unit>` |
 | hbv_fmul laid out alone from its joined unit netlists, routing and power grid at or below M6: cells, area, utilisation | 721,676 cells without fill, 97,680.4 um², 50.2%, a macro 445.1 um square | none | `make pnr-fmul` |
 | Same layout: worst setup / hold slack at the slow (WC) and fast (BC) corner, router DRC, unrouted nets | WC +177.5 / +54.1 ps, BC +1,141.1 / +8.6 ps, 0 DRC, 0 unrouted | no negative slack, 0, 0 | `make pnr-fmul` |
 | hbv_top at four contexts with the transport registers, hbv_fmul as a macro, from the joined unit netlists, every macro placed by script: cells, area, utilisation | 530,594 cells without fill and 157 macros, 300,300.0 um², 59.9% (first attempt with the register files off the M5 track grid) | none | `make pnr` |
@@ -137,10 +158,10 @@ placement and gave the same figures.
 | Abort of a page holder with pool STOREs in transport, another job waiting for the page, the flush stepped across the STORE burst | two rounds on each of seeds 1 to 5. The flush fell 2 and 0 cycles after the burst's first STORE on seed 1, 0 and 1 on seed 2, 1 and 0 on seed 3, 1 and 0 on seed 4 and 0 and 1 on seed 5. In each round 1 to 3 STOREs landed before the release, 1 reached its column while the page was free and 2 to 4 after the grant to the waiting job, so each of the three cases was seen at two offsets. The owner check dropped every late STORE, a testbench checker of every pool write found none in a page its writer does not hold, and every waiting job completed as the model gives (OK, then INVALID). About 967,000 cycles and 186 to 189 s of CPU on each seed (95 s for the former single round) | no pool write in a page its writer does not hold | `make test-top-abort-transport` (SEED=1 to 5) |
 | Default-build netlist of `make synth` from unknown state: control outputs known in and after reset; one HASH_G2 against the model | pass, pass (73,432 cycles) | pass | `make gl-reset-default`, `make gl-hash-default` |
 | Four-context netlists that layout takes in (the joined unit netlists), the same two runs | pass, pass (73,432 cycles; 73,405 before the transport registers) | pass | `make gl-reset`, `make gl-hash` |
-| Line / branch coverage of `rtl/` over the runs of `make test` | 99.9% (1,804 of 1,805 lines) / 100% (1,241 of 1,241 branches), in both CI runs; 912 excluded lines, most of them the microcode listings, whose words the ROM cover points count | at least 90% / 90% | `make coverage` |
-| Cover points of the test plan | 1,694 hit; 16 listed: 14 status and command pairs that cannot occur and 2 G1 words reached only by a key count of 0, which admission refuses | every point hit or listed with its reason | `make coverage` |
-| Formal: proofs and simulator runs of the same properties | 18 proof tasks and 11 simulator runs pass in `make formal`, in 184 s on two cores and 146 s on eight (the two CI runs of the release tree, sharing the machine); full proofs of the FIFO, the RAM wrapper, the page allocator's grant order, the memory master's outstanding limits and 4 KiB rule (limits set to 2 reads and 2 writes) and the scheduler arbiter's aging bound (16 requesters at age limit 4, 4 at age limit 8) and the job table's completion, order, abort and held-descriptor checks (2 contexts, 8 ring indices, k-induction), the rest bounded at 7 to 13 cycles. `sched.bmc` runs Fp and Fp2 operations at lanes of 2 and 9 cycles, and `sched.mul` MUL, ADD, SUB and Legendre symbols at lanes of 2 and 8, both with the early busy clear as the design sets it. `sched.mul` reaches operand reads of linear results and Legendre operands in flight, and both check that no read takes a word of a younger macro-operation. `make formal-deep` adds reads of multiply results in flight on one register (`sched.deep`, 20 cycles, 16.5 min on two cores of a shared machine), covers the first forward read of a multiply result at step 16 (`sched.reach`, 7.5 min) and reaches a VERIFY_AGG commit of the job table at step 61 (10 min under load). Sizes, depths and times are in Formal checks (`dv/formal`) | every proof passes | `make formal`, `make formal-deep` |
-| Mutants (CI runs of the release tree) | 30 rows, 26 killed by their tests, 4 survivors each proved equivalent (M13, M32, M33 by SymbiYosys k-induction at depth 4, M22 by eqy), none waived | every row killed, or proved equivalent, or waived (at most two) | `make mutants` |
+| Line / branch coverage of `rtl/` over the runs of `make test` | 99.9% (1,804 of 1,805 lines) / 100% (1,241 of 1,241 branches), in both CI runs; 912 excluded lines, most of them the microcode listings, whose words the ROM cover points count. With hash to G1 99.9% (1,831 of 1,832 lines) / 100% (1,261 of 1,261 branches), 795 excluded lines (the G1 listing moved into a package, whose functions have no line points) | at least 90% / 90% | `make coverage` |
+| Cover points of the test plan | 1,694 hit; 16 listed: 14 status and command pairs that cannot occur and 2 G1 words reached only by a key count of 0, which admission refuses. With hash to G1 2,022 hit, every word of both G1 routines among them, and 23 listed: the 16, six HASH_G1 statuses that it cannot give and its refusal, which only the build without G1 gives | every point hit or listed with its reason | `make coverage` |
+| Formal: proofs and simulator runs of the same properties | 18 proof tasks and 11 simulator runs pass in `make formal`, in 184 s on two cores and 146 s on eight (the two CI runs of the release tree, sharing the machine), and the same 18 and 11 with hash to G1, whose job table proof takes HASH_G1 and proves that a descriptor decided while its part of the constant table is incomplete never completes OK; full proofs of the FIFO, the RAM wrapper, the page allocator's grant order, the memory master's outstanding limits and 4 KiB rule (limits set to 2 reads and 2 writes) and the scheduler arbiter's aging bound (16 requesters at age limit 4, 4 at age limit 8) and the job table's completion, order, abort and held-descriptor checks (2 contexts, 8 ring indices, k-induction), the rest bounded at 7 to 13 cycles. `sched.bmc` runs Fp and Fp2 operations at lanes of 2 and 9 cycles, and `sched.mul` MUL, ADD, SUB and Legendre symbols at lanes of 2 and 8, both with the early busy clear as the design sets it. `sched.mul` reaches operand reads of linear results and Legendre operands in flight, and both check that no read takes a word of a younger macro-operation. `make formal-deep` adds reads of multiply results in flight on one register (`sched.deep`, 20 cycles, 16.5 min on two cores of a shared machine), covers the first forward read of a multiply result at step 16 (`sched.reach`, 7.5 min) and reaches a VERIFY_AGG commit of the job table at step 61 (10 min under load). Sizes, depths and times are in Formal checks (`dv/formal`) | every proof passes | `make formal`, `make formal-deep` |
+| Mutants (CI runs of the release tree) | 30 rows, 26 killed by their tests, 4 survivors each proved equivalent (M13, M32, M33 by SymbiYosys k-induction at depth 4, M22 by eqy), none waived. With hash to G1 38 rows (M34 and M36 to M42 drawn on its lines, M35 dropped as it does not build): 34 killed (M18 alone after its line moved, the rest in one CI run), the same 4 proved equivalent, none waived | every row killed, or proved equivalent, or waived (at most two) | `make mutants` |
 
 The G1 and pairing figures of the ideal field engine (`make test-g1`,
 `make test-pair`) count sequencer steps and a random-latency model of the
@@ -170,7 +191,7 @@ proof sets it small. `make formal-deep` runs the three proofs that are too
 long for CI. Formal checks, in `dv/formal`, gives each proof's size, depth and
 time.
 
-`make mutants` applies each of the 30 rows of `dv/mutants/mutants.tsv` to a
+`make mutants` applies each of the 38 rows of `dv/mutants/mutants.tsv` to a
 copy of the tree and runs the row's test, while the equivalence proofs of the
 four surviving mutants run beside the rows. A survivor passes only if its row
 says it is proved equivalent (or waived, which no row is), and the target fails
@@ -186,14 +207,14 @@ time of each and one `N passed, N failed` line. The proofs and simulator runs
 of `make formal` are made by the same make as `make test`, so the time printed
 for `make test` includes them, and `make formal` then only reports. It must
 pass well inside 120 minutes on two cores, and we aim at half an hour on the
-eight cores of this machine. On two cores the release tree took 3,100 s (52 min). On the eight
-cores of this machine it took 2,202 s (37 min), beyond the half-hour aim. Both
-runs went at the same time, and the eight-core run shared its cores with the
-two-core run, with the two 127-record runs for its first 28 minutes and with a
-layout run for its first 17, so both figures are high. The release tree adds
-`make test-top-ring-reuse` (60 s of CPU) and a transport abort test of twice
-the CPU time (186 s against 95 s) to the tree last timed alone on eight cores
-(1,690 s).
+eight cores of this machine. With hash to G1 in, a clean clone of tree bb2248f
+with an empty HOME took 1,232 s (20.5 min) on the eight cores, with one
+simulator run of other work on one core for its first 11 minutes: lint 29 s,
+test 818 s (with the formal runs), elab 3 s, coverage 3 s, formal 0 s (the
+report) and mutants 376 s. That run failed one mutant row, M18, whose line the
+scheduler's elaboration check had moved; the row was moved to its line and was
+killed alone (28 s). On two cores the release tree took 3,100 s (52 min), and
+on eight, beside other work, 2,202 s.
 
 What keeps it short:
 
@@ -324,7 +345,7 @@ Runs of earlier trees:
 | Synthesis for layout holds 150 ps of the period back | at the full period synthesis judged 2.5 ns out of reach for hbv_fmul alone (807 ps short by its estimate) and built for a longer period, which layout could not repair. The layout's constraint file is the same for both runs, and synthesis reads it with the margin added (`syn/pnr/synth_margin.sdc`) |
 | Whole-chip synthesis meets 2.5 ns only when built with the margin held back | built at the full period, an earlier flat run judged the clock out of reach and missed by 673 ps. Built with 150 ps held back, as the unit runs are, it meets 2.5 ns with 167 ps to spare by the layout estimate; hbv_fmul laid out alone from its unit netlists meets it with 177.5 ps to spare |
 | The whole-chip report files hbv_g1 and hbv_pair paths under `top` | they sit in generate blocks, so their instance names start with `g_g1` and `g_pair`. Their slack is in the `top` row (135.5 ps, ideal clocks before repair) |
-| Formal depths and sizes | the memory master's outstanding limits are proved at 2 reads and 2 writes, not at the product's 8 and 4, and its routing of read data and write responses is bounded at 11 cycles. The scheduler's progress bound (26 and 27 cycles in the proofs) is beyond every proof depth, and its operand proofs are bounded, without induction. `make formal` reaches reads of linear results and Legendre operands in flight at a linear lane of 2 and a multiply lane of 8 cycles (first linear read checked at step 12 of 13). `make formal-deep` reaches reads of multiply results in flight on one register only (`sched.deep`, 20 cycles, first forward read issued at step 16 and checked at step 19). On two registers a run by hand passed step 16 and was stopped on step 17. A multiply lane shorter than the linear lane + 5 cycles (7 at a linear lane of 2) cannot be built, because the bank reservation window then reaches past the multiply write-back table. No elaboration check of the scheduler states that limit, and the build stops on the index instead. The lane arbiter's aging bound is proved at 16 requesters or at age limit 8, not both, and the proved bound (age limit + requesters − 1 passes) is not tight: a 20-cycle run at 4 requesters and age limit 3 found no case reaching one less. The job table's proof is a full proof of the default build at 2 contexts and 8 ring indices, under a host that reuses a ring index only after its completion, not at sixteen contexts, the 256-entry ring or the builds without G1 or pairing. At the product's sizes these are checked by the simulator runs only (Formal checks, Limits) |
+| Formal depths and sizes | the memory master's outstanding limits are proved at 2 reads and 2 writes, not at the product's 8 and 4, and its routing of read data and write responses is bounded at 11 cycles. The scheduler's progress bound (26 and 27 cycles in the proofs) is beyond every proof depth, and its operand proofs are bounded, without induction. `make formal` reaches reads of linear results and Legendre operands in flight at a linear lane of 2 and a multiply lane of 8 cycles (first linear read checked at step 12 of 13). `make formal-deep` reaches reads of multiply results in flight on one register only (`sched.deep`, 20 cycles, first forward read issued at step 16 and checked at step 19). On two registers a run by hand passed step 16 and was stopped on step 17. A multiply lane shorter than the linear lane + 5 cycles (7 at a linear lane of 2) cannot be built, because the bank reservation window then reaches past the multiply write-back table. An elaboration check of the scheduler names that limit and stops such a build (seen at a multiply lane of 6 with a linear lane of 2, and on the default build with a multiply lane of 8). The lane arbiter's aging bound is proved at 16 requesters or at age limit 8, not both, and the proved bound (age limit + requesters − 1 passes) is not tight: a 20-cycle run at 4 requesters and age limit 3 found no case reaching one less. The job table's proof is a full proof of the default build at 2 contexts and 8 ring indices, under a host that reuses a ring index only after its completion, not at sixteen contexts, the 256-entry ring or the builds without G1 or pairing. At the product's sizes these are checked by the simulator runs only (Formal checks, Limits) |
 | A verify job checks compressed keys one after another | about 38,000 cycles per compressed key and 180,000 per VERIFY_AGG pair at the top level; no target is set for it, but a 128-key VERIFY_FAST with compressed keys takes about 5.2 million cycles |
 | The job-table unit test has no run with its arrays in macros | none of its arrays is above 4,096 bits in that test's configuration, so such a run would be the run in flops. `make test-jobs-macros` exists outside `make test` |
 | Microcode tables and the simulator's constant evaluation | Verilator 5.052 gives stale words when a helper function of a constant function assigns to its own argument, so the helpers of the sequencer package change a copy. Each unit compares its whole table with run-time calls of its listing at time zero (`a_table_word`) |
@@ -333,8 +354,8 @@ Runs of earlier trees:
 | Aborts that the top-level tests do not aim at | an abort in the cycle of a job's last STORE, which the ports cannot time (the pairing abort test lands within about 1,000 cycles of the commit). A VERIFY_AGG aborted in its multi-pairing while another job waits for its page is tested only outside `make test`, by `make test-top-abort-agg-wait` (about 1.5 million cycles and 9 to 10 min of CPU): a blocker of 114 records holds 15 pages, and links of two records take the 16th in turn, four of them aborted at 10 to 90% of the span from the end of their hashing to the completion timed on the first link. Each aborted link holds one page of two records, so holders of a full page or of several pages were not aborted this way |
 | The scheduler's early busy clear is checked only by bounded proofs at short lanes | `sched.mul` (13 cycles, registers 0 and 1) and `sched.deep` (20 cycles, register 0) check every operand read, Legendre operands included, with `ClearAhead` as the design sets it (3), and pass. On copies, `ClearAhead` + 2 fails `sched.mul` at step 11 on a Legendre operand read one cycle before the linear write lands, as the design review (Margin of the early busy clear) predicts. `ClearAhead` + 1 passes `sched.mul` and ran to step 16 of the `sched.deep` harness without a counterexample before it was stopped, so it was not run as far as the first checked multiply read. The proofs run with write-through only, so the review's figures without it (+2 passes, +3 fails) rest on simulator runs |
 | Limits of the transport timing checks | the younger-word check does not flag writes of the reading operation's own lane since its start, because the ports do not mark where an operation starts, so a younger operation on the same lane is caught only when issued after the reading slot. On a copy with the former forward-order check, `sched.bmc` at a linear lane of 1 cycle failed at step 12, but the failing property was not named. The RAM wrapper's range assertions start after the first clock edge, because the transport registers that drive the ports hold random values until then |
-| Ring index reuse is shown once, with the new verify jobs failing before their hash | `make test-top-ring-reuse` posts a VERIFY_FAST of one compressed key, a VERIFY_AGG of one record and a HASH_G2 at ring indices 0 to 2, takes the ring round with 253 descriptors rejected at admission and posts a VERIFY_FAST, a VERIFY_AGG and a HASH_G2 with other inputs, lengths, tags and output addresses at those indices while all three run. Every job runs to its completion with the model's status (OK three times, then INFINITY, NOT_IN_SUBGROUP and OK). The first HASH_G2 result lands once at its admitted address, and the rewritten address receives only the new job's result. The new verify jobs fail before their hash, so one that took the message or signature of the job it replaced would give the same status. The first HASH_G2 reads its message before the ring comes round. The rewrite is placed at one point, about 4,100 cycles into the first jobs. A tag and an index reused together are run only by the ring reuse group of `make test-top-spec`, which aborts its long jobs, and two jobs with the same tag, ring index and expected status cannot be told apart by the checker, as by a host. The job table's proof and its unit testbench never reuse an index before its completion |
-| Three directed VERIFY_FAST cases named for keys that sum to infinity end on the signature | in `fast_keys_sum_to_infinity`, `fast_keys_sum_to_infinity_affine` and `fast_three_keys_sum_to_infinity` the secret keys sum to 0 modulo r, so the signature of the shared message is the infinity encoding and the job ends INFINITY on the signature before the keys are summed. An aggregate key at infinity with a signature that is not infinity is reached by `fast_affine_order_3_keys_sum_to_infinity` and by `make test-top-ring-reuse` |
+| Ring index reuse is shown at two rewrite points | `make test-top-ring-reuse` posts a VERIFY_FAST, a VERIFY_AGG and a HASH_G2 at ring indices 0 to 2, takes the ring round with rejected fillers and writes new jobs at those indices twice while the first jobs run: about 4,100 cycles in, and at a fixed 300,000 cycles, about 16,000 and 43,000 cycles before the first VERIFY_FAST and VERIFY_AGG complete. The new verify jobs run through their hash and pairing (OK, INVALID and OK, then INVALID, OK and OK), and each has messages and signatures unlike those of the job it replaces, which the generator checks against the model: a job that ends OK would fail on its predecessor's message or signature. A job that ends INVALID is signed over its predecessor's message, so it shows a message taken from the wrong job but not a signature. The late rewrite point is a fixed cycle count and must be moved if the microcode's timing changes. A tag and an index reused together are run only by the ring reuse group of `make test-top-spec`, which aborts its long jobs, and two jobs with the same tag, ring index and expected status cannot be told apart by the checker, as by a host. The job table's proof and its unit testbench never reuse an index before its completion |
+| Keys that sum to infinity are reached through the aggregate in three cases only | `fast_keys_sum_to_infinity` (k and r − k, compressed), `fast_keys_sum_to_infinity_affine` and `fast_three_keys_sum_to_infinity` sign the message with another secret, so the signature is a valid point of G2 and the job ends INFINITY on the aggregate key, in the model's cases and at the top level (`make test-top-verify`). The former cases of those names, whose signature is the infinity encoding, are kept as `fast_opposite_keys_infinity_signature`, `fast_opposite_affine_keys_infinity_signature` and `fast_three_keys_infinity_signature`, and end INFINITY on the signature. The cases of the model's directed list are checked by the model only; their top-level counterparts run in `make test-top-verify` |
 | Host-visible rules without a top-level test | the high-word latch of the 64-bit counters needs 2^32 cycles. An unlock and an admission in one cycle, and the DST commit's copy window, cannot be timed at the ports. An opcode that a build lacks, ahead of BAD_DST and NO_CONSTANTS, is not run in the builds without pairing or G1. PERF_CYCLES after reset is bounded from above only |
 | Specification checks that assume what the specification leaves open | the admission group of `make test-top-spec` expects two queued completions and a descriptor held behind admission (SQ_HEAD 20 entries ahead), which the specification gives only as upper bounds. RESTART of a running queue is expected to do nothing. Reads of write-only registers are checked for their response only |
 | An abort in the cycle a read error ends its job | the interface specification (Abort) gives the rule: an ABORT whose write response first becomes valid before the job ends (two cycles after its first error beat) aborts it, with one in that cycle the job still ends with BUS_ERROR and the abort logs nothing, and a later one logs ABORT_UNKNOWN_TAG. A host cannot tell that an abort of the middle case was seen. The aborts group checks only that its abort came after the failing beat, so an abort two cycles after it would fail there with a message about the missing log entry. The aborts group of `make test-top-spec` holds the failing read until the abort is in, and aborts after the error beat, but no top-level test reaches the two cycles between, which only the job table's unit testbench does with its same-cycle collisions |
@@ -343,24 +364,31 @@ Runs of earlier trees:
 | A long run's log grows only every 10,000 cycles | the top-level testbench flushes its output every 10,000 cycles and prints the cycle and the completions seen every million cycles, so a line that a test prints can reach the log up to 10,000 cycles late. Its binary is instrumented for coverage, as every simulator build is unless `COVERAGE=0` is given |
 | CI on eight cores is not timed alone for the release tree | its one eight-core run took 2,202 s, beyond the half-hour aim, while a two-core CI run, two 127-record runs and a layout run shared the machine. The tree before the two new top-level checks took 1,690 s alone, and the checks add about 150 s of CPU to `make test`, so a run alone is expected near the aim but was not made |
 | The build without G1 runs in CI only in a mutant copy | `make test-top-no-g1` is outside `make test`. CI runs it on the copy of mutant row M33 alone, built without coverage, whose change is proved equivalent to the design. No coverage of that build is measured |
+| A hash result at infinity is not reached at the top level | no message is known to hash to infinity, for either hash. The infinity encoding (0x40, then zeros) is checked in `make test-parse` for results of two and four words, with single zero words that must not count as infinity. u1 = −u0 is checked in two halves: `make test-map` checks that the map's two images are opposite points, and `make test-g1` that opposite images give two zero result words; no run takes one u pair through both units |
+| Checks of release 1.0 not run on the tree with hash to G1 | layout (`make pnr`), equivalence (`make eqv`, `make eqv-routed`), the gate-level runs, the four-context runs and the two 127-record runs were not run after hash to G1 was added, nor were the unit syntheses of the units that it left unchanged. The whole chip and the changed units were synthesized and meet 2.5 ns (Measured results), but no layout has timed the wider constant index or the result encoder's 384-bit zero test on the STORE path, and release 1.1 is not named |
+| HASH_G1 in the build without G1 runs only in a mutant copy | its refusal (INVALID, also with a bad DST and with 4,097 bytes) is a case of `make test-top-no-g1`, which CI runs only on the copy of M33 and which passed alone on this tree (11,836 checks). The job table's unit test runs the refusal in that build (`make test-jobs`) |
+| The transport abort cases differ from what their generator now writes | `dv/tb/gen_cases.py` keeps one table of abort points keyed by case name for every file, and the aborted links of `top_abort_agg_wait.cases` share their names with cases of `top_abort_transport.cases`. A run of the generator therefore writes three `abort_after` lines into the transport file that the committed file, which `make test-top-abort-transport` runs, does not hold. The same happens on the release 1.0 tree, so the committed file is kept |
 
 ## Release
 
-This is release 1.0 of the block, on tree 05db8d7. Every figure of Measured
-results was measured on that tree, and only document commits follow it.
-hbv_fmul and the four-context hbv_top meet every layout figure of `make pnr`
-after detailed routing and extraction, and the chains of both from the RTL
-through the unit netlists and the joined netlist to the routed netlist are
-proved (`make eqv`, `make eqv-routed`). The feature set is complete, and none
-of the known issues is a data corruption or a hang. BUILD reports version 1.0
-of the interface specification (VERSION_MAJOR 1, VERSION_MINOR 0). Its section
-on rings now states that descriptors are admitted in ring order, which the
-design has always done, so the version is unchanged.
+Release 1.0 of the block is tree 05db8d7. hbv_fmul and the four-context
+hbv_top of that tree meet every layout figure of `make pnr` after detailed
+routing and extraction, and the chains of both from the RTL through the unit
+netlists and the joined netlist to the routed netlist are proved (`make eqv`,
+`make eqv-routed`).
+
+The present tree adds hash to G1 and follows version 1.1 of the interface
+specification (BUILD reads VERSION_MAJOR 1, VERSION_MINOR 1). It passes the six
+checks of CI, and the simulator figures of release 1.0 were measured again on
+it and still meet their targets. Release 1.1 is not named yet, because
+synthesis, layout, equivalence and the gate-level runs have not been run on it
+(see Known issues). None of the known issues is a data corruption or a hang.
 
 ## Conformance
 
-The SWU map's constants (the isogenous curve, Z and the 3-isogeny) are derived
-by the reference model and loaded by the host. Conformance to the published
-hash-to-curve suite's constants and test vectors cannot be run here, so the
-hash output is checked only against the reference model with the derived
-table.
+The SWU maps' constants (for G2 the isogenous curve, Z and the 3-isogeny, for
+G1 the isogenous curve, Z, c2 and the 11-isogeny) are derived by the reference
+model and loaded by the host. Conformance to the published hash-to-curve
+suites' constants and test vectors cannot be run here, for G1 as for G2, so
+the hash outputs are checked only against the reference model with the
+derived tables.
