@@ -213,8 +213,13 @@ simulator run of other work on one core for its first 11 minutes: lint 29 s,
 test 818 s (with the formal runs), elab 3 s, coverage 3 s, formal 0 s (the
 report) and mutants 376 s. That run failed one mutant row, M18, whose line the
 scheduler's elaboration check had moved; the row was moved to its line and was
-killed alone (28 s). On two cores the release tree took 3,100 s (52 min), and
-on eight, beside other work, 2,202 s.
+killed alone (28 s). A clean clone of tree 22cfa75 then passed on six cores
+(taskset, cores 0 to 5) beside a two-core run in 1,359 s: lint 27 s, test
+924 s, elab 2 s, coverage 2 s, formal 1 s and mutants 401 s, with 34 rows
+killed and 4 proved equivalent. The two-core run beside it (taskset, cores 6
+and 7) passed in 3,622 s (60 min): lint 47 s, test 2,639 s, elab 2 s,
+coverage 3 s, formal 0 s and mutants 930 s. On two cores the release tree
+took 3,100 s (52 min), and on eight, beside other work, 2,202 s.
 
 What keeps it short:
 
