@@ -113,9 +113,9 @@ Figures are from the simulator on this machine unless marked as synthesis or
 layout. The figures of release 1.0 were measured on the release tree 05db8d7
 by the target that each names, on fixed seeds. Hash to G1 came after it. Its
 rows, and the figures of release 1.0 marked "with hash to G1", were measured
-again on the tree that adds it, by the same targets. Layout, equivalence and
-the gate-level runs were not run on that tree, so their rows are of release
-1.0 only.
+again on the tree that adds it, by the same targets (tree 22cfa75; only
+document commits follow it). The gate-level runs were not run on that tree, so
+their rows are of release 1.0 only.
 The layout and routed equivalence figures are from a second run of `make pnr`
 in the same clone, because the first stopped on a full disk after its sign-off
 report, while the flow copied the top's GDS. The second run redid the top from
@@ -148,13 +148,13 @@ placement and gave the same figures.
 | Parser rejection of a bad flag, range or length byte | at most 30 cycles after the word | 1,000 cycles | `make test-parse` |
 | Whole default build, synthesis, built with 150 ps held back, slack against 2.5 ns | 782,982 cells, 139,960 registers, 175,681.4 um², 222 fakeregfile_128x64 macros, slack 167 ps (latest path in hbv_fmul's multiply lane, `product_q` to `level2_q`); with hash to G1 782,575 cells, 140,327 registers, 175,699.0 um², 222 macros, slack 156 ps (latest path in hbv_fmul's multiply lane, `pick_real_q` to `combined_q`) | 2.5 ns | `make synth` |
 | Units alone, synthesis, slack at 2.5 ns with 150 ps held back | csr 247, dma 231, fmul 160, g1 349, g2 244, jobs 184, map 697, orf 156, pair 247, pair_pages 264, parse 152, sched 178, xmd 166 ps; with hash to G1 (units it changed) csr 269, g1 254, jobs 168, map 202, orf 178, parse 183, xmd 166 ps | at least 150 ps | `make synth-<unit>` |
-| hbv_fmul laid out alone from its joined unit netlists, routing and power grid at or below M6: cells, area, utilisation | 721,676 cells without fill, 97,680.4 um², 50.2%, a macro 445.1 um square | none | `make pnr-fmul` |
-| Same layout: worst setup / hold slack at the slow (WC) and fast (BC) corner, router DRC, unrouted nets | WC +177.5 / +54.1 ps, BC +1,141.1 / +8.6 ps, 0 DRC, 0 unrouted | no negative slack, 0, 0 | `make pnr-fmul` |
-| hbv_top at four contexts with the transport registers, hbv_fmul as a macro, from the joined unit netlists, every macro placed by script: cells, area, utilisation | 530,594 cells without fill and 157 macros, 300,300.0 um², 59.9% (first attempt with the register files off the M5 track grid) | none | `make pnr` |
-| Same layout, after detailed routing and extraction: worst setup / hold slack at WC and BC, router DRC, unrouted nets | WC +202.2 / +66.2 ps, BC +960.5 / +14.4 ps, 0 DRC, 0 unrouted | no negative slack, 0, 0 | `make pnr` |
-| Equivalence with the RTL of the units of the two layout builds, synthesized as layout takes them | 18 of 18 jobs proved, each with the check of its clock, clear and reset nets: hbv_fmul in five parts (two lanes, the multiply lane with its three products apart, the product alone, the wrapper) and hbv_top in its twelve units (the reset synchronizer among them), each alone, and its glue; 0 to 176 s and at most 2.8 GB each | every job proved | `make eqv` |
-| Routed hbv_fmul against the joined netlist that layout took in, after the unit proofs | proved register by register (69,237 registers paired) in 19 s and 2.0 GB, which closes the chain from the RTL to the routed netlist; 4,166 registers that layout removed are listed with their reason, each read only by cells that layout removed | proved | `make eqv-routed` |
-| Routed hbv_top against the joined netlist that layout took in, after the unit proofs | proved register by register (52,609 registers paired, 144,332 points, hbv_fmul and the 156 register files compared at their pins) in 14 s and 1.2 GB; 767 registers that layout removed are listed with their reason, each read only by cells that layout removed | proved | `make eqv-routed` |
+| hbv_fmul laid out alone from its joined unit netlists, routing and power grid at or below M6: cells, area, utilisation | 721,676 cells without fill, 97,680.4 um², 50.2%, a macro 445.1 um square; the same with hash to G1, whose changes leave hbv_fmul as it was | none | `make pnr-fmul` |
+| Same layout: worst setup / hold slack at the slow (WC) and fast (BC) corner, router DRC, unrouted nets | WC +177.5 / +54.1 ps, BC +1,141.1 / +8.6 ps, 0 DRC, 0 unrouted; the same with hash to G1 | no negative slack, 0, 0 | `make pnr-fmul` |
+| hbv_top at four contexts with the transport registers, hbv_fmul as a macro, from the joined unit netlists, every macro placed by script: cells, area, utilisation | 530,594 cells without fill and 157 macros, 300,300.0 um², 59.9% (first attempt with the register files off the M5 track grid); with hash to G1 534,374 cells and 157 macros, 300,590.0 um², 59.9%, met at the first attempt with the same floorplan and constraints (22 min 43 s for both layouts on 4 threads) | none | `make pnr` |
+| Same layout, after detailed routing and extraction: worst setup / hold slack at WC and BC, router DRC, unrouted nets | WC +202.2 / +66.2 ps, BC +960.5 / +14.4 ps, 0 DRC, 0 unrouted; with hash to G1 WC +140.8 / +61.1 ps, BC +953.0 / +4.6 ps, 0 DRC, 0 unrouted | no negative slack, 0, 0 | `make pnr` |
+| Equivalence with the RTL of the units of the two layout builds, synthesized as layout takes them | 18 of 18 jobs proved, each with the check of its clock, clear and reset nets: hbv_fmul in five parts (two lanes, the multiply lane with its three products apart, the product alone, the wrapper) and hbv_top in its twelve units (the reset synchronizer among them), each alone, and its glue; 0 to 176 s and at most 2.8 GB each; with hash to G1 18 of 18 again, 0 to 89 s and at most 2.4 GB each | every job proved | `make eqv` |
+| Routed hbv_fmul against the joined netlist that layout took in, after the unit proofs | proved register by register (69,237 registers paired) in 19 s and 2.0 GB, which closes the chain from the RTL to the routed netlist; 4,166 registers that layout removed are listed with their reason, each read only by cells that layout removed; with hash to G1 the same, 14 s and 1.9 GB | proved | `make eqv-routed` |
+| Routed hbv_top against the joined netlist that layout took in, after the unit proofs | proved register by register (52,609 registers paired, 144,332 points, hbv_fmul and the 156 register files compared at their pins) in 14 s and 1.2 GB; 767 registers that layout removed are listed with their reason, each read only by cells that layout removed; with hash to G1 proved with 52,886 registers paired in 12 s and 1.3 GB, 753 unpaired, each read only by cells that layout removed | proved | `make eqv-routed` |
 | Abort of a page holder with pool STOREs in transport, another job waiting for the page, the flush stepped across the STORE burst | two rounds on each of seeds 1 to 5. The flush fell 2 and 0 cycles after the burst's first STORE on seed 1, 0 and 1 on seed 2, 1 and 0 on seed 3, 1 and 0 on seed 4 and 0 and 1 on seed 5. In each round 1 to 3 STOREs landed before the release, 1 reached its column while the page was free and 2 to 4 after the grant to the waiting job, so each of the three cases was seen at two offsets. The owner check dropped every late STORE, a testbench checker of every pool write found none in a page its writer does not hold, and every waiting job completed as the model gives (OK, then INVALID). About 967,000 cycles and 186 to 189 s of CPU on each seed (95 s for the former single round) | no pool write in a page its writer does not hold | `make test-top-abort-transport` (SEED=1 to 5) |
 | Default-build netlist of `make synth` from unknown state: control outputs known in and after reset; one HASH_G2 against the model | pass, pass (73,432 cycles) | pass | `make gl-reset-default`, `make gl-hash-default` |
 | Four-context netlists that layout takes in (the joined unit netlists), the same two runs | pass, pass (73,432 cycles; 73,405 before the transport registers) | pass | `make gl-reset`, `make gl-hash` |
@@ -370,7 +370,7 @@ Runs of earlier trees:
 | CI on eight cores is not timed alone for the release tree | its one eight-core run took 2,202 s, beyond the half-hour aim, while a two-core CI run, two 127-record runs and a layout run shared the machine. The tree before the two new top-level checks took 1,690 s alone, and the checks add about 150 s of CPU to `make test`, so a run alone is expected near the aim but was not made |
 | The build without G1 runs in CI only in a mutant copy | `make test-top-no-g1` is outside `make test`. CI runs it on the copy of mutant row M33 alone, built without coverage, whose change is proved equivalent to the design. No coverage of that build is measured |
 | A hash result at infinity is not reached at the top level | no message is known to hash to infinity, for either hash. The infinity encoding (0x40, then zeros) is checked in `make test-parse` for results of two and four words, with single zero words that must not count as infinity. u1 = −u0 is checked in two halves: `make test-map` checks that the map's two images are opposite points, and `make test-g1` that opposite images give two zero result words; no run takes one u pair through both units |
-| Checks of release 1.0 not run on the tree with hash to G1 | layout (`make pnr`), equivalence (`make eqv`, `make eqv-routed`), the gate-level runs, the four-context runs and the two 127-record runs were not run after hash to G1 was added, nor were the unit syntheses of the units that it left unchanged. The whole chip and the changed units were synthesized and meet 2.5 ns (Measured results), but no layout has timed the wider constant index or the result encoder's 384-bit zero test on the STORE path, and release 1.1 is not named |
+| Checks of release 1.0 not run on the tree with hash to G1 | the gate-level runs (which also lack a HASH_G1), the four-context simulator runs, the two 127-record runs and the unit syntheses of the units that hash to G1 left unchanged were not run after it was added. Synthesis of the whole chip and of the changed units, both layouts, both equivalence chains and CI on six and two cores were run and pass (Measured results, CI time), so release 1.1 is not yet named. BC hold of the top is 4.6 ps after routing with hash to G1 (14.4 ps before), on the platform's single RC model |
 | HASH_G1 in the build without G1 runs only in a mutant copy | its refusal (INVALID, also with a bad DST and with 4,097 bytes) is a case of `make test-top-no-g1`, which CI runs only on the copy of M33 and which passed alone on this tree (11,836 checks). The job table's unit test runs the refusal in that build (`make test-jobs`) |
 | The transport abort cases differ from what their generator now writes | `dv/tb/gen_cases.py` keeps one table of abort points keyed by case name for every file, and the aborted links of `top_abort_agg_wait.cases` share their names with cases of `top_abort_transport.cases`. A run of the generator therefore writes three `abort_after` lines into the transport file that the committed file, which `make test-top-abort-transport` runs, does not hold. The same happens on the release 1.0 tree, so the committed file is kept |
 
@@ -385,9 +385,12 @@ netlists and the joined netlist to the routed netlist are proved (`make eqv`,
 The present tree adds hash to G1 and follows version 1.1 of the interface
 specification (BUILD reads VERSION_MAJOR 1, VERSION_MINOR 1). It passes the six
 checks of CI, and the simulator figures of release 1.0 were measured again on
-it and still meet their targets. Release 1.1 is not named yet, because
-synthesis, layout, equivalence and the gate-level runs have not been run on it
-(see Known issues). None of the known issues is a data corruption or a hang.
+it and still meet their targets. Its whole-chip and unit synthesis, both
+layouts and both equivalence chains from the RTL to the routed netlists pass.
+Release 1.1 is not named yet, because the gate-level runs (which lack a
+HASH_G1), the four-context simulator runs and the 127-record runs have not been
+made on it (see Known issues). None of the known issues is a data corruption or
+a hang.
 
 ## Conformance
 
