@@ -31,6 +31,7 @@ task automatic test_hash_g1();
   check(cycles >= 0, "g1_idle_32 completed OK");
   $display("figure: HASH_G1 of 32 bytes, 43-byte DST, idle: %0d cycles, doorbell to completion",
            cycles);
+  if ($test$plusargs("hash_one")) return;  // gate-level runs stop after the first job
 
   step("one HASH_G1 of 4,096 bytes on an idle engine");
   time_alone("g1_len_4096", cycles);
