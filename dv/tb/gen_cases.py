@@ -1380,6 +1380,7 @@ def main(argv=None):
     for name, cases, fill in lists:
         if args.only and name not in args.only:
             continue
+        ABORT_AT.clear()  # case names repeat across files, the abort points do not
         fill(cases)
         path = out / name
         cs.write_case_file(path, cases, command)
