@@ -1,4 +1,5 @@
 import argparse
+import collections
 import pathlib
 import sys
 
@@ -225,20 +226,23 @@ def hash_g1_mix_cases(cases):
     cases.close(*cases.hash_job("mix_hash_g2_1", msg_len=100))
 
 
-# Table settings of the part cases: ranges of the loaded file, the entry left one word short, and
-# whether the table is locked. Each setting is a group of cases that the testbench runs together.
+# Table settings of the part cases. Each group loads ranges of the table file, leaves one entry
+# a word short, optionally resets the block after loading and locking the whole table, and writes
+# lock to CONST_CTRL. The testbench runs the cases of a group together.
 TABLE_AT = {}
 WHOLE_TABLE = ((consts.CONST_LOADED_BASE, 191),)
+TableGroup = collections.namedtuple("TableGroup", "name ranges short lock reset", defaults=(0, 1, False))
 TABLE_GROUPS = (
-    ("unlocked", WHOLE_TABLE, 0, False),
-    ("g2_part", ((consts.CONST_LOADED_BASE, 127),), 0, True),
-    ("g1_part", ((128, 191),), 0, True),
-    ("g1_short_last", WHOLE_TABLE, consts.CONST_G1_LAST, True),
-    ("g1_short_middle", WHOLE_TABLE, 140, True),
-    ("g2_short", WHOLE_TABLE, consts.CONST_G2_LAST, True),
-    ("reserved_only", ((100, 127), (185, 191)), 0, True),
-    ("relocked_empty", (), 0, True),
-    ("whole", WHOLE_TABLE, 0, True),
+    TableGroup("unlocked", WHOLE_TABLE, lock=0),
+    TableGroup("g2_part", ((consts.CONST_LOADED_BASE, 127),)),
+    TableGroup("g1_part", ((128, 191),)),
+    TableGroup("g1_short_last", WHOLE_TABLE, consts.CONST_G1_LAST),
+    TableGroup("g1_short_middle", WHOLE_TABLE, 140),
+    TableGroup("g2_short", WHOLE_TABLE, consts.CONST_G2_LAST),
+    TableGroup("reserved_only", ((100, 127), (185, 191))),
+    TableGroup("relocked_empty", ()),
+    TableGroup("whole", WHOLE_TABLE),
+    TableGroup("reset_relocked", (), reset=True),
 )
 
 
@@ -254,27 +258,27 @@ def loaded_indices(path):
 
 def hash_g1_consts_cases(cases, table_file):
     file_indices = loaded_indices(table_file)
-    for group, ranges, short, locked in TABLE_GROUPS:
-        written = {index for first, last in ranges for index in range(first, last + 1)} & file_indices
-        written.discard(short)
-        state = txn.TableState(locked=locked, written=frozenset(written))
+    for group in TABLE_GROUPS:
+        written = {index for first, last in group.ranges for index in range(first, last + 1)} & file_indices
+        written.discard(group.short)
+        state = txn.TableState(locked=bool(group.lock & 1), written=frozenset(written))
         cases.consts_locked = state
         complete = (int(state.part_complete(txn.PART_G2)), int(state.part_complete(txn.PART_G1)))
-        names = [hash_g1(cases, f"{group}_hash_g1", None).name,
-                 cases.close(cases.hash_job(f"{group}_hash_g2")[0]).name]
-        if group in ("unlocked", "g2_part"):
-            names.append(hash_g1(cases, f"{group}_hash_g1_dst_uncommitted", Status.BAD_DST,
+        names = [hash_g1(cases, f"{group.name}_hash_g1", None).name,
+                 cases.close(cases.hash_job(f"{group.name}_hash_g2")[0]).name]
+        if group.name in ("unlocked", "g2_part"):
+            names.append(hash_g1(cases, f"{group.name}_hash_g1_dst_uncommitted", Status.BAD_DST,
                                  dst_slot=cs.DST_UNCOMMITTED).name)
-            names.append(hash_g1(cases, f"{group}_hash_g1_len_4097", Status.BAD_LENGTH, msg_len=4097).name)
-        if group == "unlocked":
-            case = cases.new(f"{group}_check_g1", txn.OPC_CHECK_G1)
+            names.append(hash_g1(cases, f"{group.name}_hash_g1_len_4097", Status.BAD_LENGTH, msg_len=4097).name)
+        if group.name == "unlocked":
+            case = cases.new(f"{group.name}_check_g1", txn.OPC_CHECK_G1)
             case.desc.key_addr = case.put(cs.KEY_OFFSET, enc.g1_compress(G1.mul(G1_GEN, cases.secret())))
             names.append(cases.close(case, Status.OK).name)
-        if group == "g1_part":
-            names.append(cases.close(cases.verify_fast(f"{group}_fast", [cases.secret()]), Status.NO_CONSTANTS).name)
-            names.append(cases.close(cases.verify_agg(f"{group}_agg", 1), Status.NO_CONSTANTS).name)
+        if group.name == "g1_part":
+            names.append(cases.close(cases.verify_fast(f"{group.name}_fast", [cases.secret()]), Status.NO_CONSTANTS).name)
+            names.append(cases.close(cases.verify_agg(f"{group.name}_agg", 1), Status.NO_CONSTANTS).name)
         for name in names:
-            TABLE_AT[name] = (ranges, short, locked, complete)
+            TABLE_AT[name] = (group, complete)
 
 
 def add_table_settings(path):
@@ -286,11 +290,13 @@ def add_table_settings(path):
         if words and words[0] == "case":
             name = words[2]
         if words == ["end"] and name in TABLE_AT:
-            ranges, short, locked, complete = TABLE_AT[name]
-            lines += [f"table_range {first} {last}" for first, last in ranges]
-            if short:
-                lines.append(f"table_short {short}")
-            lines.append(f"table_lock {int(locked)}")
+            group, complete = TABLE_AT[name]
+            if group.reset:
+                lines.append("table_reset 1")
+            lines += [f"table_range {first} {last}" for first, last in group.ranges]
+            if group.short:
+                lines.append(f"table_short {group.short}")
+            lines.append(f"table_lock {group.lock}")
             lines.append(f"table_complete {complete[0]} {complete[1]}")
         lines.append(line)
     path.write_text("\n".join(lines) + "\n")

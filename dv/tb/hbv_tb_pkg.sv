@@ -320,6 +320,7 @@ package hbv_tb_pkg;
     int unsigned  table_last[4];
     int unsigned  table_short;  // entry given eleven words, 0 for none
     bit           table_lock;
+    bit           table_reset;  // reset after the whole table is loaded and locked
     logic [1:0]   table_complete;  // G1_COMPLETE and G2_COMPLETE expected once locked
   } job_case_t;
 
@@ -393,6 +394,7 @@ package hbv_tb_pkg;
           current.table_ranges = 0;
           current.table_short = 0;
           current.table_lock = 1;
+          current.table_reset = 0;
           current.table_complete = 2'b11;
         end
         "mem": begin
@@ -454,6 +456,12 @@ package hbv_tb_pkg;
           int unsigned lock;
           void'($sscanf(line, "table_lock %d", lock));
           current.table_lock = lock != 0;
+          current.table_setting = {current.table_setting, line};
+        end
+        "table_reset": begin
+          int unsigned reset;
+          void'($sscanf(line, "table_reset %d", reset));
+          current.table_reset = reset != 0;
           current.table_setting = {current.table_setting, line};
         end
         "table_complete": begin

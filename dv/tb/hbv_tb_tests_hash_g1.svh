@@ -210,7 +210,8 @@ endtask
 // CONSTANT TABLE PARTS
 // Cases with the same table directives run as one group. Before each group the table is unlocked,
 // which clears every written bit, loaded as the directives say and locked unless they say
-// otherwise. CONST_CTRL is read back before and after the lock.
+// otherwise. A group may first load and lock the whole table and reset the block, which must
+// clear the written bits as an unlock does. CONST_CTRL is read back before and after the lock.
 task automatic apply_table(job_case_t c);
   logic [31:0] expected_ctrl;
 
@@ -219,6 +220,14 @@ task automatic apply_table(job_case_t c);
   host.write(REG_CONST_CTRL, 32'h0);
   expect_bit(REG_STATUS, STATUS_CONST_LOCKED, 0, "unlock between groups");
   host.expect_reg(REG_CONST_CTRL, 32'h0, '1, "CONST_CTRL after the unlock");
+  if (c.table_reset) begin
+    load_consts("dv/tests/cases/loaded_consts.hex");
+    lock_consts();
+    host.expect_reg(REG_CONST_CTRL, 32'h7, '1, {c.name, ": whole table locked before the reset"});
+    reset_dut();
+    host.expect_reg(REG_CONST_CTRL, 32'h0, '1, {c.name, ": CONST_CTRL after the reset"});
+    bring_up(0, 0);
+  end
   if (c.table_setting == "") begin
     load_consts("dv/tests/cases/loaded_consts.hex");
   end else begin
