@@ -231,6 +231,7 @@ def hash_g1_mix_cases(cases):
 # lock to CONST_CTRL. The testbench runs the cases of a group together.
 TABLE_AT = {}
 WHOLE_TABLE = ((consts.CONST_LOADED_BASE, 191),)
+G2_PART = ((consts.CONST_G2_FIRST, consts.CONST_G2_LAST),)
 TableGroup = collections.namedtuple("TableGroup", "name ranges short lock reset", defaults=(0, 1, False))
 TABLE_GROUPS = (
     TableGroup("unlocked", WHOLE_TABLE, lock=0),
@@ -243,6 +244,7 @@ TABLE_GROUPS = (
     TableGroup("relocked_empty", ()),
     TableGroup("whole", WHOLE_TABLE),
     TableGroup("reset_relocked", (), reset=True),
+    TableGroup("g2_only_lock_all", G2_PART, lock=7),
 )
 
 

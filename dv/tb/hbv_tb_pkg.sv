@@ -319,7 +319,7 @@ package hbv_tb_pkg;
     int unsigned  table_first[4];
     int unsigned  table_last[4];
     int unsigned  table_short;  // entry given eleven words, 0 for none
-    bit           table_lock;
+    logic [31:0]  table_lock;  // written to CONST_CTRL, 0 leaves the table unlocked
     bit           table_reset;  // reset after the whole table is loaded and locked
     logic [1:0]   table_complete;  // G1_COMPLETE and G2_COMPLETE expected once locked
   } job_case_t;
@@ -453,9 +453,7 @@ package hbv_tb_pkg;
           current.table_setting = {current.table_setting, line};
         end
         "table_lock": begin
-          int unsigned lock;
-          void'($sscanf(line, "table_lock %d", lock));
-          current.table_lock = lock != 0;
+          void'($sscanf(line, "table_lock %d", current.table_lock));
           current.table_setting = {current.table_setting, line};
         end
         "table_reset": begin

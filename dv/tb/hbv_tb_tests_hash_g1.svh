@@ -211,7 +211,8 @@ endtask
 // Cases with the same table directives run as one group. Before each group the table is unlocked,
 // which clears every written bit, loaded as the directives say and locked unless they say
 // otherwise. A group may first load and lock the whole table and reset the block, which must
-// clear the written bits as an unlock does. CONST_CTRL is read back before and after the lock.
+// clear the written bits as an unlock does. The lock write may set the read-only part bits too,
+// which must not change them. CONST_CTRL is read back before and after the lock.
 task automatic apply_table(job_case_t c);
   logic [31:0] expected_ctrl;
 
@@ -238,7 +239,7 @@ task automatic apply_table(job_case_t c);
   end
   host.expect_reg(REG_CONST_CTRL, 32'h0, '1, {c.name, ": CONST_CTRL loaded and unlocked"});
   if (!c.table_lock) return;
-  lock_consts();
+  host.write(REG_CONST_CTRL, c.table_lock);
   expected_ctrl = (32'h1 << CONST_LOCK) | (32'(c.table_complete[0]) << CONST_G2_COMPLETE)
       | (32'(c.table_complete[1]) << CONST_G1_COMPLETE);
   host.expect_reg(REG_CONST_CTRL, expected_ctrl, '1, {c.name, ": CONST_CTRL locked"});
