@@ -227,12 +227,15 @@ def hash_g1_mix_cases(cases):
 
 
 # Table settings of the part cases. Each group loads ranges of the table file, leaves one entry
-# a word short, optionally resets the block after loading and locking the whole table, and writes
-# lock to CONST_CTRL. The testbench runs the cases of a group together.
+# a word short, fills ranges with a pattern of the testbench, optionally resets the block after
+# loading and locking the whole table, and writes lock to CONST_CTRL. The testbench runs the cases
+# of a group together.
 TABLE_AT = {}
 WHOLE_TABLE = ((consts.CONST_LOADED_BASE, 191),)
 G2_PART = ((consts.CONST_G2_FIRST, consts.CONST_G2_LAST),)
-TableGroup = collections.namedtuple("TableGroup", "name ranges short lock reset", defaults=(0, 1, False))
+BOTH_PARTS = G2_PART + ((consts.CONST_G1_FIRST, consts.CONST_G1_LAST),)
+RESERVED = ((consts.CONST_G2_LAST + 1, consts.CONST_G1_FIRST - 1), (consts.CONST_G1_LAST + 1, 191))
+TableGroup = collections.namedtuple("TableGroup", "name ranges short lock reset fill", defaults=(0, 1, False, ()))
 TABLE_GROUPS = (
     TableGroup("unlocked", WHOLE_TABLE, lock=0),
     TableGroup("g2_part", ((consts.CONST_LOADED_BASE, 127),)),
@@ -245,6 +248,8 @@ TABLE_GROUPS = (
     TableGroup("whole", WHOLE_TABLE),
     TableGroup("reset_relocked", (), reset=True),
     TableGroup("g2_only_lock_all", G2_PART, lock=7),
+    TableGroup("parts_exact", BOTH_PARTS),
+    TableGroup("reserved_filled", BOTH_PARTS, fill=RESERVED),
 )
 
 
@@ -262,6 +267,7 @@ def hash_g1_consts_cases(cases, table_file):
     file_indices = loaded_indices(table_file)
     for group in TABLE_GROUPS:
         written = {index for first, last in group.ranges for index in range(first, last + 1)} & file_indices
+        written |= {index for first, last in group.fill for index in range(first, last + 1)}
         written.discard(group.short)
         state = txn.TableState(locked=bool(group.lock & 1), written=frozenset(written))
         cases.consts_locked = state
@@ -296,6 +302,7 @@ def add_table_settings(path):
             if group.reset:
                 lines.append("table_reset 1")
             lines += [f"table_range {first} {last}" for first, last in group.ranges]
+            lines += [f"table_fill {first} {last}" for first, last in group.fill]
             if group.short:
                 lines.append(f"table_short {group.short}")
             lines.append(f"table_lock {group.lock}")

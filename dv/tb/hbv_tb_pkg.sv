@@ -319,6 +319,9 @@ package hbv_tb_pkg;
     int unsigned  table_first[4];
     int unsigned  table_last[4];
     int unsigned  table_short;  // entry given eleven words, 0 for none
+    int unsigned  table_fills;
+    int unsigned  table_fill_first[2];  // written with a pattern after the ranges
+    int unsigned  table_fill_last[2];
     logic [31:0]  table_lock;  // written to CONST_CTRL, 0 leaves the table unlocked
     bit           table_reset;  // reset after the whole table is loaded and locked
     logic [1:0]   table_complete;  // G1_COMPLETE and G2_COMPLETE expected once locked
@@ -393,6 +396,7 @@ package hbv_tb_pkg;
           current.table_setting = "";
           current.table_ranges = 0;
           current.table_short = 0;
+          current.table_fills = 0;
           current.table_lock = 1;
           current.table_reset = 0;
           current.table_complete = 2'b11;
@@ -446,6 +450,16 @@ package hbv_tb_pkg;
           current.table_first[current.table_ranges] = first;
           current.table_last[current.table_ranges]  = last;
           current.table_ranges++;
+          current.table_setting = {current.table_setting, line};
+        end
+        "table_fill": begin
+          int unsigned first;
+          int unsigned last;
+          void'($sscanf(line, "table_fill %d %d", first, last));
+          if (current.table_fills == 2) $fatal(1, "case %s has over 2 table fills", current.name);
+          current.table_fill_first[current.table_fills] = first;
+          current.table_fill_last[current.table_fills]  = last;
+          current.table_fills++;
           current.table_setting = {current.table_setting, line};
         end
         "table_short": begin

@@ -213,6 +213,17 @@ endtask
 // otherwise. A group may first load and lock the whole table and reset the block, which must
 // clear the written bits as an unlock does. The lock write may set the read-only part bits too,
 // which must not change them. CONST_CTRL is read back before and after the lock.
+
+// The pattern is unlike any constant, so a job that read a filled entry would give a wrong result.
+task automatic fill_consts(int unsigned first, int unsigned last);
+  for (int unsigned index = first; index <= last; index++) begin
+    host.write(REG_CONST_INDEX, index);
+    for (int unsigned w = 0; w < 12; w++) begin
+      host.write(REG_CONST_DATA, {8'hC5, 8'(index), 8'(w), 8'h3A});
+    end
+  end
+endtask
+
 task automatic apply_table(job_case_t c);
   logic [31:0] expected_ctrl;
 
@@ -235,6 +246,9 @@ task automatic apply_table(job_case_t c);
     for (int unsigned k = 0; k < c.table_ranges; k++) begin
       load_consts("dv/tests/cases/loaded_consts.hex", c.table_first[k], c.table_last[k],
                   c.table_short);
+    end
+    for (int unsigned k = 0; k < c.table_fills; k++) begin
+      fill_consts(c.table_fill_first[k], c.table_fill_last[k]);
     end
   end
   host.expect_reg(REG_CONST_CTRL, 32'h0, '1, {c.name, ": CONST_CTRL loaded and unlocked"});
