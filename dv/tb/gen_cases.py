@@ -215,6 +215,10 @@ def hash_g1_cases(cases):
         hash_g1(cases, f"g1_reset_{k}", msg_len=rng.randrange(129))
     hash_g1(cases, "g1_after_reset")
 
+    # write errors on the first part of a split result and on one beat of a whole one
+    hash_g1(cases, "g1_first_part_write_error", Status.BUS_ERROR, out_shift=half, write_error=(0, half))
+    hash_g1(cases, "g1_beat_write_error", Status.BUS_ERROR, write_error=(2 * txn.BEAT_BYTES, txn.BEAT_BYTES))
+
 
 def hash_g1_mix_cases(cases):
     rng = cases.rng

@@ -61,6 +61,18 @@ task automatic test_hash_g1();
   check(aw_cycle_of.exists(failing.out_addr + 64'(G1_RESULT_BYTES / 2)),
         "g1_split_4k_write_error: the failing part was issued");
 
+  step("write errors on the first part of a split result and on one beat of a whole one");
+  post_prefixed("g1_first_part_write_error");
+  post_prefixed("g1_beat_write_error");
+  doorbell();
+  wait_all();
+  failing = cases[find_case("g1_first_part_write_error")];
+  check(aw_cycle_of.exists(failing.out_addr),
+        "g1_first_part_write_error: the failing part was issued");
+  failing = cases[find_case("g1_beat_write_error")];
+  check(aw_cycle_of.exists(failing.out_addr + 64'(2 * BEAT_BYTES)),
+        "g1_beat_write_error: the failing beat was issued");
+
   host.read64(REG_PERF_COMPLETIONS, total);
   check(total == longint'(completions_seen), $sformatf(
         "PERF_COMPLETIONS reads %0d, expected %0d", total, completions_seen));
