@@ -254,6 +254,7 @@ TABLE_GROUPS = (
     TableGroup("g2_only_lock_all", G2_PART, lock=7),
     TableGroup("parts_exact", BOTH_PARTS),
     TableGroup("reserved_filled", BOTH_PARTS, fill=RESERVED),
+    TableGroup("g2_only_verify", G2_PART),
 )
 
 
@@ -289,6 +290,10 @@ def hash_g1_consts_cases(cases, table_file):
         if group.name == "g1_part":
             names.append(cases.close(cases.verify_fast(f"{group.name}_fast", [cases.secret()]), Status.NO_CONSTANTS).name)
             names.append(cases.close(cases.verify_agg(f"{group.name}_agg", 1), Status.NO_CONSTANTS).name)
+        if group.name == "g2_only_verify":
+            secrets = [cases.secret() for _ in range(2)]
+            names.append(cases.close(cases.verify_fast(f"{group.name}_fast", secrets, kfmt=txn.KFMT_AFFINE_TRUSTED)).name)
+            names.append(cases.close(cases.verify_agg(f"{group.name}_agg", 1)).name)
         for name in names:
             TABLE_AT[name] = (group, complete)
 
