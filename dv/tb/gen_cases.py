@@ -1,5 +1,6 @@
 import argparse
 import collections
+import dataclasses
 import pathlib
 import sys
 
@@ -176,6 +177,31 @@ def hash_g1(cases, name, expected=Status.OK, out_shift=None, write_error=None, r
     return case
 
 
+@dataclasses.dataclass
+class ReservedDescriptor(txn.Descriptor):
+    """A descriptor whose reserved bytes are given."""
+    reserved: bytes = bytes(24)
+
+    def pack(self):
+        return super().pack()[:40] + self.reserved
+
+
+def hash_g1_unused_fields(cases, name):
+    """A HASH_G1 with a reserved kfmt, a count out of range, key and signature addresses in read
+    error windows and nonzero reserved bytes, none of which the command uses."""
+    case, _ = cs.hash_g1_job(cases, name)
+    case.desc = ReservedDescriptor(**dataclasses.asdict(case.desc), reserved=bytes(range(0xA0, 0xB8)))
+    case.desc.kfmt = 0xFF
+    case.desc.count = 0xFFFF
+    case.desc.key_addr = case.base + cs.KEY_OFFSET
+    case.desc.sig_addr = case.base + cs.SIG_OFFSET
+    case.memory.read_errors.append((case.desc.key_addr, txn.G1_AFFINE_BYTES))
+    case.memory.read_errors.append((case.desc.sig_addr, txn.G2_COMPRESSED_BYTES))
+    cases.close(case)
+    check_hash_g1_result(case)
+    return case
+
+
 G1_DST_SLOTS = sorted(cs.DST_TABLE)
 
 
@@ -218,6 +244,7 @@ def hash_g1_cases(cases):
     # write errors on the first part of a split result and on one beat of a whole one
     hash_g1(cases, "g1_first_part_write_error", Status.BUS_ERROR, out_shift=half, write_error=(0, half))
     hash_g1(cases, "g1_beat_write_error", Status.BUS_ERROR, write_error=(2 * txn.BEAT_BYTES, txn.BEAT_BYTES))
+    hash_g1_unused_fields(cases, "g1_unused_fields")
 
 
 def hash_g1_mix_cases(cases):

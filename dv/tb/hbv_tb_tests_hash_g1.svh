@@ -1,6 +1,7 @@
 // HASH_G1 END TO END
 localparam longint HASH_G1_IDLE_TARGET = 50_000;
 localparam longint HASH_G1_PER_JOB_TARGET = 3_500;
+localparam int unsigned UNUSED_WINDOW_BYTES = 96;  // key and signature windows of g1_unused_fields
 
 // Doorbell to the completion's write response of one job on an idle engine, -1 when the job did
 // not complete with its expected status
@@ -21,6 +22,9 @@ task automatic test_hash_g1();
   longint    total;
   job_case_t split;
   job_case_t failing;
+  job_case_t unused;
+  longint    start;
+  bit        found;
 
   load_cases("dv/tests/cases/top_hash_g1.cases", RESP_SLVERR);
   bring_up();
@@ -72,6 +76,16 @@ task automatic test_hash_g1();
   failing = cases[find_case("g1_beat_write_error")];
   check(aw_cycle_of.exists(failing.out_addr + 64'(2 * BEAT_BYTES)),
         "g1_beat_write_error: the failing beat was issued");
+
+  step("fields that HASH_G1 does not use, set");
+  unused = cases[find_case("g1_unused_fields")];
+  start  = cycle;
+  submit_named("g1_unused_fields");
+  wait_all();
+  wait_burst(unused.key_addr, unused.key_addr + 64'(UNUSED_WINDOW_BYTES), 0, start, 1, found);
+  check(!found, "g1_unused_fields: no read of the key address");
+  wait_burst(unused.sig_addr, unused.sig_addr + 64'(UNUSED_WINDOW_BYTES), 0, start, 1, found);
+  check(!found, "g1_unused_fields: no read of the signature address");
 
   host.read64(REG_PERF_COMPLETIONS, total);
   check(total == longint'(completions_seen), $sformatf(
