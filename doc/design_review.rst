@@ -1,8 +1,8 @@
 Design review
 =============
 
-The plan was reviewed before any RTL, from the requirements and the plan
-alone, and read a second time later. Each row below gives a failing case worked
+The architecture was reviewed before any RTL was written, and read a second
+time later. Each row below gives a failing case worked
 through in the review, its severity, the fix now in the design or the
 specification, and the test or run that covers it.
 
@@ -238,8 +238,8 @@ Review of the pair store, the pool and the verify phases
 --------------------------------------------------------
 
 The pair numbering, the pool pages and the phases of both verify commands were
-reviewed in the same way before their RTL was merged, from the requirements,
-the plan and the change alone.
+reviewed in the same way before their RTL was merged, from the architecture
+and the change alone.
 
 .. list-table::
    :header-rows: 1
