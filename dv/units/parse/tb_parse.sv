@@ -230,7 +230,9 @@ module tb_parse;
   int failed;
   int finished;
   int next_cmd;
-  int max_latency;
+  int max_latency;  // from the offending byte's beat to the failure report
+  int max_word_latency;  // from the beat that completes the byte's 16-byte word
+  int worst_cmd;
   int credits;
   int outs_done;
   bit flush_busy;  // one flush per cycle
@@ -250,6 +252,7 @@ module tb_parse;
   int cmd_ctx[MaxCmds];
   int cmd_requested[MaxCmds];
   int cmd_byte_at[MaxCmds];
+  int cmd_word_at[MaxCmds];
   int cmd_flush_at[MaxCmds];
   int cmd_flush_cyc[MaxCmds];
   int cmd_done_at[MaxCmds];
@@ -351,6 +354,8 @@ module tb_parse;
     cycle = 0;
     credits = RD_CREDITS;
     max_latency = 0;
+    max_word_latency = 0;
+    worst_cmd = -1;
     phase = 0;
     memory_hold = 0;
     reset_at = -1;
@@ -415,6 +420,7 @@ module tb_parse;
           gen_cmd[c][ctx_gen[c]] = j;
           cmd_requested[j] = 0;
           cmd_byte_at[j] = -1;
+          cmd_word_at[j] = -1;
           cmd_done_at[j] = -1;
           cmd_flushed[j] = 1'b0;
           cmd_failed[j] = 1'b0;
@@ -537,6 +543,11 @@ module tb_parse;
         if (n > req_left[q]) n = req_left[q];
         offset = req_stream[q];
         if ((cmd_fail_at[j] >= offset) && (cmd_fail_at[j] < offset + n)) cmd_byte_at[j] = cycle;
+        // Every read of a command is a whole number of 16-byte words, so the word that holds the
+        // offending byte ends at the next stream offset of 15 modulo 16.
+        if ((cmd_fail_at[j] >= 0) && ((cmd_fail_at[j] | 15) >= offset)
+            && ((cmd_fail_at[j] | 15) < offset + n))
+          cmd_word_at[j] = cycle;
         // A bus error marks the beat that reaches the chosen byte and the rest of its burst.
         if ((cmd_mode[j] == ModeError) && (cmd_param[j] < offset + n)) req_err[q] = 1'b1;
         if (req_err[q] && !cmd_err_sent[j]) begin
@@ -658,7 +669,12 @@ module tb_parse;
           end else if ((cmd_byte_at[j] < 0) || (latency > RejectLimit)) begin
             fail($sformatf("command %0d rejected %0d cycles after its byte", j, latency));
           end
-          if (latency > max_latency) max_latency = latency;
+          if (latency > max_latency) begin
+            max_latency = latency;
+            worst_cmd   = j;
+          end
+          if ((cmd_word_at[j] >= 0) && (cycle - cmd_word_at[j] > max_word_latency))
+            max_word_latency = cycle - cmd_word_at[j];
           if (cmd_mode[j] == 0) check_complete(j, "failed");
           cmd_failed[j]   = 1'b1;
           cmd_flush_at[j] = cycle + $urandom_range(1, 30);
@@ -705,8 +721,9 @@ module tb_parse;
       end
 
       if ((phase == 0) && (finished == num_cmds) && (outs_done == num_outs)) begin
-        $display("%0d commands and %0d results in %0d cycles, rejection at most %0d cycles",
-                 num_cmds, num_outs, cycle, max_latency);
+        $display("%0d commands and %0d results in %0d cycles", num_cmds, num_outs, cycle);
+        $display("rejection at most %0d cycles after the byte (command %0d), %0d after its word",
+                 max_latency, worst_cmd, max_word_latency);
         $display("records: %0d cycles each in pass 1, %0d in pass 2, longest command %0d%% of its limit",
                  record_cycles[0] / ((record_count[0] > 0) ? record_count[0] : 1),
                  record_cycles[1] / ((record_count[1] > 0) ? record_count[1] : 1), limit_use);
