@@ -131,10 +131,12 @@ test-top-verify-agg-127-invalid: $(TB_LONG)
 test-top-no-g1: $(TB_NO_G1)
 	$(TB_NO_G1) $(SIM_ARGS) +test=no_g1 +g1=0
 
-# Outside make test: the four-context layout build, checked before it is laid out
+# Outside make test: the four-context layout build, checked before it is laid out, with the
+# registers, HASH_G2 and HASH_G1 tests of the default build
 test-top-layout-hash: $(TB_LAYOUT)
 	$(TB_LAYOUT) $(SIM_ARGS) +test=regs +contexts=4
 	$(TB_LAYOUT) $(SIM_ARGS) +test=hash +contexts=4
+	$(TB_LAYOUT) $(SIM_ARGS) +test=hash_g1 +contexts=4
 
 test-top-layout-verify-fast: $(TB_LAYOUT)
 	$(TB_LAYOUT) $(SIM_ARGS) +test=verify_figure +contexts=4
