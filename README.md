@@ -45,11 +45,14 @@ make lint test elab coverage formal mutants
 | `make formal` | the proofs of `dv/formal` and the same properties as concurrent SVA in simulator runs |
 | `make formal-deep` | the proofs too long for CI (`sched.deep`, `sched.reach`, `jobs.commit`), outside `make formal` |
 | `make mutants` | all 38 mutant rows (deliberate test bugs, applied to copies), with the equivalence proofs of the surviving mutants beside them |
+| `make mutant-proofs` | the equivalence proofs of the surviving mutants alone |
 | `make synth`, `make synth-<unit>` | synthesis of the whole default build, or of one unit, at the ASAP7 slow corner, 2.5 ns, with its report |
 | `make pnr` | layout of hbv_fmul alone and of the four-context build around it, each from the proved unit netlists of `make eqv` joined into one, with the report of each |
-| `make gl-reset-default`, `make gl-hash-default` | the synthesized default-build netlist of `make synth` leaving reset from unknown state, and one HASH_G2 on it |
-| `make gl-reset`, `make gl-hash` | the same on the four-context netlists that layout takes in |
+| `make pnr-fmul`, `make pnr-top`, `make pnr-report` | the layout of hbv_fmul alone, the layout of the top (which needs hbv_fmul's abstract), and the report of both layouts as they stand |
+| `make gl-reset-default`, `make gl-hash-default`, `make gl-hash-g1-default` | the synthesized default-build netlist of `make synth` leaving reset from unknown state, one HASH_G2 on it and one HASH_G1 of 32 bytes on it. Each run passes only when the simulator ends without error and the log holds its test's closing line |
+| `make gl-reset`, `make gl-hash`, `make gl-hash-g1` | the same three runs on the four-context netlists stitched for layout, with the same closing-line check |
 | `make eqv`, `make eqv-routed` | equivalence with the RTL of the units of the two layout builds, synthesized as layout takes them; then, for each build, the unit proofs, the joined netlist and the routed netlist against it, one chain (`make eqv-routed-fmul`, `make eqv-routed-top` for one build) |
+| `make eqv-fmul`, `make eqv-top` | the unit proofs of one layout build |
 | `make perf` | 256 HASH_G2 jobs, 16 in flight, memory ready half of the time |
 | `make perf-g1` | one HASH_G1 on an idle engine, then 256 HASH_G1 jobs of 32 bytes with a 43-byte DST, 16 in flight, memory ready half of the time |
 | `make perf-robust` | the 256 good jobs alone, then with a malformed job after every good one, in one run. The good jobs alone are also measured by the performance counters, as `make perf` measures its jobs |
@@ -57,6 +60,8 @@ make lint test elab coverage formal mutants
 | `make test-top-verify-full`, `make test-top-mix-full` | the whole verify batch and the whole random mix |
 | `make test-top-verify-agg-127`, `make test-top-verify-agg-127-invalid` | one VERIFY_AGG of 127 records, every record signed or one message changed, on an `-O2` binary |
 | `make test-top-no-g1`, `make test-top-layout-hash`, `make test-top-layout-verify-fast` | the build without G1, and HASH_G2 and VERIFY_FAST in the four-context build |
+| `make test-top-abort-agg-wait`, `make test-jobs-macros`, `make test-sched-old-read`, `make known-slow` | the other runs outside CI, listed under CI time |
+| `make test-top-spec-<group>` | one group of `make test-top-spec` alone, as a group listed as a known failure runs |
 
 Python 3.11 with the `cryptography` and `galois` packages runs the reference
 model. `.ci/run` installs what is missing (ccache among the apt packages).
@@ -110,62 +115,72 @@ Built, and tested at unit level and at the top level in the default build:
 ## Measured results
 
 Figures are from the simulator on this machine unless marked as synthesis or
-layout. The figures of release 1.0 were measured on the release tree 05db8d7
-by the target that each names, on fixed seeds. Hash to G1 came after it. Its
-rows, and the figures of release 1.0 marked "with hash to G1", were measured
-again on the tree that adds it, by the same targets (tree 22cfa75; only
-document commits follow it). The gate-level runs were not run on that tree, so
-their rows are of release 1.0 only.
-The layout and routed equivalence figures are from a second run of `make pnr`
-in the same clone, because the first stopped on a full disk after its sign-off
-report, while the flow copied the top's GDS. The second run redid the top from
-placement and gave the same figures.
+layout, and each was measured on fixed seeds by the target named beside it.
+The figures of release 1.1 were measured on its release tree fa7d24f, and
+those of release 1.0 on its release tree 05db8d7. A dash marks a figure not
+given for release 1.0, most of them of hash to G1, which came after it.
 
-| Figure | Result | Target | Measured by |
-|---|---|---|---|
-| 256 HASH_G1 of 32 bytes with a 43-byte DST, 16 in flight, memory ready 50% random: cycles per completion | 2,939 (752,476 cycles for the 256) | at most 3,500 | `make perf-g1` |
-| Same run: multiplier / linear-lane issue slots used | 79.8% / 28.1% | none | `make perf-g1` |
-| One HASH_G1 of 32 bytes with a 43-byte DST, idle engine, doorbell to completion | 34,702 cycles (34,704 in `make perf-g1`) | at most 50,000 | `make test-top-hash-g1`, `make perf-g1` |
-| One HASH_G1 of 4,096 bytes with a 43-byte DST, idle engine | 51,086 cycles, bound by SHA-256 (73 blocks on one stream) | none (the budgets are for 32-byte messages) | `make test-top-hash-g1` |
-| G1 map routine on the ideal field engine, 32-byte message: macro-operations, products, dependent products | 1,399, 1,260, 513 (about 1,220 products and a chain of about 530 budgeted) | none | `make test-map` |
-| G1 hash output routine on the ideal field engine: products (sum and cofactor clearing, inversion and output) | 1,086 (594 and about 460; about 1,120 budgeted) | none | `make test-g1` |
-| 256 HASH_G2 of 32 bytes, 16 in flight, memory ready 50% random: multiplier issue slots used | 83.7%, with hash to G1 83.8% | at least 80% | `make perf` |
-| Same run: cycles per completion | 9,381, with hash to G1 9,372 | at most 14,000 | `make perf` |
-| Same run: linear-lane issue slots used | 41.9%, with hash to G1 42.0% | none | `make perf` |
-| VERIFY_FAST with 64 AFFINE_TRUSTED keys, idle engine, doorbell to completion write | 273,642 cycles, the same in the four-context build (272,823 before the transport registers); with hash to G1 273,645 (four-context build not run) | at most 300,000 | `make figure-verify-fast`, `make test-top-layout-verify-fast` |
-| BAD_FLAGS, X_OUT_OF_RANGE in CHECK_G1 / CHECK_G2, deciding byte to completion write, idle and behind 15 HASH_G2 | 11 to 13 cycles, the same with hash to G1 | 1,000 | `make test-top-check-g1`, `make test-top-check-g2` |
-| NOT_ON_CURVE in CHECK_G1 / CHECK_G2, idle and behind 15 HASH_G2 | 583 to 746 cycles, with hash to G1 581 to 745 | 60,000 | `make test-top-check-g1`, `make test-top-check-g2` |
-| NOT_ON_CURVE in VERIFY_FAST / VERIFY_AGG: signature, last compressed key (128th of VERIFY_FAST, 127th of VERIFY_AGG), last trusted affine key, idle and busy | 559 to 2,348 cycles, with hash to G1 560 to 2,446 | 60,000 | `make test-top-verify-rejections` |
-| BAD_FLAGS, X_OUT_OF_RANGE of a signature or key, BAD_LENGTH of a message or record, in both verify commands, idle | 11 to 20 cycles, the same with hash to G1 | 1,000 | `make test-top-verify-rejections` |
-| Good-job throughput with half the jobs malformed, both runs in one `make perf-robust` | 9,379 cycles per good completion for the 256 good jobs alone, by the performance counters as `make perf` reads them and from the start to the last completion write (2,401,006 cycles), 10,210 with a malformed job after each good one, 8.1% lower; with hash to G1 9,379 alone (2,401,015 cycles) and 10,201 with the malformed jobs, 8.1% lower | at most 10% lower | `make perf-robust` |
-| VERIFY_AGG of 127 records plus the signature, every pool page granted | Both jobs complete with the model's status (OK, and INVALID for the one changed message), 51 ms of simulated time each (about 20.4 million cycles with bring-up), 3,673 and 3,702 s of CPU at -O2 | none | `make test-top-verify-agg-127`, `make test-top-verify-agg-127-invalid` |
-| One HASH_G2 of 32 bytes, idle, doorbell to completion | 73,427 cycles, the same in the four-context build; with hash to G1 73,434 (four-context build not run) | none | `make test-top-hash`, `make test-top-layout-hash` |
-| 2-pair Miller loop / final exponentiation, sequencer steps × 3 (one context advances every third cycle) | 33,885 / 42,345 cycles | about 35,000 / 45,000 (budget of the architecture document, Phases) | `make test-pair` |
-| 128-pair Miller loop, sequencer steps per bit | 8,435 | none | `make test-pair` |
-| G1 routines on the ideal field engine: screen of 128 trusted keys, decompression, subgroup check, aggregate of 128 trusted keys | 9,099 / 2,459 / 13,220 / 36,458 cycles | none | `make test-g1` |
-| 128 Legendre symbols | 14,407 cycles | 30,000 | `make test-fmul` |
-| Product to dependent product | 25 cycles (Fp), 27 (Fp2 multiply) | 28 cycles plus the two transport registers on that path (30) | `make test-sched` |
-| Parser rejection of a bad flag, range or length byte | at most 30 cycles after the word | 1,000 cycles | `make test-parse` |
-| Whole default build, synthesis, built with 150 ps held back, slack against 2.5 ns | 782,982 cells, 139,960 registers, 175,681.4 um², 222 fakeregfile_128x64 macros, slack 167 ps (latest path in hbv_fmul's multiply lane, `product_q` to `level2_q`); with hash to G1 782,575 cells, 140,327 registers, 175,699.0 um², 222 macros, slack 156 ps (latest path in hbv_fmul's multiply lane, `pick_real_q` to `combined_q`) | 2.5 ns | `make synth` |
-| Units alone, synthesis, slack at 2.5 ns with 150 ps held back | csr 247, dma 231, fmul 160, g1 349, g2 244, jobs 184, map 697, orf 156, pair 247, pair_pages 264, parse 152, sched 178, xmd 166 ps; with hash to G1 (units it changed) csr 269, g1 254, jobs 168, map 202, orf 178, parse 183, xmd 166 ps | at least 150 ps | `make synth-<unit>` |
-| hbv_fmul laid out alone from its joined unit netlists, routing and power grid at or below M6: cells, area, utilisation | 721,676 cells without fill, 97,680.4 um², 50.2%, a macro 445.1 um square; the same with hash to G1, whose changes leave hbv_fmul as it was | none | `make pnr-fmul` |
-| Same layout: worst setup / hold slack at the slow (WC) and fast (BC) corner, router DRC, unrouted nets | WC +177.5 / +54.1 ps, BC +1,141.1 / +8.6 ps, 0 DRC, 0 unrouted; the same with hash to G1 | no negative slack, 0, 0 | `make pnr-fmul` |
-| hbv_top at four contexts with the transport registers, hbv_fmul as a macro, from the joined unit netlists, every macro placed by script: cells, area, utilisation | 530,594 cells without fill and 157 macros, 300,300.0 um², 59.9% (first attempt with the register files off the M5 track grid); with hash to G1 534,374 cells and 157 macros, 300,590.0 um², 59.9%, met at the first attempt with the same floorplan and constraints (22 min 43 s for both layouts on 4 threads) | none | `make pnr` |
-| Same layout, after detailed routing and extraction: worst setup / hold slack at WC and BC, router DRC, unrouted nets | WC +202.2 / +66.2 ps, BC +960.5 / +14.4 ps, 0 DRC, 0 unrouted; with hash to G1 WC +140.8 / +61.1 ps, BC +953.0 / +4.6 ps, 0 DRC, 0 unrouted | no negative slack, 0, 0 | `make pnr` |
-| Equivalence with the RTL of the units of the two layout builds, synthesized as layout takes them | 18 of 18 jobs proved, each with the check of its clock, clear and reset nets: hbv_fmul in five parts (two lanes, the multiply lane with its three products apart, the product alone, the wrapper) and hbv_top in its twelve units (the reset synchronizer among them), each alone, and its glue; 0 to 176 s and at most 2.8 GB each; with hash to G1 18 of 18 again, 0 to 89 s and at most 2.4 GB each | every job proved | `make eqv` |
-| Routed hbv_fmul against the joined netlist that layout took in, after the unit proofs | proved register by register (69,237 registers paired) in 19 s and 2.0 GB, which closes the chain from the RTL to the routed netlist; 4,166 registers that layout removed are listed with their reason, each read only by cells that layout removed; with hash to G1 the same, 14 s and 1.9 GB | proved | `make eqv-routed` |
-| Routed hbv_top against the joined netlist that layout took in, after the unit proofs | proved register by register (52,609 registers paired, 144,332 points, hbv_fmul and the 156 register files compared at their pins) in 14 s and 1.2 GB; 767 registers that layout removed are listed with their reason, each read only by cells that layout removed; with hash to G1 proved with 52,886 registers paired in 12 s and 1.3 GB, 753 unpaired, each read only by cells that layout removed | proved | `make eqv-routed` |
-| Abort of a page holder with pool STOREs in transport, another job waiting for the page, the flush stepped across the STORE burst | two rounds on each of seeds 1 to 5. The flush fell 2 and 0 cycles after the burst's first STORE on seed 1, 0 and 1 on seed 2, 1 and 0 on seed 3, 1 and 0 on seed 4 and 0 and 1 on seed 5. In each round 1 to 3 STOREs landed before the release, 1 reached its column while the page was free and 2 to 4 after the grant to the waiting job, so each of the three cases was seen at two offsets. The owner check dropped every late STORE, a testbench checker of every pool write found none in a page its writer does not hold, and every waiting job completed as the model gives (OK, then INVALID). About 967,000 cycles and 186 to 189 s of CPU on each seed (95 s for the former single round) | no pool write in a page its writer does not hold | `make test-top-abort-transport` (SEED=1 to 5) |
-| Default-build netlist of `make synth` from unknown state: control outputs known in and after reset; one HASH_G2 against the model | pass, pass (73,432 cycles) | pass | `make gl-reset-default`, `make gl-hash-default` |
-| Four-context netlists that layout takes in (the joined unit netlists), the same two runs | pass, pass (73,432 cycles; 73,405 before the transport registers) | pass | `make gl-reset`, `make gl-hash` |
-| Line / branch coverage of `rtl/` over the runs of `make test` | 99.9% (1,804 of 1,805 lines) / 100% (1,241 of 1,241 branches), in both CI runs; 912 excluded lines, most of them the microcode listings, whose words the ROM cover points count. With hash to G1 99.9% (1,831 of 1,832 lines) / 100% (1,261 of 1,261 branches), 795 excluded lines (the G1 listing moved into a package, whose functions have no line points) | at least 90% / 90% | `make coverage` |
-| Cover points of the test plan | 1,694 hit; 16 listed: 14 status and command pairs that cannot occur and 2 G1 words reached only by a key count of 0, which admission refuses. With hash to G1 2,022 hit, every word of both G1 routines among them, and 23 listed: the 16, six HASH_G1 statuses that it cannot give and its refusal, which only the build without G1 gives | every point hit or listed with its reason | `make coverage` |
-| Formal: proofs and simulator runs of the same properties | 18 proof tasks and 11 simulator runs pass in `make formal`, in 184 s on two cores and 146 s on eight (the two CI runs of the release tree, sharing the machine), and the same 18 and 11 with hash to G1, whose job table proof takes HASH_G1 and proves that a descriptor decided while its part of the constant table is incomplete never completes OK; full proofs of the FIFO, the RAM wrapper, the page allocator's grant order, the memory master's outstanding limits and 4 KiB rule (limits set to 2 reads and 2 writes) and the scheduler arbiter's aging bound (16 requesters at age limit 4, 4 at age limit 8) and the job table's completion, order, abort and held-descriptor checks (2 contexts, 8 ring indices, k-induction), the rest bounded at 7 to 13 cycles. `sched.bmc` runs Fp and Fp2 operations at lanes of 2 and 9 cycles, and `sched.mul` MUL, ADD, SUB and Legendre symbols at lanes of 2 and 8, both with the early busy clear as the design sets it. `sched.mul` reaches operand reads of linear results and Legendre operands in flight, and both check that no read takes a word of a younger macro-operation. `make formal-deep` adds reads of multiply results in flight on one register (`sched.deep`, 20 cycles, 16.5 min on two cores of a shared machine), covers the first forward read of a multiply result at step 16 (`sched.reach`, 7.5 min) and reaches a VERIFY_AGG commit of the job table at step 61 (10 min under load). Sizes, depths and times are in Formal checks (`dv/formal`) | every proof passes | `make formal`, `make formal-deep` |
-| Mutants (CI runs of the release tree) | 30 rows, 26 killed by their tests, 4 survivors each proved equivalent (M13, M32, M33 by SymbiYosys k-induction at depth 4, M22 by eqy), none waived. With hash to G1 38 rows (M34 and M36 to M42 drawn on its lines, M35 dropped as it does not build): 34 killed (M18 alone after its line moved, the rest in one CI run), the same 4 proved equivalent, none waived | every row killed, or proved equivalent, or waived (at most two) | `make mutants` |
+| Figure | Release 1.1 | Release 1.0 | Target | Measured by |
+|---|---|---|---|---|
+| 256 HASH_G1 of 32 bytes with a 43-byte DST, 16 in flight, memory ready 50% random: cycles per completion | 2,939 (752,476 cycles for the 256) | — | at most 3,500 | `make perf-g1` |
+| Same run: multiplier / linear-lane issue slots used | 79.8% / 28.1% | — | none | `make perf-g1` |
+| One HASH_G1 of 32 bytes with a 43-byte DST, idle engine, doorbell to completion | 34,702 cycles (34,704 in `make perf-g1`); four-context build @@CTX4G1@@ | — | at most 50,000 | `make test-top-hash-g1`, `make perf-g1` |
+| One HASH_G1 of 4,096 bytes with a 43-byte DST, idle engine | 51,086 cycles, bound by SHA-256 (73 blocks on one stream) | — | none (the budgets are for 32-byte messages) | `make test-top-hash-g1` |
+| G1 map routine on the ideal field engine, 32-byte message: macro-operations, products, dependent products | 1,399, 1,260, 513 (about 1,220 products and a chain of about 530 budgeted) | — | none | `make test-map` |
+| G1 hash output routine on the ideal field engine: products (sum and cofactor clearing, inversion and output) | 1,086 (594 and about 460; about 1,120 budgeted) | — | none | `make test-g1` |
+| 256 HASH_G2 of 32 bytes, 16 in flight, memory ready 50% random: multiplier issue slots used | 83.8% | 83.7% | at least 80% | `make perf` |
+| Same run: cycles per completion | 9,372 (2,399,251 cycles for the 256) | 9,381 | at most 14,000 | `make perf` |
+| Same run: linear-lane issue slots used | 42.0% | 41.9% | none | `make perf` |
+| VERIFY_FAST with 64 AFFINE_TRUSTED keys, idle engine, doorbell to completion write | 273,645 cycles, the same in the four-context build | 273,642 cycles, the same in the four-context build (272,823 before the transport registers) | at most 300,000 | `make figure-verify-fast`, `make test-top-layout-verify-fast` |
+| BAD_FLAGS, X_OUT_OF_RANGE in CHECK_G1 / CHECK_G2, deciding byte to completion write, idle and behind 15 HASH_G2 | 11 to 13 cycles | 11 to 13 cycles | 1,000 | `make test-top-check-g1`, `make test-top-check-g2` |
+| NOT_ON_CURVE in CHECK_G1 / CHECK_G2, idle and behind 15 HASH_G2 | 581 to 745 cycles | 583 to 746 cycles | 60,000 | `make test-top-check-g1`, `make test-top-check-g2` |
+| NOT_ON_CURVE in VERIFY_FAST / VERIFY_AGG: signature, last compressed key (128th of VERIFY_FAST, 127th of VERIFY_AGG), last trusted affine key, idle and busy | 560 to 2,446 cycles | 559 to 2,348 cycles | 60,000 | `make test-top-verify-rejections` |
+| BAD_FLAGS, X_OUT_OF_RANGE of a signature or key, BAD_LENGTH of a message or record, in both verify commands, idle | 11 to 20 cycles | 11 to 20 cycles | 1,000 | `make test-top-verify-rejections` |
+| Good-job throughput with half the jobs malformed, both runs in one `make perf-robust`: cycles per good completion for the 256 good jobs alone, then with a malformed job after each good one | 9,379 alone (2,401,015 cycles from the start to the last completion write, the same by the performance counters as `make perf` reads them), 10,201 with the malformed jobs, 8.1% lower | 9,379 alone (2,401,006 cycles, the same by the counters), 10,210 with the malformed jobs, 8.1% lower | at most 10% lower | `make perf-robust` |
+| VERIFY_AGG of 127 records plus the signature, every pool page granted | @@AGG127@@ (OK job), @@AGG127INV@@ (INVALID job) | Both jobs complete with the model's status (OK, and INVALID for the one changed message), 51 ms of simulated time each (about 20.4 million cycles with bring-up), 3,673 and 3,702 s of CPU at -O2 | none | `make test-top-verify-agg-127`, `make test-top-verify-agg-127-invalid` |
+| One HASH_G2 of 32 bytes, idle, doorbell to completion | 73,435 cycles, the same in the four-context build | 73,427 cycles, the same in the four-context build | none | `make test-top-hash`, `make test-top-layout-hash` |
+| 16 HASH_G2 of 32 bytes in flight, idle engine, doorbell to the last completion | 178,965 cycles | — | none | `make test-top-hash` |
+| 2-pair Miller loop / final exponentiation, sequencer steps × 3 (one context advances every third cycle) | 33,885 / 42,345 cycles | 33,885 / 42,345 cycles | about 35,000 / 45,000 (budget of the architecture document, Phases) | `make test-pair` |
+| 128-pair Miller loop, sequencer steps per bit | 8,435 | 8,435 | none | `make test-pair` |
+| G1 routines on the ideal field engine: screen of 128 trusted keys, decompression, subgroup check, aggregate of 128 trusted keys | 9,099 / 2,459 / 13,220 / 36,458 cycles | 9,099 / 2,459 / 13,220 / 36,458 cycles | none | `make test-g1` |
+| 128 Legendre symbols | 14,407 cycles | 14,407 cycles | 30,000 | `make test-fmul` |
+| Product to dependent product | 25 cycles (Fp), 27 (Fp2 multiply) | 25 cycles (Fp), 27 (Fp2 multiply) | 28 cycles plus the two transport registers on that path (30) | `make test-sched` |
+| Parser rejection of a bad flag, range or length byte | @@PARSE@@ | at most 30 cycles after the word | 1,000 cycles | `make test-parse` |
+| Whole default build, synthesis, built with 150 ps held back, slack against 2.5 ns | 782,575 cells, 140,327 registers, 175,699.0 um², 222 fakeregfile_128x64 macros, slack 156 ps (latest path in hbv_fmul's multiply lane, `pick_real_q` to `combined_q`), 3 min 37 s in 2.7 GB | 782,982 cells, 139,960 registers, 175,681.4 um², 222 fakeregfile_128x64 macros, slack 167 ps (latest path in hbv_fmul's multiply lane, `product_q` to `level2_q`) | 2.5 ns | `make synth` |
+| Units alone, synthesis, slack at 2.5 ns with 150 ps held back | csr 269, dma 231, fmul 160, g1 254, g2 244, jobs 168, map 202, orf 178, pair 247, pair_pages 264, parse 183, sched 178, xmd 166 ps | csr 247, dma 231, fmul 160, g1 349, g2 244, jobs 184, map 697, orf 156, pair 247, pair_pages 264, parse 152, sched 178, xmd 166 ps | at least 150 ps | `make synth-<unit>` |
+| hbv_fmul laid out alone from its joined unit netlists, routing and power grid at or below M6: cells, area, utilisation | 721,676 cells without fill, 97,680.4 um², 50.2%, a macro 445.1 um square | the same | none | `make pnr-fmul` |
+| Same layout, after detailed routing and extraction: worst setup / hold slack at the slow (WC) and fast (BC) corner, router DRC, unrouted nets | WC +177.5 / +54.1 ps, BC +1,141.1 / +8.6 ps, 0 DRC, 0 unrouted | the same | no negative slack, 0, 0 | `make pnr-fmul` |
+| hbv_top at four contexts with the transport registers, hbv_fmul as a macro, from the joined unit netlists, every macro placed by script: cells, area, utilisation | 534,374 cells without fill and 157 macros, 300,590.0 um², 59.9%, met at the first attempt with the floorplan and constraints of release 1.0 | 530,594 cells without fill and 157 macros, 300,300.0 um², 59.9% (first attempt with the register files off the M5 track grid) | none | `make pnr` |
+| Same layout, after detailed routing and extraction: worst setup / hold slack at WC and BC, router DRC, unrouted nets | WC +140.8 / +61.1 ps, BC +953.0 / +4.6 ps, 0 DRC, 0 unrouted. The worst BC hold path ends at a write-data pin of a load buffer's register file, and the worst BC hold path through a port is that of `m_axi_arlen[6]` (5.50 ps) | WC +202.2 / +66.2 ps, BC +960.5 / +14.4 ps, 0 DRC, 0 unrouted | no negative slack, 0, 0 | `make pnr` |
+| Both layouts in one run on 4 threads: time, peak memory | 37 min 9 s (hbv_fmul 25 min 7 s, hbv_top 12 min), 8.68 GB | — | none | `make pnr` |
+| Equivalence with the RTL of the units of the two layout builds, synthesized as layout takes them: hbv_fmul in five parts (two lanes, the multiply lane with its three products apart, the product alone, the wrapper) and hbv_top in its twelve units (the reset synchronizer among them), each alone, and its glue, each job with the check of its clock, clear and reset nets | 18 of 18 jobs proved in 8 min 2 s | 18 of 18 jobs proved, 0 to 176 s and at most 2.8 GB each | every job proved | `make eqv` |
+| Routed hbv_fmul against the joined netlist that layout took in, after the unit proofs, which closes the chain from the RTL to the routed netlist | proved register by register (69,237 registers paired); 4,166 registers unpaired, each listed with its reason (read only by cells that layout removed). 20 of 20 proofs of `make eqv-routed` pass (the 18 unit jobs and both routed jobs) | the same, in 19 s and 2.0 GB | proved | `make eqv-routed` |
+| Routed hbv_top against the joined netlist that layout took in, after the unit proofs, hbv_fmul and the 156 register files compared at their pins | proved register by register (52,886 registers paired); 753 unpaired, each read only by cells that layout removed | proved (52,609 registers paired, 144,332 points) in 14 s and 1.2 GB; 767 unpaired, each read only by cells that layout removed | proved | `make eqv-routed` |
+| Abort of a page holder with pool STOREs in transport, another job waiting for the page, the flush stepped across the STORE burst | @@TRANSPORT@@ | two rounds on each of seeds 1 to 5. The flush fell 2 and 0 cycles after the burst's first STORE on seed 1, 0 and 1 on seed 2, 1 and 0 on seed 3, 1 and 0 on seed 4 and 0 and 1 on seed 5. In each round 1 to 3 STOREs landed before the release, 1 reached its column while the page was free and 2 to 4 after the grant to the waiting job, so each of the three cases was seen at two offsets. The owner check dropped every late STORE, a testbench checker of every pool write found none in a page its writer does not hold, and every waiting job completed as the model gives (OK, then INVALID). About 967,000 cycles and 186 to 189 s of CPU on each seed (95 s for the former single round) | no pool write in a page its writer does not hold | `make test-top-abort-transport` (SEED=1 to 5) |
+| Default-build netlist of `make synth` from unknown state: control outputs known in and after reset; one HASH_G2 and one HASH_G1 against the model | pass, pass (73,434 cycles), pass (34,720 cycles) | pass, pass (73,432 cycles), no HASH_G1 | pass | `make gl-reset-default`, `make gl-hash-default`, `make gl-hash-g1-default` |
+| Four-context netlists that layout takes in (the joined unit netlists), the same three runs | pass (every control output known after reset), pass (73,434 cycles), pass (34,720 cycles) | pass, pass (73,432 cycles; 73,405 before the transport registers), no HASH_G1 | pass | `make gl-reset`, `make gl-hash`, `make gl-hash-g1` |
+| Build without G1, its top-level test | pass, 11,836 checks | — | pass | `make test-top-no-g1` |
+| Line / branch coverage of `rtl/` over the runs of `make test` | 99.9% (1,831 of 1,832 lines) / 100% (1,261 of 1,261 branches); 795 lines and 27 branches excluded, each with its reason. Fewer lines are excluded than in release 1.0 because the G1 listing moved into a package, whose functions have no line points | 99.9% (1,804 of 1,805 lines) / 100% (1,241 of 1,241 branches), in both CI runs; 912 excluded lines, most of them the microcode listings, whose words the ROM cover points count | at least 90% / 90% | `make coverage` |
+| Cover points of the test plan | 2,022 hit, every word of both G1 routines among them; 23 listed: the 16 of release 1.0, six HASH_G1 statuses that it cannot give, and its refusal, which only the build without G1 gives | 1,694 hit; 16 listed: 14 status and command pairs that cannot occur and 2 G1 words reached only by a key count of 0, which admission refuses | every point hit or listed with its reason | `make coverage` |
+| Formal: proofs and simulator runs of the same properties | 18 proof tasks and 11 simulator runs pass. The job table's proof takes HASH_G1 and proves that a descriptor decided while its part of the constant table is incomplete never completes OK | 18 proof tasks and 11 simulator runs pass, in 184 s on two cores and 146 s on eight (the two CI runs of the release tree, sharing the machine) | every proof passes | `make formal` |
+| Mutants | 38 rows (M34 and M36 to M42 drawn on the lines of hash to G1, M35 dropped as it does not build): 34 killed by their tests, 4 survivors each proved equivalent, none waived | 30 rows: 26 killed by their tests, 4 survivors each proved equivalent (M13, M32, M33 by SymbiYosys k-induction at depth 4, M22 by eqy), none waived | every row killed, or proved equivalent, or waived (at most two) | `make mutants` |
 
-The G1 and pairing figures of the ideal field engine (`make test-g1`,
-`make test-pair`) count sequencer steps and a random-latency model of the
-field unit, not the real scheduler.
+The G1, map and pairing figures of the ideal field engine (`make test-g1`,
+`make test-map`, `make test-pair`) count sequencer steps and a random-latency
+model of the field unit, not the real scheduler.
+
+The gate-level runs see another ready pattern of the memory model than the RTL
+simulation does, so their cycle counts differ from the RTL figures (73,435 and
+34,702) by one to eighteen cycles. The figure of 73,434 cycles given earlier
+for one idle HASH_G2 with hash to G1 was not reproduced, because tree 22cfa75,
+on which it was said to be measured, also gives 73,435.
+
+The phase of `make perf-robust` with the malformed jobs runs to 6,382,442
+cycles, and its log shows 767 of the 768 completions for about 3.8 million
+cycles before the last one. This is not a hang. The job still in flight is the
+malformed VERIFY_AGG of 127 records whose last key lies outside the subgroup.
+It is posted halfway through the phase and checks its compressed keys one after
+another (see Known issues) before it ends NOT_IN_SUBGROUP.
 
 ## Coverage, formal checks and mutants
 
@@ -191,6 +206,22 @@ proof sets it small. `make formal-deep` runs the three proofs that are too
 long for CI. Formal checks, in `dv/formal`, gives each proof's size, depth and
 time.
 
+The full proofs are those of the FIFO, the RAM wrapper, the page allocator's
+grant order, the memory master's outstanding limits and 4 KiB rule (limits set
+to 2 reads and 2 writes), the scheduler arbiter's aging bound (16 requesters at
+age limit 4, 4 at age limit 8) and the job table's completion, order, abort and
+held-descriptor checks (2 contexts, 8 ring indices, k-induction). The rest are
+bounded at 7 to 13 cycles. `sched.bmc` runs Fp and Fp2 operations at lanes of
+2 and 9 cycles, and `sched.mul` runs MUL, ADD, SUB and Legendre symbols at
+lanes of 2 and 8, both with the early busy clear as the design sets it.
+`sched.mul` reaches operand reads of linear results and Legendre operands in
+flight, and both check that no read takes a word of a younger macro-operation.
+`make formal-deep` adds reads of multiply results in flight on one register
+(`sched.deep`, 20 cycles, 16.5 min on two cores of a shared machine), covers
+the first forward read of a multiply result at step 16 (`sched.reach`,
+7.5 min) and reaches a VERIFY_AGG commit of the job table at step 61 (10 min
+under load).
+
 `make mutants` applies each of the 38 rows of `dv/mutants/mutants.tsv` to a
 copy of the tree and runs the row's test, while the equivalence proofs of the
 four surviving mutants run beside the rows. A survivor passes only if its row
@@ -207,19 +238,14 @@ time of each and one `N passed, N failed` line. The proofs and simulator runs
 of `make formal` are made by the same make as `make test`, so the time printed
 for `make test` includes them, and `make formal` then only reports. It must
 pass well inside 120 minutes on two cores, and we aim at half an hour on the
-eight cores of this machine. With hash to G1 in, a clean clone of tree bb2248f
-with an empty HOME took 1,232 s (20.5 min) on the eight cores, with one
-simulator run of other work on one core for its first 11 minutes: lint 29 s,
-test 818 s (with the formal runs), elab 3 s, coverage 3 s, formal 0 s (the
-report) and mutants 376 s. That run failed one mutant row, M18, whose line the
-scheduler's elaboration check had moved; the row was moved to its line and was
-killed alone (28 s). A clean clone of tree 22cfa75 then passed on six cores
-(taskset, cores 0 to 5) beside a two-core run in 1,359 s: lint 27 s, test
-924 s, elab 2 s, coverage 2 s, formal 1 s and mutants 401 s, with 34 rows
-killed and 4 proved equivalent. The two-core run beside it (taskset, cores 6
-and 7) passed in 3,622 s (60 min): lint 47 s, test 2,639 s, elab 2 s,
-coverage 3 s, formal 0 s and mutants 930 s. On two cores the release tree
-took 3,100 s (52 min), and on eight, beside other work, 2,202 s.
+eight cores of this machine.
+
+Runs of release 1.1 (tree fa7d24f), each on a clean clone with an empty HOME:
+
+| Run | Time per check | Result |
+|---|---|---|
+| Two cores (taskset, cores 0 and 1), beside other runs (load 9 to 17) | lint 52 s, test 2,696 s, elab 1 s, coverage 2 s, formal 0 s, mutants 710 s | "6 passed, 0 failed" in 3,474 s (58 min) |
+| Eight cores, alone on the machine | @@CI8@@ | |
 
 What keeps it short:
 
@@ -245,17 +271,18 @@ What keeps it short:
   (`LONG_TESTS` in the Makefile, in the order of their CPU times). Under
   `make -j2` the simulator builds take both job slots until they are done, so
   the long top-level runs start first once their testbench is ready. One
-  `make -j2 test` of this tree on the shared machine took 2,417 s and 4,731 s
-  of CPU. The top-level testbench took 803 s of CPU to build, of which 53 s
-  verilating and 155 s compiling the one file that holds the test program's
-  coroutine, and the testbench without pairing 362 s. The 26 top-level runs
-  took 2,531 s of CPU, the unit testbenches 742 s to build and their runs
-  little more than 100 s.
+  `make -j2 test` on the RTL of release 1.0, on the shared machine, took
+  2,417 s and 4,731 s of CPU. The top-level testbench took 803 s of CPU to
+  build, of which 53 s verilating and 155 s compiling the one file that holds
+  the test program's coroutine, and the testbench without pairing 362 s. The
+  26 top-level runs took 2,531 s of CPU, the unit testbenches 742 s to build
+  and their runs little more than 100 s.
 - `make formal` starts the two scheduler tasks first. `sched.bmc` runs bmc3
   with CaDiCaL, and the covers of the job table and the memory master run on
   yices. On two cores of a loaded machine the target took 6 min 1 s, against
-  7 min 19 s before. On this tree it took 219 s and 523 s of CPU on two cores,
-  158 s of them in `sched.bmc`, so on eight cores most of its slots stood idle.
+  7 min 19 s before. On the RTL of release 1.0 it took 219 s and 523 s of CPU
+  on two cores, 158 s of them in `sched.bmc`, so on eight cores most of its
+  slots stood idle.
 - CI makes the formal runs (`formal-runs` in `dv/formal/formal.mk`) as the last
   goal of the make that runs `make test`, so they take the job slots that the
   test runs leave idle. Their recipes record each outcome in a status file and
@@ -296,7 +323,7 @@ What keeps it short:
 | `make test-top-abort-agg-wait` | VERIFY_AGG jobs of two records, each holding the last free pool page in turn beside a blocker of 15 pages, four of them aborted at 10 to 90% of the span from the end of their hashing to their timed completion while the next one waits for that page (1,476,713 cycles, 551 and 594 s of CPU in two runs on a loaded machine) |
 | `make test-top-no-g1` | the run of the build without G1, which CI builds only for mutant row M33 |
 | `make test-top-layout-hash`, `make test-top-layout-verify-fast` | the four-context build |
-| `make perf`, `make perf-robust`, `make figure-verify-fast` | the throughput and latency figures |
+| `make perf`, `make perf-g1`, `make perf-robust`, `make figure-verify-fast` | the throughput and latency figures |
 | `make test-jobs-macros`, `make test-sched-old-read`, `make known-slow` | the job table with macros, the scheduler built for an operand store that returns the old word, and known failures that run too long for CI (none at present) |
 
 The mix list has no line, branch or cover point of its own: with the runs of
@@ -305,9 +332,8 @@ hit by another test. Its nine jobs take each of the five commands and an
 undefined opcode: HASH_G2 with a bus error, CHECK_G1 OK, CHECK_G2 OK and
 BAD_FLAGS, VERIFY_FAST INVALID twice, and VERIFY_AGG OK and INVALID.
 
-Runs of the release tree (05db8d7), each on a clean clone with an empty HOME
-and the system Python with its virtual environment, both at the same time.
-Only document commits follow it.
+Runs of release 1.0 (tree 05db8d7), each on a clean clone with an empty HOME
+and the system Python with its virtual environment, both at the same time:
 
 | Run | Time per check | Result |
 |---|---|---|
@@ -329,6 +355,9 @@ Runs of earlier trees:
 
 | Run | Time | Tree |
 |---|---|---|
+| Six cores (taskset, cores 0 to 5), beside a two-core run: lint 27 s, test 924 s, elab 2 s, coverage 2 s, formal 1 s, mutants 401 s | 1,359 s | 22cfa75 |
+| Two cores (taskset, cores 6 and 7), beside that six-core run: lint 47 s, test 2,639 s, elab 2 s, coverage 3 s, formal 0 s, mutants 930 s | 3,622 s | 22cfa75 |
+| Eight cores, with one simulator run of other work on one core for the first 11 minutes: lint 29 s, test 818 s, elab 3 s, coverage 3 s, formal 0 s, mutants 376 s. Mutant row M18 failed because the scheduler's elaboration check had moved its line, and it was killed alone (28 s) once moved to its line | 1,232 s | bb2248f |
 | Eight cores, beside other work | 1,618 s | 1c201dd |
 | Two cores (taskset, cores 6 and 7), beside a six-core run | 4,276 s | 3fce6df |
 | Six cores, beside that two-core run | 2,139 s | 3fce6df |
@@ -344,37 +373,43 @@ Runs of earlier trees:
 
 | Issue | Reason |
 |---|---|
-| Sign-off of the layouts uses one RC model for both corners | the platform's extraction rules hold a single model, so the BC hold figures of `make pnr` are not checked on minimum capacitance. Timing is not repaired after detailed routing, as the flow has no such step. Both layouts met without it (the top keeps 40 ps of hold in hand through the clock tree's repair, 14.4 ps of it left at BC after routing) |
+| Sign-off of the layouts uses one RC model for both corners | the platform's extraction rules hold a single model, so the BC hold figures of `make pnr` are not checked on minimum capacitance. Timing is not repaired after detailed routing, as the flow has no such step. Both layouts met without it. The top keeps 40 ps of hold in hand through the clock tree's repair, and BC hold of the top is 4.6 ps after routing in release 1.1 (14.4 ps in release 1.0), on that single RC model |
 | The routed chains compare hbv_fmul and the golden of its wrapper as stand-ins | the routed hbv_top's job compares hbv_fmul at the pins of its abstract's Liberty model. The inside of hbv_fmul is proved by its own chain, not in the same job, and the timing of the model is part of neither proof. The golden of hbv_fmul's wrapper (3 cells) is the synthesis tool's elaboration rather than the RTL, because the wrapper passes type parameters to its lanes, which a netlist cannot pass on to a black box |
 | Synthesis for layout unit by unit makes hbv_fmul larger | the joined netlist has 625,068 cells and 73,403 registers against 431,482 and 64,844 of one flat synthesis, because each Karatsuba product is built for free inputs (the halves of `u_m` and `u_mp` that their constant input leaves unused are no longer trimmed) and no logic is shared across the lanes. Layout removes 36,467 unread instances, and the routed block takes 97,680 um² against 72,680 um² before |
 | Synthesis for layout holds 150 ps of the period back | at the full period synthesis judged 2.5 ns out of reach for hbv_fmul alone (807 ps short by its estimate) and built for a longer period, which layout could not repair. The layout's constraint file is the same for both runs, and synthesis reads it with the margin added (`syn/pnr/synth_margin.sdc`) |
-| Whole-chip synthesis meets 2.5 ns only when built with the margin held back | built at the full period, an earlier flat run judged the clock out of reach and missed by 673 ps. Built with 150 ps held back, as the unit runs are, it meets 2.5 ns with 167 ps to spare by the layout estimate; hbv_fmul laid out alone from its unit netlists meets it with 177.5 ps to spare |
-| The whole-chip report files hbv_g1 and hbv_pair paths under `top` | they sit in generate blocks, so their instance names start with `g_g1` and `g_pair`. Their slack is in the `top` row (135.5 ps, ideal clocks before repair) |
+| Whole-chip synthesis meets 2.5 ns only when built with the margin held back | built at the full period, an earlier flat run judged the clock out of reach and missed by 673 ps. Built with 150 ps held back, as the unit runs are, it meets 2.5 ns with 156 ps to spare by the layout estimate (167 ps in release 1.0), and hbv_fmul laid out alone from its unit netlists meets it with 177.5 ps to spare |
+| The whole-chip report files hbv_g1 and hbv_pair paths under `top` | they sit in generate blocks, so their instance names start with `g_g1` and `g_pair`. Their slack is in the `top` row (135.5 ps in release 1.0, ideal clocks before repair) |
 | Formal depths and sizes | the memory master's outstanding limits are proved at 2 reads and 2 writes, not at the product's 8 and 4, and its routing of read data and write responses is bounded at 11 cycles. The scheduler's progress bound (26 and 27 cycles in the proofs) is beyond every proof depth, and its operand proofs are bounded, without induction. `make formal` reaches reads of linear results and Legendre operands in flight at a linear lane of 2 and a multiply lane of 8 cycles (first linear read checked at step 12 of 13). `make formal-deep` reaches reads of multiply results in flight on one register only (`sched.deep`, 20 cycles, first forward read issued at step 16 and checked at step 19). On two registers a run by hand passed step 16 and was stopped on step 17. A multiply lane shorter than the linear lane + 5 cycles (7 at a linear lane of 2) cannot be built, because the bank reservation window then reaches past the multiply write-back table. An elaboration check of the scheduler names that limit and stops such a build (seen at a multiply lane of 6 with a linear lane of 2, and on the default build with a multiply lane of 8). The lane arbiter's aging bound is proved at 16 requesters or at age limit 8, not both, and the proved bound (age limit + requesters − 1 passes) is not tight: a 20-cycle run at 4 requesters and age limit 3 found no case reaching one less. The job table's proof is a full proof of the default build at 2 contexts and 8 ring indices, under a host that reuses a ring index only after its completion, not at sixteen contexts, the 256-entry ring or the builds without G1 or pairing. At the product's sizes these are checked by the simulator runs only (Formal checks, Limits) |
 | A verify job checks compressed keys one after another | about 38,000 cycles per compressed key and 180,000 per VERIFY_AGG pair at the top level; no target is set for it, but a 128-key VERIFY_FAST with compressed keys takes about 5.2 million cycles |
 | The job-table unit test has no run with its arrays in macros | none of its arrays is above 4,096 bits in that test's configuration, so such a run would be the run in flops. `make test-jobs-macros` exists outside `make test` |
 | Microcode tables and the simulator's constant evaluation | Verilator 5.052 gives stale words when a helper function of a constant function assigns to its own argument, so the helpers of the sequencer package change a copy. Each unit compares its whole table with run-time calls of its listing at time zero (`a_table_word`) |
 | Top-level tests that infer what the ports cannot show | the context-reuse test infers the new job's context from the other 15 being busy; the stale-pair test relies on the message being read only in the hash phase; the pool test's two 16-page jobs end BUS_ERROR on their first message and their grants are inferred from that read; for a rewrite other than to infinity the test accepts the status of either reading, as the specification allows; the page holder abort test takes a holder's request from the second reading of its last key and its grant from its first message read, and knows that the waiting job's page was the holder's only because the holder held all 16; the pairing abort test places its aborts by the completion timed for the same position in an earlier round, which a later round misses by up to about 1,000 cycles, so it cannot name the cycle of a job's last STORE; the multi-pairing abort test takes the end of a link's hashing as its second message read plus the gap between its two message reads, so it cannot tell whether an abort fell in the Miller loop or the final exponentiation, and it knows that the waiting link took the aborted link's page only because the blocker held the other 15 |
-| The transport abort test reaches its offsets by a prediction | `make test-top-abort-transport` aims each flush at a STORE burst predicted from the holder's earlier bursts, and fails unless each of the three outcomes of a STORE in transport is seen at two offsets of the flush at least. The burst comes 0 to 2 cycles before its prediction, differently in each round, so the test runs a further round, up to three, while an outcome has been seen at fewer than two offsets. Seeds 1 to 5 needed two rounds, so the third round (`holder_2`, `next_2`) is generated but has not run in the present form. An earlier form of the choice of aim needed the third round on seed 3 and saw each outcome at one offset only there. Each round costs about 470,000 cycles, because the aim holds to the cycle only while the holder runs beside the filler alone, so the test takes about twice the CPU time of its former single round. The holder's page is taken from the grant the testbench records when the holder asks alone |
+| The transport abort test reaches its offsets by a prediction | `make test-top-abort-transport` aims each flush at a STORE burst predicted from the holder's earlier bursts, and fails unless each of the three outcomes of a STORE in transport is seen at two offsets of the flush at least. The burst comes 0 to 2 cycles before its prediction, differently in each round, so the test runs a further round, up to three, while an outcome has been seen at fewer than two offsets. @@TRANSPORT@@ Each round costs about 470,000 cycles, because the aim holds to the cycle only while the holder runs beside the filler alone, so the test takes about twice the CPU time of its former single round. The holder's page is taken from the grant the testbench records when the holder asks alone |
 | Aborts that the top-level tests do not aim at | an abort in the cycle of a job's last STORE, which the ports cannot time (the pairing abort test lands within about 1,000 cycles of the commit). A VERIFY_AGG aborted in its multi-pairing while another job waits for its page is tested only outside `make test`, by `make test-top-abort-agg-wait` (about 1.5 million cycles and 9 to 10 min of CPU): a blocker of 114 records holds 15 pages, and links of two records take the 16th in turn, four of them aborted at 10 to 90% of the span from the end of their hashing to the completion timed on the first link. Each aborted link holds one page of two records, so holders of a full page or of several pages were not aborted this way |
 | The scheduler's early busy clear is checked only by bounded proofs at short lanes | `sched.mul` (13 cycles, registers 0 and 1) and `sched.deep` (20 cycles, register 0) check every operand read, Legendre operands included, with `ClearAhead` as the design sets it (3), and pass. On copies, `ClearAhead` + 2 fails `sched.mul` at step 11 on a Legendre operand read one cycle before the linear write lands, as the design review (Margin of the early busy clear) predicts. `ClearAhead` + 1 passes `sched.mul` and ran to step 16 of the `sched.deep` harness without a counterexample before it was stopped, so it was not run as far as the first checked multiply read. The proofs run with write-through only, so the review's figures without it (+2 passes, +3 fails) rest on simulator runs |
 | Limits of the transport timing checks | the younger-word check does not flag writes of the reading operation's own lane since its start, because the ports do not mark where an operation starts, so a younger operation on the same lane is caught only when issued after the reading slot. On a copy with the former forward-order check, `sched.bmc` at a linear lane of 1 cycle failed at step 12, but the failing property was not named. The RAM wrapper's range assertions start after the first clock edge, because the transport registers that drive the ports hold random values until then |
 | Ring index reuse is shown at two rewrite points | `make test-top-ring-reuse` posts a VERIFY_FAST, a VERIFY_AGG and a HASH_G2 at ring indices 0 to 2, takes the ring round with rejected fillers and writes new jobs at those indices twice while the first jobs run: about 4,100 cycles in, and at a fixed 300,000 cycles, about 16,000 and 43,000 cycles before the first VERIFY_FAST and VERIFY_AGG complete. The new verify jobs run through their hash and pairing (OK, INVALID and OK, then INVALID, OK and OK), and each has messages and signatures unlike those of the job it replaces, which the generator checks against the model: a job that ends OK would fail on its predecessor's message or signature. A job that ends INVALID is signed over its predecessor's message, so it shows a message taken from the wrong job but not a signature. The late rewrite point is a fixed cycle count and must be moved if the microcode's timing changes. A tag and an index reused together are run only by the ring reuse group of `make test-top-spec`, which aborts its long jobs, and two jobs with the same tag, ring index and expected status cannot be told apart by the checker, as by a host. The job table's proof and its unit testbench never reuse an index before its completion |
 | Keys that sum to infinity are reached through the aggregate in three cases only | `fast_keys_sum_to_infinity` (k and r − k, compressed), `fast_keys_sum_to_infinity_affine` and `fast_three_keys_sum_to_infinity` sign the message with another secret, so the signature is a valid point of G2 and the job ends INFINITY on the aggregate key, in the model's cases and at the top level (`make test-top-verify`). The former cases of those names, whose signature is the infinity encoding, are kept as `fast_opposite_keys_infinity_signature`, `fast_opposite_affine_keys_infinity_signature` and `fast_three_keys_infinity_signature`, and end INFINITY on the signature. The cases of the model's directed list are checked by the model only; their top-level counterparts run in `make test-top-verify` |
-| Host-visible rules without a top-level test | the high-word latch of the 64-bit counters needs 2^32 cycles. An unlock and an admission in one cycle, and the DST commit's copy window, cannot be timed at the ports. An opcode that a build lacks, ahead of BAD_DST and NO_CONSTANTS, is not run in the builds without pairing or G1. PERF_CYCLES after reset is bounded from above only |
+| Host-visible rules without a top-level test | the high-word latch of the 64-bit counters needs 2^32 cycles. An unlock and an admission in one cycle, and the DST commit's copy window, cannot be timed at the ports. An opcode that a build lacks, ahead of BAD_DST, is run by `make test-top-no-g1`, which is outside `make test`. INVALID ahead of NO_CONSTANTS is checked by the job table's unit test only. PERF_CYCLES after reset is bounded from above only |
 | Specification checks that assume what the specification leaves open | the admission group of `make test-top-spec` expects two queued completions and a descriptor held behind admission (SQ_HEAD 20 entries ahead), which the specification gives only as upper bounds. RESTART of a running queue is expected to do nothing. Reads of write-only registers are checked for their response only |
 | An abort in the cycle a read error ends its job | the interface specification (Abort) gives the rule: an ABORT whose write response first becomes valid before the job ends (two cycles after its first error beat) aborts it, with one in that cycle the job still ends with BUS_ERROR and the abort logs nothing, and a later one logs ABORT_UNKNOWN_TAG. A host cannot tell that an abort of the middle case was seen. The aborts group checks only that its abort came after the failing beat, so an abort two cycles after it would fail there with a message about the missing log entry. The aborts group of `make test-top-spec` holds the failing read until the abort is in, and aborts after the error beat, but no top-level test reaches the two cycles between, which only the job table's unit testbench does with its same-cycle collisions |
-| Layout removes unread registers | the floorplan step removes logic that nothing reads, 4,166 registers of hbv_fmul and 767 of hbv_top. Each unit is synthesized alone, so it keeps logic for outputs that the block never reads. The routed proofs list these registers unpaired, each with its reason (read only by cells that layout removed), and fail if one of them is read by a kept cell or an output |
-| The throughput figures of `make perf` and `make perf-robust` are of different jobs | `make perf` (9,381 cycles per completion) runs the 256 HASH_G2 jobs of its own case file, and `make perf-robust` the 256 good jobs of another (9,379 alone, the same by its counters and by its start and last completion write). Both run with memory ready half of the time on the same seed |
+| Layout removes unread registers | the floorplan step removes logic that nothing reads, 4,166 registers of hbv_fmul and 753 of hbv_top in release 1.1 (767 in release 1.0). Each unit is synthesized alone, so it keeps logic for outputs that the block never reads. The routed proofs list these registers unpaired, each with its reason (read only by cells that layout removed), and fail if one of them is read by a kept cell or an output |
+| The throughput figures of `make perf` and `make perf-robust` are of different jobs | `make perf` (9,372 cycles per completion in release 1.1) runs the 256 HASH_G2 jobs of its own case file, and `make perf-robust` the 256 good jobs of another (9,379 alone, the same by its counters and by its start and last completion write). Both run with memory ready half of the time on the same seed |
 | A long run's log grows only every 10,000 cycles | the top-level testbench flushes its output every 10,000 cycles and prints the cycle and the completions seen every million cycles, so a line that a test prints can reach the log up to 10,000 cycles late. Its binary is instrumented for coverage, as every simulator build is unless `COVERAGE=0` is given |
-| CI on eight cores is not timed alone for the release tree | its one eight-core run took 2,202 s, beyond the half-hour aim, while a two-core CI run, two 127-record runs and a layout run shared the machine. The tree before the two new top-level checks took 1,690 s alone, and the checks add about 150 s of CPU to `make test`, so a run alone is expected near the aim but was not made |
 | The build without G1 runs in CI only in a mutant copy | `make test-top-no-g1` is outside `make test`. CI runs it on the copy of mutant row M33 alone, built without coverage, whose change is proved equivalent to the design. No coverage of that build is measured |
 | A hash result at infinity is not reached at the top level | no message is known to hash to infinity, for either hash. The infinity encoding (0x40, then zeros) is checked in `make test-parse` for results of two and four words, with single zero words that must not count as infinity. u1 = −u0 is checked in two halves: `make test-map` checks that the map's two images are opposite points, and `make test-g1` that opposite images give two zero result words; no run takes one u pair through both units |
-| Checks of release 1.0 not run on the tree with hash to G1 | the gate-level runs (which also lack a HASH_G1), the four-context simulator runs, the two 127-record runs and the unit syntheses of the units that hash to G1 left unchanged were not run after it was added. Synthesis of the whole chip and of the changed units, both layouts, both equivalence chains and CI on six and two cores were run and pass (Measured results, CI time), so release 1.1 is not yet named. BC hold of the top is 4.6 ps after routing with hash to G1 (14.4 ps before), on the platform's single RC model |
-| HASH_G1 in the build without G1 runs only in a mutant copy | its refusal (INVALID, also with a bad DST and with 4,097 bytes) is a case of `make test-top-no-g1`, which CI runs only on the copy of M33 and which passed alone on this tree (11,836 checks). The job table's unit test runs the refusal in that build (`make test-jobs`) |
-| The transport abort cases differ from what their generator now writes | `dv/tb/gen_cases.py` keeps one table of abort points keyed by case name for every file, and the aborted links of `top_abort_agg_wait.cases` share their names with cases of `top_abort_transport.cases`. A run of the generator therefore writes three `abort_after` lines into the transport file that the committed file, which `make test-top-abort-transport` runs, does not hold. The same happens on the release 1.0 tree, so the committed file is kept |
+| HASH_G1 in the build without G1 runs only in a mutant copy | its refusal (INVALID, also with a bad DST and with 4,097 bytes) is a case of `make test-top-no-g1`, which CI runs only on the copy of M33 and which passed alone on tree fa7d24f (11,836 checks). The job table's unit test runs the refusal in that build (`make test-jobs`) |
+| HASH_G1 rules checked below the top level only | an `out_addr` that is not aligned to a beat is tried at unit level only, because the top-level checker counts whole beats, and so is an abort against a failing HASH_G1 result write. An abort of a HASH_G1 during its result write is not shown to come before the last write response. The abort phases of HASH_G1 are placed by a share of the timed run, and the cover points tell apart only the first two phase rows. A write to a locked table is tried at the top only at entry 70, and in the register block's unit test at entry 80, both in the G2 part, so no locked write to a G1 entry is tried, and a table whose entry 128 is left short is never tried. The BAD_LENGTH latency of HASH_G1 is not timed, BAD_DST with slot 8 is not tried, the message read errors are SLVERR only, and a reserved entry shows only through a wrong result |
+@@CI8ROW@@
 
 ## Release
+
+Release 1.1 of the block is tree fa7d24f. It adds hash to G1 and follows
+version 1.1 of the interface specification (BUILD reads VERSION_MAJOR 1 and
+VERSION_MINOR 1). It meets every target of release 1.0 again, and its
+synthesis, both layouts, both equivalence chains and the gate-level runs,
+HASH_G1 among them, pass. None of the known issues is a data corruption or a
+hang.
 
 Release 1.0 of the block is tree 05db8d7. hbv_fmul and the four-context
 hbv_top of that tree meet every layout figure of `make pnr` after detailed
@@ -382,15 +417,20 @@ routing and extraction, and the chains of both from the RTL through the unit
 netlists and the joined netlist to the routed netlist are proved (`make eqv`,
 `make eqv-routed`).
 
-The present tree adds hash to G1 and follows version 1.1 of the interface
-specification (BUILD reads VERSION_MAJOR 1, VERSION_MINOR 1). It passes the six
-checks of CI, and the simulator figures of release 1.0 were measured again on
-it and still meet their targets. Its whole-chip and unit synthesis, both
-layouts and both equivalence chains from the RTL to the routed netlists pass.
-Release 1.1 is not named yet, because the gate-level runs (which lack a
-HASH_G1), the four-context simulator runs and the 127-record runs have not been
-made on it (see Known issues). None of the known issues is a data corruption or
-a hang.
+The commits that follow the release tree on main change the top-level tests,
+their case files and the notes in `tools/`, not the RTL. They add top-level
+checks of:
+- a reset clearing the written bits of the constant table;
+- the read-only part bits of CONST_CTRL, which a lock write must not change;
+- loads of exactly the two parts, alone and with patterns in the reserved
+  entries;
+- write errors on the first part of a split HASH_G1 result and on one beat;
+- a table with only the G2 part serving VERIFY_FAST and VERIFY_AGG;
+- the descriptor fields that HASH_G1 does not use.
+
+With them `make test-top-hash-g1-consts` grew from 26,985 to 50,138 checks
+(about 92 s to 171 s of CPU) and `make test-top-hash-g1` from 8,754 to 11,404
+checks.
 
 ## Conformance
 
