@@ -59,7 +59,7 @@ make lint test elab coverage formal mutants
 | `make figure-verify-fast` | VERIFY_FAST with 64 AFFINE_TRUSTED keys on an idle engine |
 | `make test-top-verify-full`, `make test-top-mix-full` | the whole verify batch and the whole random mix |
 | `make test-top-verify-agg-127`, `make test-top-verify-agg-127-invalid` | one VERIFY_AGG of 127 records, every record signed or one message changed, on an `-O2` binary |
-| `make test-top-no-g1`, `make test-top-layout-hash`, `make test-top-layout-verify-fast` | the build without G1, and HASH_G2 and VERIFY_FAST in the four-context build |
+| `make test-top-no-g1`, `make test-top-layout-hash`, `make test-top-layout-verify-fast` | the build without G1, and the register, HASH_G2 and HASH_G1 tests and the VERIFY_FAST figure in the four-context build |
 | `make test-top-abort-agg-wait`, `make test-jobs-macros`, `make test-sched-old-read`, `make known-slow` | the other runs outside CI, listed under CI time |
 | `make test-top-spec-<group>` | one group of `make test-top-spec` alone, as a group listed as a known failure runs |
 
@@ -124,7 +124,7 @@ given for release 1.0, most of them of hash to G1, which came after it.
 |---|---|---|---|---|
 | 256 HASH_G1 of 32 bytes with a 43-byte DST, 16 in flight, memory ready 50% random: cycles per completion | 2,939 (752,476 cycles for the 256) | — | at most 3,500 | `make perf-g1` |
 | Same run: multiplier / linear-lane issue slots used | 79.8% / 28.1% | — | none | `make perf-g1` |
-| One HASH_G1 of 32 bytes with a 43-byte DST, idle engine, doorbell to completion | 34,702 cycles (34,704 in `make perf-g1`); four-context build @@CTX4G1@@ | — | at most 50,000 | `make test-top-hash-g1`, `make perf-g1` |
+| One HASH_G1 of 32 bytes with a 43-byte DST, idle engine, doorbell to completion | 34,702 cycles (34,704 in `make perf-g1`); the same in the four-context build, and 51,086 for 4,096 bytes there (run on the same RTL after the release tree) | — | at most 50,000 | `make test-top-hash-g1`, `make perf-g1`, `make test-top-layout-hash` |
 | One HASH_G1 of 4,096 bytes with a 43-byte DST, idle engine | 51,086 cycles, bound by SHA-256 (73 blocks on one stream) | — | none (the budgets are for 32-byte messages) | `make test-top-hash-g1` |
 | G1 map routine on the ideal field engine, 32-byte message: macro-operations, products, dependent products | 1,399, 1,260, 513 (about 1,220 products and a chain of about 530 budgeted) | — | none | `make test-map` |
 | G1 hash output routine on the ideal field engine: products (sum and cofactor clearing, inversion and output) | 1,086 (594 and about 460; about 1,120 budgeted) | — | none | `make test-g1` |
@@ -145,7 +145,7 @@ given for release 1.0, most of them of hash to G1, which came after it.
 | G1 routines on the ideal field engine: screen of 128 trusted keys, decompression, subgroup check, aggregate of 128 trusted keys | 9,099 / 2,459 / 13,220 / 36,458 cycles | 9,099 / 2,459 / 13,220 / 36,458 cycles | none | `make test-g1` |
 | 128 Legendre symbols | 14,407 cycles | 14,407 cycles | 30,000 | `make test-fmul` |
 | Product to dependent product | 25 cycles (Fp), 27 (Fp2 multiply) | 25 cycles (Fp), 27 (Fp2 multiply) | 28 cycles plus the two transport registers on that path (30) | `make test-sched` |
-| Parser rejection of a bad flag, range or length byte | @@PARSE@@ | at most 30 cycles after the word | 1,000 cycles | `make test-parse` |
+| Parser rejection of a bad flag, range or length byte, from the beat that carries the byte to the parser's failure report, seed 1 | at most 451 cycles (a BAD_LENGTH record whose next beat a memory stall of the testbench held back for 441 cycles), 5 cycles after the beat that completes the byte's 16-byte word (run on the same RTL after the release tree, whose testbench printed only the first figure) | at most 30 cycles | 1,000 cycles from the offending byte | `make test-parse` |
 | Whole default build, synthesis, built with 150 ps held back, slack against 2.5 ns | 782,575 cells, 140,327 registers, 175,699.0 um², 222 fakeregfile_128x64 macros, slack 156 ps (latest path in hbv_fmul's multiply lane, `pick_real_q` to `combined_q`), 3 min 37 s in 2.7 GB | 782,982 cells, 139,960 registers, 175,681.4 um², 222 fakeregfile_128x64 macros, slack 167 ps (latest path in hbv_fmul's multiply lane, `product_q` to `level2_q`) | 2.5 ns | `make synth` |
 | Units alone, synthesis, slack at 2.5 ns with 150 ps held back | csr 269, dma 231, fmul 160, g1 254, g2 244, jobs 168, map 202, orf 178, pair 247, pair_pages 264, parse 183, sched 178, xmd 166 ps | csr 247, dma 231, fmul 160, g1 349, g2 244, jobs 184, map 697, orf 156, pair 247, pair_pages 264, parse 152, sched 178, xmd 166 ps | at least 150 ps | `make synth-<unit>` |
 | hbv_fmul laid out alone from its joined unit netlists, routing and power grid at or below M6: cells, area, utilisation | 721,676 cells without fill, 97,680.4 um², 50.2%, a macro 445.1 um square | the same | none | `make pnr-fmul` |
@@ -161,7 +161,7 @@ given for release 1.0, most of them of hash to G1, which came after it.
 | Four-context netlists that layout takes in (the joined unit netlists), the same three runs | pass (every control output known after reset), pass (73,434 cycles), pass (34,720 cycles) | pass, pass (73,432 cycles; 73,405 before the transport registers), no HASH_G1 | pass | `make gl-reset`, `make gl-hash`, `make gl-hash-g1` |
 | Build without G1, its top-level test | pass, 11,836 checks | — | pass | `make test-top-no-g1` |
 | Line / branch coverage of `rtl/` over the runs of `make test` | 99.9% (1,831 of 1,832 lines) / 100% (1,261 of 1,261 branches); 795 lines and 27 branches excluded, each with its reason. Fewer lines are excluded than in release 1.0 because the G1 listing moved into a package, whose functions have no line points | 99.9% (1,804 of 1,805 lines) / 100% (1,241 of 1,241 branches), in both CI runs; 912 excluded lines, most of them the microcode listings, whose words the ROM cover points count | at least 90% / 90% | `make coverage` |
-| Cover points of the test plan | 2,022 hit, every word of both G1 routines among them; 23 listed: the 16 of release 1.0, six HASH_G1 statuses that it cannot give, and its refusal, which only the build without G1 gives | 1,694 hit; 16 listed: 14 status and command pairs that cannot occur and 2 G1 words reached only by a key count of 0, which admission refuses | every point hit or listed with its reason | `make coverage` |
+| Cover points | 2,022 hit, every word of both G1 routines among them; 23 listed: the 16 of release 1.0, six HASH_G1 statuses that it cannot give, and its refusal, which only the build without G1 gives | 1,694 hit; 16 listed: 14 status and command pairs that cannot occur and 2 G1 words reached only by a key count of 0, which admission refuses | every point hit or listed with its reason | `make coverage` |
 | Formal: proofs and simulator runs of the same properties | 18 proof tasks and 11 simulator runs pass. The job table's proof takes HASH_G1 and proves that a descriptor decided while its part of the constant table is incomplete never completes OK | 18 proof tasks and 11 simulator runs pass, in 184 s on two cores and 146 s on eight (the two CI runs of the release tree, sharing the machine) | every proof passes | `make formal` |
 | Mutants | 38 rows (M34 and M36 to M42 drawn on the lines of hash to G1, M35 dropped as it does not build): 34 killed by their tests, 4 survivors each proved equivalent, none waived | 30 rows: 26 killed by their tests, 4 survivors each proved equivalent (M13, M32, M33 by SymbiYosys k-induction at depth 4, M22 by eqy), none waived | every row killed, or proved equivalent, or waived (at most two) | `make mutants` |
 
@@ -177,10 +177,12 @@ on which it was said to be measured, also gives 73,435.
 
 The phase of `make perf-robust` with the malformed jobs runs to 6,382,442
 cycles, and its log shows 767 of the 768 completions for about 3.8 million
-cycles before the last one. This is not a hang. The job still in flight is the
-malformed VERIFY_AGG of 127 records whose last key lies outside the subgroup.
-It is posted halfway through the phase and checks its compressed keys one after
-another (see Known issues) before it ends NOT_IN_SUBGROUP.
+cycles before the last one. The run passes with every completion checked, so
+this is a long job and not a hang. The log does not name the job still in
+flight. By the case list it is the malformed VERIFY_AGG of 127 records whose
+last key lies outside the subgroup, which is posted halfway through the phase
+and checks its compressed keys one after another (see Known issues) before it
+ends NOT_IN_SUBGROUP.
 
 ## Coverage, formal checks and mutants
 
@@ -245,7 +247,7 @@ Runs of release 1.1 (tree fa7d24f), each on a clean clone with an empty HOME:
 | Run | Time per check | Result |
 |---|---|---|
 | Two cores (taskset, cores 0 and 1), beside other runs (load 9 to 17) | lint 52 s, test 2,696 s, elab 1 s, coverage 2 s, formal 0 s, mutants 710 s | "6 passed, 0 failed" in 3,474 s (58 min) |
-| Eight cores, alone on the machine | @@CI8@@ | |
+| Eight cores, alone on the machine | lint 58 s, test 992 s, elab 4 s, coverage 3 s, formal 1 s, mutants 553 s | "6 passed, 0 failed" in 1,640 s (27 min 20 s) |
 
 What keeps it short:
 
@@ -364,9 +366,9 @@ Runs of earlier trees:
 | Eight cores, alone on the machine | 1,690 s | 6cececb |
 | Two cores, beside a six-core run | stopped at 122 min with 14 mutant rows left (`make test` 93 min, formal 10 min) | bc0f1e8 |
 | Six cores, beside that two-core run | 4,061 s | bc0f1e8 |
-| Eight cores, landing run | 2,786 s | fc40bdb |
-| Eight cores, landing run | 2,860 s | 79c1135 |
-| Eight cores, landing run | 2,382 s | 5fb7097 |
+| Eight cores, CI run of the merged tree | 2,786 s | fc40bdb |
+| Eight cores, CI run of the merged tree | 2,860 s | 79c1135 |
+| Eight cores, CI run of the merged tree | 2,382 s | 5fb7097 |
 | Two cores, beside other work | 98 min | b94eed7 |
 
 ## Known issues
@@ -400,7 +402,7 @@ Runs of earlier trees:
 | A hash result at infinity is not reached at the top level | no message is known to hash to infinity, for either hash. The infinity encoding (0x40, then zeros) is checked in `make test-parse` for results of two and four words, with single zero words that must not count as infinity. u1 = −u0 is checked in two halves: `make test-map` checks that the map's two images are opposite points, and `make test-g1` that opposite images give two zero result words; no run takes one u pair through both units |
 | HASH_G1 in the build without G1 runs only in a mutant copy | its refusal (INVALID, also with a bad DST and with 4,097 bytes) is a case of `make test-top-no-g1`, which CI runs only on the copy of M33 and which passed alone on tree fa7d24f (11,836 checks). The job table's unit test runs the refusal in that build (`make test-jobs`) |
 | HASH_G1 rules checked below the top level only | an `out_addr` that is not aligned to a beat is tried at unit level only, because the top-level checker counts whole beats, and so is an abort against a failing HASH_G1 result write. An abort of a HASH_G1 during its result write is not shown to come before the last write response. The abort phases of HASH_G1 are placed by a share of the timed run, and the cover points tell apart only the first two phase rows. A write to a locked table is tried at the top only at entry 70, and in the register block's unit test at entry 80, both in the G2 part, so no locked write to a G1 entry is tried, and a table whose entry 128 is left short is never tried. The BAD_LENGTH latency of HASH_G1 is not timed, BAD_DST with slot 8 is not tried, the message read errors are SLVERR only, and a reserved entry shows only through a wrong result |
-@@CI8ROW@@
+| A rejection waits for the rest of its 16-byte word | the parser checks a flag, range or length byte once the whole 16-byte word that holds it has arrived, 5 cycles later. The specification counts the 1,000 cycles from the offending byte's arrival, so a memory that held back the rest of the word for about 995 cycles or more would break that rule although the parser adds only its 5 cycles. `make test-parse` injects such stalls (100 to 700 cycles) and saw 451 cycles on seed 1 and 24 to 41 on seeds 2 to 8. The RTL and the measurement are those of release 1.0, where no stall fell inside a word (30 cycles at most) |
 
 ## Release
 
