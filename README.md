@@ -156,7 +156,7 @@ given for release 1.0, most of them of hash to G1, which came after it.
 | Equivalence with the RTL of the units of the two layout builds, synthesized as layout takes them: hbv_fmul in five parts (two lanes, the multiply lane with its three products apart, the product alone, the wrapper) and hbv_top in its twelve units (the reset synchronizer among them), each alone, and its glue, each job with the check of its clock, clear and reset nets | 18 of 18 jobs proved in 8 min 2 s | 18 of 18 jobs proved, 0 to 176 s and at most 2.8 GB each | every job proved | `make eqv` |
 | Routed hbv_fmul against the joined netlist that layout took in, after the unit proofs, which closes the chain from the RTL to the routed netlist | proved register by register (69,237 registers paired); 4,166 registers unpaired, each listed with its reason (read only by cells that layout removed). 20 of 20 proofs of `make eqv-routed` pass (the 18 unit jobs and both routed jobs) | the same, in 19 s and 2.0 GB | proved | `make eqv-routed` |
 | Routed hbv_top against the joined netlist that layout took in, after the unit proofs, hbv_fmul and the 156 register files compared at their pins | proved register by register (52,886 registers paired); 753 unpaired, each read only by cells that layout removed | proved (52,609 registers paired, 144,332 points) in 14 s and 1.2 GB; 767 unpaired, each read only by cells that layout removed | proved | `make eqv-routed` |
-| Abort of a page holder with pool STOREs in transport, another job waiting for the page, the flush stepped across the STORE burst | @@TRANSPORT@@ | two rounds on each of seeds 1 to 5. The flush fell 2 and 0 cycles after the burst's first STORE on seed 1, 0 and 1 on seed 2, 1 and 0 on seed 3, 1 and 0 on seed 4 and 0 and 1 on seed 5. In each round 1 to 3 STOREs landed before the release, 1 reached its column while the page was free and 2 to 4 after the grant to the waiting job, so each of the three cases was seen at two offsets. The owner check dropped every late STORE, a testbench checker of every pool write found none in a page its writer does not hold, and every waiting job completed as the model gives (OK, then INVALID). About 967,000 cycles and 186 to 189 s of CPU on each seed (95 s for the former single round) | no pool write in a page its writer does not hold | `make test-top-abort-transport` (SEED=1 to 5) |
+| Abort of a page holder with pool STOREs in transport, another job waiting for the page, the flush stepped across the STORE burst | pass on seeds 1 to 5, each outcome of a STORE in transport seen at two offsets of the flush at least. Seeds 1, 2, 4 and 5 needed two rounds (flush offsets 3 and 0 on seed 1, 1 and 0 on the others). Seed 3 needed the third round: its first flush fell 3 cycles before the burst (offset −3, no STORE landed before the release), then offsets 0 and 1. 2,956 to 3,645 checks and 245 to 376 s of CPU a seed, on a shared machine | two rounds on each of seeds 1 to 5. The flush fell 2 and 0 cycles after the burst's first STORE on seed 1, 0 and 1 on seed 2, 1 and 0 on seed 3, 1 and 0 on seed 4 and 0 and 1 on seed 5. In each round 1 to 3 STOREs landed before the release, 1 reached its column while the page was free and 2 to 4 after the grant to the waiting job, so each of the three cases was seen at two offsets. The owner check dropped every late STORE, a testbench checker of every pool write found none in a page its writer does not hold, and every waiting job completed as the model gives (OK, then INVALID). About 967,000 cycles and 186 to 189 s of CPU on each seed (95 s for the former single round) | no pool write in a page its writer does not hold | `make test-top-abort-transport` (SEED=1 to 5) |
 | Default-build netlist of `make synth` from unknown state: control outputs known in and after reset; one HASH_G2 and one HASH_G1 against the model | pass, pass (73,434 cycles), pass (34,720 cycles) | pass, pass (73,432 cycles), no HASH_G1 | pass | `make gl-reset-default`, `make gl-hash-default`, `make gl-hash-g1-default` |
 | Four-context netlists that layout takes in (the joined unit netlists), the same three runs | pass (every control output known after reset), pass (73,434 cycles), pass (34,720 cycles) | pass, pass (73,432 cycles; 73,405 before the transport registers), no HASH_G1 | pass | `make gl-reset`, `make gl-hash`, `make gl-hash-g1` |
 | Build without G1, its top-level test | pass, 11,836 checks | — | pass | `make test-top-no-g1` |
@@ -386,7 +386,7 @@ Runs of earlier trees:
 | The job-table unit test has no run with its arrays in macros | none of its arrays is above 4,096 bits in that test's configuration, so such a run would be the run in flops. `make test-jobs-macros` exists outside `make test` |
 | Microcode tables and the simulator's constant evaluation | Verilator 5.052 gives stale words when a helper function of a constant function assigns to its own argument, so the helpers of the sequencer package change a copy. Each unit compares its whole table with run-time calls of its listing at time zero (`a_table_word`) |
 | Top-level tests that infer what the ports cannot show | the context-reuse test infers the new job's context from the other 15 being busy; the stale-pair test relies on the message being read only in the hash phase; the pool test's two 16-page jobs end BUS_ERROR on their first message and their grants are inferred from that read; for a rewrite other than to infinity the test accepts the status of either reading, as the specification allows; the page holder abort test takes a holder's request from the second reading of its last key and its grant from its first message read, and knows that the waiting job's page was the holder's only because the holder held all 16; the pairing abort test places its aborts by the completion timed for the same position in an earlier round, which a later round misses by up to about 1,000 cycles, so it cannot name the cycle of a job's last STORE; the multi-pairing abort test takes the end of a link's hashing as its second message read plus the gap between its two message reads, so it cannot tell whether an abort fell in the Miller loop or the final exponentiation, and it knows that the waiting link took the aborted link's page only because the blocker held the other 15 |
-| The transport abort test reaches its offsets by a prediction | `make test-top-abort-transport` aims each flush at a STORE burst predicted from the holder's earlier bursts, and fails unless each of the three outcomes of a STORE in transport is seen at two offsets of the flush at least. The burst comes 0 to 2 cycles before its prediction, differently in each round, so the test runs a further round, up to three, while an outcome has been seen at fewer than two offsets. @@TRANSPORT@@ Each round costs about 470,000 cycles, because the aim holds to the cycle only while the holder runs beside the filler alone, so the test takes about twice the CPU time of its former single round. The holder's page is taken from the grant the testbench records when the holder asks alone |
+| The transport abort test reaches its offsets by a prediction | `make test-top-abort-transport` aims each flush at a STORE burst predicted from the holder's earlier bursts, and fails unless each of the three outcomes of a STORE in transport is seen at two offsets of the flush at least. The burst comes up to 2 cycles before its prediction, and on seed 3 once 3 cycles after it, differently in each round, so the test runs a further round, up to three, while an outcome has been seen at fewer than two offsets. On the release 1.1 tree, seeds 1, 2, 4 and 5 needed two rounds and seed 3 needed all three, because its first burst came 3 cycles after the aim, so the third round (`holder_2`, `next_2`) has now run and passed. Each round costs about 470,000 cycles, because the aim holds to the cycle only while the holder runs beside the filler alone, so the test takes about twice the CPU time of its former single round. The holder's page is taken from the grant the testbench records when the holder asks alone |
 | Aborts that the top-level tests do not aim at | an abort in the cycle of a job's last STORE, which the ports cannot time (the pairing abort test lands within about 1,000 cycles of the commit). A VERIFY_AGG aborted in its multi-pairing while another job waits for its page is tested only outside `make test`, by `make test-top-abort-agg-wait` (about 1.5 million cycles and 9 to 10 min of CPU): a blocker of 114 records holds 15 pages, and links of two records take the 16th in turn, four of them aborted at 10 to 90% of the span from the end of their hashing to the completion timed on the first link. Each aborted link holds one page of two records, so holders of a full page or of several pages were not aborted this way |
 | The scheduler's early busy clear is checked only by bounded proofs at short lanes | `sched.mul` (13 cycles, registers 0 and 1) and `sched.deep` (20 cycles, register 0) check every operand read, Legendre operands included, with `ClearAhead` as the design sets it (3), and pass. On copies, `ClearAhead` + 2 fails `sched.mul` at step 11 on a Legendre operand read one cycle before the linear write lands, as the design review (Margin of the early busy clear) predicts. `ClearAhead` + 1 passes `sched.mul` and ran to step 16 of the `sched.deep` harness without a counterexample before it was stopped, so it was not run as far as the first checked multiply read. The proofs run with write-through only, so the review's figures without it (+2 passes, +3 fails) rest on simulator runs |
 | Limits of the transport timing checks | the younger-word check does not flag writes of the reading operation's own lane since its start, because the ports do not mark where an operation starts, so a younger operation on the same lane is caught only when issued after the reading slot. On a copy with the former forward-order check, `sched.bmc` at a linear lane of 1 cycle failed at step 12, but the failing property was not named. The RAM wrapper's range assertions start after the first clock edge, because the transport registers that drive the ports hold random values until then |
