@@ -419,9 +419,11 @@ routing and extraction, and the chains of both from the RTL through the unit
 netlists and the joined netlist to the routed netlist are proved (`make eqv`,
 `make eqv-routed`).
 
-The commits that follow the release tree on main change the top-level tests,
-their case files and the notes in `tools/`, not the RTL. They add top-level
-checks of:
+The commits that follow the release tree on main change the tests, their case
+files and the documents, not the RTL. `make test-top-layout-hash` now also runs
+the HASH_G1 test in the four-context build, and `make test-parse` names the
+command of its longest rejection and gives the time from the end of the
+offending byte's word. They add top-level checks of:
 - a reset clearing the written bits of the constant table;
 - the read-only part bits of CONST_CTRL, which a lock write must not change;
 - loads of exactly the two parts, alone and with patterns in the reserved
