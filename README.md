@@ -137,7 +137,7 @@ given for release 1.0, most of them of hash to G1, which came after it.
 | NOT_ON_CURVE in VERIFY_FAST / VERIFY_AGG: signature, last compressed key (128th of VERIFY_FAST, 127th of VERIFY_AGG), last trusted affine key, idle and busy | 560 to 2,446 cycles | 559 to 2,348 cycles | 60,000 | `make test-top-verify-rejections` |
 | BAD_FLAGS, X_OUT_OF_RANGE of a signature or key, BAD_LENGTH of a message or record, in both verify commands, idle | 11 to 20 cycles | 11 to 20 cycles | 1,000 | `make test-top-verify-rejections` |
 | Good-job throughput with half the jobs malformed, both runs in one `make perf-robust`: cycles per good completion for the 256 good jobs alone, then with a malformed job after each good one | 9,379 alone (2,401,015 cycles from the start to the last completion write, the same by the performance counters as `make perf` reads them), 10,201 with the malformed jobs, 8.1% lower | 9,379 alone (2,401,006 cycles, the same by the counters), 10,210 with the malformed jobs, 8.1% lower | at most 10% lower | `make perf-robust` |
-| VERIFY_AGG of 127 records plus the signature, every pool page granted | @@AGG127@@ (OK job), @@AGG127INV@@ (INVALID job) | Both jobs complete with the model's status (OK, and INVALID for the one changed message), 51 ms of simulated time each (about 20.4 million cycles with bring-up), 3,673 and 3,702 s of CPU at -O2 | none | `make test-top-verify-agg-127`, `make test-top-verify-agg-127-invalid` |
+| VERIFY_AGG of 127 records plus the signature, every pool page granted | Both jobs pass with the model's status (OK, and INVALID for the one changed message; the log gives the pass count, not the status), 51 ms of simulated time each (about 20.4 million cycles with bring-up), 624,572 and 624,574 checks, 4,943 and 5,174 s of CPU at -O2 with coverage on, run side by side on a shared machine (the cause of the rise over release 1.0 was not looked into) | Both jobs complete with the model's status (OK, and INVALID for the one changed message), 51 ms of simulated time each (about 20.4 million cycles with bring-up), 3,673 and 3,702 s of CPU at -O2 | none | `make test-top-verify-agg-127`, `make test-top-verify-agg-127-invalid` |
 | One HASH_G2 of 32 bytes, idle, doorbell to completion | 73,435 cycles, the same in the four-context build | 73,427 cycles, the same in the four-context build | none | `make test-top-hash`, `make test-top-layout-hash` |
 | 16 HASH_G2 of 32 bytes in flight, idle engine, doorbell to the last completion | 178,965 cycles | — | none | `make test-top-hash` |
 | 2-pair Miller loop / final exponentiation, sequencer steps × 3 (one context advances every third cycle) | 33,885 / 42,345 cycles | 33,885 / 42,345 cycles | about 35,000 / 45,000 (budget of the architecture document, Phases) | `make test-pair` |
