@@ -74,7 +74,9 @@ module hbv_g1
       .flags_i      (flags_i),
       .flag_busy_i  (flag_busy_i),
       .lb_valid_i   (lb_valid_i),
-      .page_map_i   (page_map_i)
+      .page_map_i   (page_map_i),
+      .scalar_valid_i(1'b0),
+      .scalar_i      ('0)
   );
 
   if (L_END > 2 ** PC_W) begin : g_rom_size

@@ -578,7 +578,9 @@ module hbv_g2
       .flags_i      (flags_i),
       .flag_busy_i  (flag_busy_i),
       .lb_valid_i   (lb_valid_i),
-      .page_map_i   (page_map_i)
+      .page_map_i   (page_map_i),
+      .scalar_valid_i(1'b0),
+      .scalar_i      ('0)
   );
 
   // ASSERTIONS

@@ -69,7 +69,9 @@ module hbv_pair
       .flags_i      (flags_i),
       .flag_busy_i  (flag_busy_i),
       .lb_valid_i   (lb_valid_i),
-      .page_map_i   (page_map)
+      .page_map_i   (page_map),
+      .scalar_valid_i(1'b0),
+      .scalar_i      ('0)
   );
 
   // POOL PAGES

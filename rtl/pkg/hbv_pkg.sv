@@ -37,9 +37,16 @@ package hbv_pkg;
       has_g1: 1'b1
   };
 
+  // Batch verification needs both the pairing and the G1 unit, and only such a build has the DRBG.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic hbv_has_batch(hbv_cfg_t cfg);
+    return cfg.has_pairing && cfg.has_g1;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // VERSION
   localparam int unsigned VERSION_MAJOR = 1;
-  localparam int unsigned VERSION_MINOR = 1;
+  localparam int unsigned VERSION_MINOR = 2;
 
   // SIZES
   localparam int unsigned MAX_CONTEXTS = 16;
@@ -188,7 +195,8 @@ package hbv_pkg;
     ST_BAD_DST         = 4'd8,
     ST_BUS_ERROR       = 4'd9,
     ST_ABORTED         = 4'd10,
-    ST_NO_CONSTANTS    = 4'd11
+    ST_NO_CONSTANTS    = 4'd11,
+    ST_NO_SEED         = 4'd12
   } hbv_status_e;
 
   // DESCRIPTOR OPCODES AND KEY FORMATS
@@ -198,7 +206,8 @@ package hbv_pkg;
     OPC_VERIFY_AGG  = 8'h03,
     OPC_CHECK_G1    = 8'h04,
     OPC_CHECK_G2    = 8'h05,
-    OPC_HASH_G1     = 8'h06
+    OPC_HASH_G1     = 8'h06,
+    OPC_VERIFY_BATCH = 8'h07
   } hbv_opcode_e;
 
   localparam logic [7:0] KFMT_COMPRESSED = 8'd0;
@@ -234,6 +243,15 @@ package hbv_pkg;
     logic [AXI_ADDR_W-1:0] msg_addr;
     logic [AXI_ADDR_W-1:0] key_addr;
   } hbv_pair_rec_t;
+
+  // VERIFY_BATCH record, 32 bytes: the pair record with the signature pointer in bytes 24..31
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] sig_addr;
+    logic [47:0]           reserved;
+    logic [MSG_LEN_W-1:0]  msg_len;
+    logic [AXI_ADDR_W-1:0] msg_addr;
+    logic [AXI_ADDR_W-1:0] key_addr;
+  } hbv_batch_rec_t;
 
   // OPERANDS
   typedef enum logic [2:0] {
@@ -512,7 +530,13 @@ package hbv_pkg;
     RT_G1_PAIR_KEY   = 5'd13,  // g1: one key checked, STORE as P of the pair
     RT_G2_SIG_PAIR   = 5'd14,  // g2: signature subgroup check, STORE Q and P = -g1 of the pair
     RT_MAP_G1        = 5'd15,  // map: hash_to_field, two SWU maps over Fp, 11-isogeny
-    RT_G1_HASH_OUT   = 5'd16   // g1: sum of the images, cofactor clearing, affine, STORE out
+    RT_G1_HASH_OUT   = 5'd16,  // g1: sum of the images, cofactor clearing, affine, STORE out
+    RT_G2_SCREEN_N   = 5'd17,  // g2: squareness screen of count signatures, one per batch record
+    RT_G2_BATCH_CHECK = 5'd18, // g2: decompress, subgroup check, STORE affine sigma as Q of the pair
+    RT_G2_BATCH_INIT = 5'd19,  // g2: signature sum (0 : 1 : 0) into the T words of pair 0
+    RT_G2_BATCH_SIG  = 5'd20,  // g2: [r] sigma from Q of the pair, added into the sum of pair 0
+    RT_G2_BATCH_SUM  = 5'd21,  // g2: sum in affine form as Q of pair 0 with P = -g1, INVALID at infinity
+    RT_G1_BATCH_KEY  = 5'd22   // g1: [r] pk from P of the pair, affine, STORE P, INFINITY at infinity
   } hbv_routine_e;
 
   // Hand-off of a HASH_G1 context from the map unit to the G1 unit: the two isogeny images in
@@ -548,6 +572,57 @@ package hbv_pkg;
     logic [GEN_W-1:0] gen;
     hbv_status_e      status;
   } hbv_fail_t;
+
+  // SCALARS OF BATCH VERIFICATION
+  // One request per batch record. The DRBG answers every request exactly once, in arrival
+  // order: a scalar into the scalar registers of the G1 and G2 sequencers, or a failure to the
+  // job table while it is not instantiated. A flushed context's request is withdrawn and a
+  // result for it is dropped.
+  localparam int unsigned SCALAR_W = 64;
+
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic [GEN_W-1:0] gen;
+  } hbv_scalar_req_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0]    ctx;
+    logic [GEN_W-1:0]    gen;
+    logic                fail;    // DRBG not instantiated, the job ends NO_SEED
+    logic [SCALAR_W-1:0] scalar;  // leftmost 64 bits of the generate call, bit 63 set
+  } hbv_scalar_rsp_t;
+
+  // DRBG
+  // Hash_DRBG over SHA-256. Byte k of a seed string is byte k mod 4 of seed word k / 4, and the
+  // vectors below hold the first byte of the string in their top bits.
+  localparam int unsigned DRBG_SEED_WORDS = 12;  // entropy input 0..7, nonce 8..11
+  localparam int unsigned DRBG_ENTROPY_WORDS = 8;
+  localparam int unsigned DRBG_SEEDLEN = 440;
+
+  typedef enum logic [1:0] {
+    DRBG_OP_NONE          = 2'd0,
+    DRBG_OP_INSTANTIATE   = 2'd1,
+    DRBG_OP_RESEED        = 2'd2,
+    DRBG_OP_UNINSTANTIATE = 2'd3
+  } hbv_drbg_op_e;
+
+  typedef struct packed {
+    hbv_drbg_op_e op;
+    logic [255:0] entropy;
+    logic [127:0] nonce;  // INSTANTIATE only
+  } hbv_drbg_cmd_t;
+
+  typedef struct packed {
+    logic instantiated;
+    logic busy;             // a command is running or waits for the current generate call
+    logic reseed_required;  // the reseed counter passed the interval
+    logic selftest_failed;  // sticky until an INSTANTIATE passes its known-answer test
+  } hbv_drbg_status_t;
+
+  typedef enum logic [1:0] {
+    DRBG_EVENT_RESEED_REQUIRED = 2'd0,
+    DRBG_EVENT_SELFTEST_FAILED = 2'd1
+  } hbv_drbg_event_e;
 
   // HOST MEMORY CLIENTS
   typedef enum logic [1:0] {
@@ -603,7 +678,10 @@ package hbv_pkg;
     ENC_G1_COMPRESSED = 3'd0,  // 48 bytes
     ENC_G1_AFFINE     = 3'd1,  // 96 bytes, trusted keys
     ENC_G2_COMPRESSED = 3'd2,  // 96 bytes, signatures
-    ENC_PAIR_RECORD   = 3'd3   // 32 bytes
+    ENC_PAIR_RECORD   = 3'd3,  // 32 bytes
+    ENC_BATCH_KEY     = 3'd4,  // 32-byte batch record, then the key it points to
+    ENC_BATCH_SIG     = 3'd5,  // 32-byte batch record, then the signature it points to
+    ENC_BATCH_RECORD  = 3'd6   // 32-byte batch record alone, for its message
   } hbv_enc_e;
 
   typedef struct packed {
@@ -711,5 +789,8 @@ package hbv_pkg;
   localparam logic [7:0] LOG_SQ_FETCH_ERROR = 8'h04;  // info[7:0] ring index
   localparam logic [7:0] LOG_CQ_WRITE_ERROR = 8'h05;  // info[7:0] ring index
   localparam logic [7:0] LOG_ABORT_UNKNOWN_TAG = 8'h07;  // info[7:0] tag
+  localparam logic [7:0] LOG_DRBG_REFUSED = 8'h08;  // info[1:0] command
+  localparam logic [7:0] LOG_DRBG_RESEED_REQUIRED = 8'h09;
+  localparam logic [7:0] LOG_DRBG_SELFTEST_FAILED = 8'h0a;
 
 endpackage

@@ -8,7 +8,10 @@ module hbv_seq_core
     parameter type         push_t         = hbv_mop_push_t,
     parameter int unsigned StackDepth     = 2,
     parameter int unsigned DualRegOffset  = 24,
-    parameter int unsigned DualFlagOffset = 4
+    parameter int unsigned DualFlagOffset = 4,
+    parameter bit          HasScalar      = 1'b0,  // scalar register per context
+    parameter int unsigned ScalarWindowW  = 2,     // bits of one ladder window
+    parameter int unsigned ScalarStride   = 8      // registers between table entries
 ) (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
@@ -34,16 +37,22 @@ module hbv_seq_core
     input  logic           [          MAX_CONTEXTS-1:0] flag_busy_i,
     input  logic           [ MAX_CONTEXTS*LB_SLOTS-1:0] lb_valid_i,
     // pool pages of each context, for pair-store operands
-    input  hbv_page_map_t                               page_map_i
+    input  hbv_page_map_t                               page_map_i,
+    // scalars of batch verification, failures ignored here
+    input  logic                                        scalar_valid_i,
+    input  hbv_scalar_rsp_t                             scalar_i
 );
 
   localparam int unsigned SpW = (StackDepth > 0) ? $clog2(StackDepth + 1) : 1;
 
-  typedef enum logic [1:0] {
-    WAIT_NONE  = 2'd0,
-    WAIT_SPACE = 2'd1,  // scheduler queue full
-    WAIT_FLAG  = 2'd2,  // flag writer pending
-    WAIT_LB    = 2'd3   // load-buffer slots not yet valid
+  localparam int unsigned ScalarWindows = SCALAR_W / ScalarWindowW;
+
+  typedef enum logic [2:0] {
+    WAIT_NONE   = 3'd0,
+    WAIT_SPACE  = 3'd1,  // scheduler queue full
+    WAIT_FLAG   = 3'd2,  // flag writer pending
+    WAIT_LB     = 3'd3,  // load-buffer slots not yet valid
+    WAIT_SCALAR = 3'd4   // scalar register not yet valid
   } wait_e;
 
   // CONTEXT TABLE
@@ -59,6 +68,8 @@ module hbv_seq_core
   logic [PAIR_SLOT_W-1:0] pair_q[MAX_CONTEXTS];
   logic [COUNT_W-1:0] count_q[MAX_CONTEXTS];
   logic [LB_SLOTS-1:0] lb_mask_q[MAX_CONTEXTS];
+  logic [MAX_CONTEXTS-1:0] scalar_valid_q;
+  logic [SCALAR_W-1:0] scalar_q[MAX_CONTEXTS];  // shifted left by one window per step
 
   // PIPELINE REGISTERS
   logic s1_valid_q;
@@ -104,6 +115,7 @@ module hbv_seq_core
         WAIT_SPACE: wait_ok = mop_space_i[c];
         WAIT_FLAG: wait_ok = !flag_busy_i[c];
         WAIT_LB: wait_ok = &(lb_valid[c] | ~lb_mask_q[c]);
+        WAIT_SCALAR: wait_ok = scalar_valid_q[c];
         default: wait_ok = 1'b1;
       endcase
       ready[c] = (c < Cfg.num_contexts) && active_q[c] && !busy_q[c] && wait_ok;
@@ -179,6 +191,8 @@ module hbv_seq_core
   logic                         stall_space;
   logic                         stall_flag;
   logic                         stall_lb;
+  logic                         stall_scalar;
+  logic                         scalar_end;
   logic                         stall;
   logic                         first_half;
   logic                         advance;
@@ -205,7 +219,9 @@ module hbv_seq_core
   assign stall_space = emit && !mop_space_i[ctx];
   assign stall_flag = (instr.op == SEQ_BRANCH) && flag_busy_i[ctx];
   assign stall_lb = (instr.op == SEQ_WAIT_LB) && !lb_ok;
-  assign stall = stall_space || stall_flag || stall_lb;
+  assign stall_scalar = (instr.op == SEQ_WAIT_SCALAR) && !scalar_valid_q[ctx];
+  assign scalar_end = pos_q[ctx] == EXP_ADDR_W'(ScalarWindows);
+  assign stall = stall_space || stall_flag || stall_lb || stall_scalar;
   assign first_half = emit && instr.dual && !second;
   assign advance = s2_valid_q && !s2_kill && !stall;
 
@@ -217,6 +233,7 @@ module hbv_seq_core
       OFS_DIGIT_FP: result.index = opnd.index + OPND_INDEX_W'({window >> 1, 1'b0});
       OFS_DIGIT_FP2: result.index = opnd.index + OPND_INDEX_W'({window >> 1, 2'b00});
       OFS_PAIR: result.index = opnd.index + {slot, 4'b0000};
+      OFS_SCALAR: result.index = opnd.index + OPND_INDEX_W'(window) * OPND_INDEX_W'(ScalarStride);
       default: result.index = opnd.index;
     endcase
     if (second_map && opnd.space == SPACE_REG) begin
@@ -262,6 +279,9 @@ module hbv_seq_core
       end
       SEQ_EXP_STEP: begin
         if (s2_entry_q.stop) next_pc = instr.target;
+      end
+      SEQ_SCALAR_STEP: begin
+        if (scalar_end) next_pc = instr.target;
       end
       SEQ_BRANCH: begin
         if (flag_value == instr.imm[0]) next_pc = instr.target;
@@ -346,6 +366,7 @@ module hbv_seq_core
             if (stall) begin
               if (stall_space) wait_q[c] <= WAIT_SPACE;
               else if (stall_flag) wait_q[c] <= WAIT_FLAG;
+              else if (stall_scalar) wait_q[c] <= WAIT_SCALAR;
               else wait_q[c] <= WAIT_LB;
               if (stall_lb) lb_mask_q[c] <= instr.imm[LB_SLOTS-1:0];
             end else if (first_half) begin
@@ -372,12 +393,62 @@ module hbv_seq_core
                 SEQ_PAIR: begin
                   pair_q[c] <= instr.imm[IMM_W-1] ? pair_q[c] + 1'b1 : PAIR_SLOT_W'(instr.imm);
                 end
+                SEQ_SCALAR_STEP: begin
+                  if (!scalar_end) begin
+                    pos_q[c] <= pos_q[c] + 1'b1;
+                    digit_q[c] <= DIGIT_W'(scalar_q[c][SCALAR_W-1-:ScalarWindowW]);
+                  end
+                end
                 default: ;
               endcase
             end
           end
         end
       end
+    end
+  end
+
+  // SCALAR REGISTERS
+  if (HasScalar && !(ScalarWindowW inside {1, 2})) begin : g_window_check
+    $error("hbv_seq_core: a scalar window must be 1 or 2 bits wide");
+  end
+
+  // Each step takes the top window and shifts the register, and the step that takes the last
+  // window clears the valid bit, so that the next record's scalar can be written.
+  logic scalar_take;
+  logic scalar_last;
+
+  assign scalar_take = advance && instr.op == SEQ_SCALAR_STEP && !scalar_end;
+  assign scalar_last = pos_q[ctx] == EXP_ADDR_W'(ScalarWindows - 1);
+
+  if (HasScalar) begin : g_scalar
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        scalar_valid_q <= '0;
+        for (int unsigned c = 0; c < MAX_CONTEXTS; c++) scalar_q[c] <= '0;
+      end else begin
+        for (int unsigned c = 0; c < MAX_CONTEXTS; c++) begin
+          if (flush_valid_i && flush_ctx_i == CTX_W'(c)) begin
+            scalar_valid_q[c] <= 1'b0;
+          end else if (scalar_valid_i && !scalar_i.fail && scalar_i.ctx == CTX_W'(c)) begin
+            scalar_valid_q[c] <= 1'b1;
+            scalar_q[c] <= scalar_i.scalar;
+          end else if (scalar_take && ctx == CTX_W'(c)) begin
+            scalar_q[c] <= scalar_q[c] << ScalarWindowW;
+            if (scalar_last) scalar_valid_q[c] <= 1'b0;
+          end
+        end
+      end
+    end
+  end else begin : g_no_scalar
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-but-set-variable"
+    logic unused_scalar;
+`pragma diagnostic pop
+    assign unused_scalar = ^{scalar_valid_i, scalar_i, scalar_last};
+    assign scalar_valid_q = '0;
+    always_comb begin
+      for (int unsigned c = 0; c < MAX_CONTEXTS; c++) scalar_q[c] = '0;
     end
   end
 
@@ -449,6 +520,12 @@ module hbv_seq_core
   a_s2_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s2_valid_q |-> busy_q[s2_ctx_q] && active_q[s2_ctx_q]);
+  a_scalar_write_invalid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      scalar_valid_i && !scalar_i.fail |-> !scalar_valid_q[scalar_i.ctx]);
+  a_scalar_step_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      scalar_take |-> scalar_valid_q[ctx]);
   a_dual_mop :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s2_valid_q && instr.dual |-> instr.op == SEQ_MOP);

@@ -22,7 +22,9 @@ package hbv_seq_pkg;
     SEQ_EXP_STEP = 4'd6,  // fetch the next digit entry, or go to target at the end mark
     SEQ_BRANCH   = 4'd7,  // go to target when flag a equals imm[0]
     SEQ_WAIT_LB  = 4'd8,  // wait until every slot of the imm mask is valid
-    SEQ_PAIR     = 4'd9   // pair index = imm, or pair index + 1 when imm[15]
+    SEQ_PAIR     = 4'd9,  // pair index = imm, or pair index + 1 when imm[15]
+    SEQ_WAIT_SCALAR = 4'd10,  // wait until the context's scalar register is valid
+    SEQ_SCALAR_STEP = 4'd11   // digit = next window of the scalar, or go to target after the last
   } hbv_seq_op_e;
 
   // Applied once the operation has taken effect (NOP, MOP, SET, EXP_INIT, WAIT_LB, PAIR).
@@ -35,11 +37,12 @@ package hbv_seq_pkg;
   // Operand index offsets, taken from the context state. A table of odd powers sits in every
   // other register (Fp) or register pair (Fp2), so that all of it shares the banks opposite the
   // accumulator and a window multiply never pays for a read-port conflict.
-  typedef enum logic [1:0] {
-    OFS_NONE      = 2'd0,
-    OFS_DIGIT_FP  = 2'd1,  // + 2 (digit/2)
-    OFS_DIGIT_FP2 = 2'd2,  // + 4 (digit/2)
-    OFS_PAIR      = 2'd3   // + pair index in the pair-slot field
+  typedef enum logic [2:0] {
+    OFS_NONE      = 3'd0,
+    OFS_DIGIT_FP  = 3'd1,  // + 2 (digit/2)
+    OFS_DIGIT_FP2 = 3'd2,  // + 4 (digit/2)
+    OFS_PAIR      = 3'd3,  // + pair index in the pair-slot field
+    OFS_SCALAR    = 3'd4   // + digit times the core's scalar table stride
   } hbv_seq_ofs_e;
 
   typedef struct packed {
@@ -170,6 +173,16 @@ package hbv_seq_pkg;
 
   function automatic hbv_seq_instr_t wait_lb(int unsigned mask);
     return ctrl(SEQ_WAIT_LB, 0, mask);
+  endfunction
+
+  // Scalar ladders: exp_init(0), wait_scalar(), then one scalar_step per fixed window, most
+  // significant first. The step that reads the last window clears the scalar's valid bit.
+  function automatic hbv_seq_instr_t wait_scalar();
+    return ctrl(SEQ_WAIT_SCALAR, 0, 0);
+  endfunction
+
+  function automatic hbv_seq_instr_t scalar_step(int unsigned end_target);
+    return ctrl(SEQ_SCALAR_STEP, end_target, 0);
   endfunction
 
   function automatic hbv_seq_instr_t done();
