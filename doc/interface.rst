@@ -214,11 +214,34 @@ Byte strobes are ignored, so every write is a full-word write.
      - RO
      - 0
      - 64-bit counters, low word first. Reading the low word latches the high word.
+   * - 0x100 to 0x12C
+     - DRBG_SEED0 to DRBG_SEED11
+     - WO, read as 0
+     - 0
+     - Seed material: entropy input in words 0 to 7, nonce in words 8 to 11
+   * - 0x130
+     - DRBG_CTRL
+     - WO
+     - n/a
+     - [1:0] COMMAND: 1 INSTANTIATE, 2 RESEED, 3 UNINSTANTIATE (0 does nothing)
+   * - 0x134
+     - DRBG_STATUS
+     - RO
+     - 0
+     - [0] INSTANTIATED, [1] BUSY, [2] RESEED_REQUIRED, [3] SELFTEST_FAILED, [27:16] SEED_WRITTEN (one bit per seed word)
+   * - 0x138
+     - DRBG_INTERVAL
+     - RW
+     - 0xFFFFFFFF
+     - Generate calls allowed between reseeds, 1 to 2^32 − 1 (a write of 0 is ignored)
 
 BUILD also gives the version of this specification that the block follows.
-This is version 1.1, so BUILD.VERSION_MAJOR reads 1 and BUILD.VERSION_MINOR
-reads 1. Bits 15 to 10 of BUILD read 0. Version 1.1 adds HASH_G1, the G1 part
-of the constant table and the infinity encoding of a hash result.
+This is version 1.2, so BUILD.VERSION_MAJOR reads 1 and BUILD.VERSION_MINOR
+reads 2. Bits 15 to 10 of BUILD read 0. Version 1.1 added HASH_G1, the G1 part
+of the constant table and the infinity encoding of a hash result. Version 1.2
+adds VERIFY_BATCH, the status NO_SEED and the DRBG registers. The DRBG registers
+exist only in a build that has both the pairing and G1. In the other builds
+they read 0 and ignore writes.
 
 Rings
 -----
@@ -258,7 +281,8 @@ All fields are little-endian. Reserved bytes are ignored.
      - Meaning
    * - 0
      - opcode
-     - 0x01 HASH_G2, 0x02 VERIFY_FAST, 0x03 VERIFY_AGG, 0x04 CHECK_G1, 0x05 CHECK_G2, 0x06 HASH_G1
+     - 0x01 HASH_G2, 0x02 VERIFY_FAST, 0x03 VERIFY_AGG, 0x04 CHECK_G1, 0x05 CHECK_G2, 0x06 HASH_G1,
+       0x07 VERIFY_BATCH
    * - 1
      - tag
      - Returned in the completion, used by ABORT
@@ -270,7 +294,8 @@ All fields are little-endian. Reserved bytes are ignored.
      - Domain-separation tag slot, 0 to 7
    * - 4 to 5
      - count
-     - Number of keys (VERIFY_FAST, 1 to 128) or pairs (VERIFY_AGG, 1 to 127)
+     - Number of keys (VERIFY_FAST, 1 to 128), pairs (VERIFY_AGG, 1 to 127) or
+       records (VERIFY_BATCH, 1 to 127)
    * - 6 to 7
      - msg_len
      - Message length in bytes, 0 to 4096
@@ -279,7 +304,8 @@ All fields are little-endian. Reserved bytes are ignored.
      - Message
    * - 16 to 23
      - key_addr
-     - Key (CHECK_G1), key table (VERIFY_FAST) or pair records (VERIFY_AGG)
+     - Key (CHECK_G1), key table (VERIFY_FAST), pair records (VERIFY_AGG) or batch
+       records (VERIFY_BATCH)
    * - 24 to 31
      - sig_addr
      - Signature (CHECK_G2, VERIFY_FAST, VERIFY_AGG)
@@ -291,7 +317,8 @@ All fields are little-endian. Reserved bytes are ignored.
      -
 
 The keys of a key table follow each other with no gap. A VERIFY_AGG pair
-record is 32 bytes, and the records of a job follow each other with no gap.
+record and a VERIFY_BATCH record are 32 bytes each, and the records of a job
+follow each other with no gap.
 
 Pair record
 ~~~~~~~~~~~
@@ -314,6 +341,33 @@ Pair record
    * - 18 to 31
      - reserved
      -
+
+Batch record
+~~~~~~~~~~~~
+
+A VERIFY_BATCH record is a pair record that also points to its own signature.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Meaning
+   * - 0 to 7
+     - key_addr
+     - Key of the record
+   * - 8 to 15
+     - msg_addr
+     - Message of the record
+   * - 16 to 17
+     - msg_len
+     - Message length in bytes, 0 to 4096
+   * - 18 to 23
+     - reserved
+     -
+   * - 24 to 31
+     - sig_addr
+     - Compressed signature of the record, 96 bytes
 
 Completion
 ----------
@@ -382,6 +436,31 @@ VERIFY_AGG
   cycles, where H is the longest time a job holds pages (its multi-pairing and
   final exponentiation).
 
+VERIFY_BATCH
+  Checks ``count`` independent records, each a signature over its own message
+  by its own key, with one multi-pairing. For each record the block draws a
+  fresh 64-bit scalar r_i from its DRBG and tests
+
+    ∏ e([r_i]key_i, H(msg_i)) · e(−g1, Σ [r_i]signature_i) = 1.
+
+  OK means that the equation holds. INVALID means that it fails, and does not
+  say which record is bad. A batch with an invalid signature passes only if the
+  scalars happen to cancel the fault, which needs a guess of 63 random bits.
+  The scalars are used once and leave the block through no port. Each record's
+  key, signature and message length are checked as for VERIFY_AGG, and every
+  signature and compressed key is decompressed and checked against its
+  subgroup before any message is hashed. A job of n records takes
+  ⌈(n − 1) / 8⌉ pool pages, as VERIFY_AGG does, after the first reading of
+  its records.
+
+  The sum Σ [r_i]signature_i can be the point at infinity only when two
+  scalars cancel a pair of signatures, and the job then ends INVALID. A scaled
+  key [r_i]key_i at infinity, which only a trusted affine key outside G1 whose
+  order divides r_i can give, ends the job with INFINITY. The DRBG must be
+  instantiated when the job is admitted, or it completes with NO_SEED. A job
+  whose scalar request finds the DRBG uninstantiated later (after an
+  INSTANTIATE whose self-test failed) also completes with NO_SEED.
+
 No point at infinity enters a pairing. An infinity key, an aggregate key at
 infinity or an infinity signature ends a verify job with INFINITY before its
 Miller loop starts.
@@ -444,12 +523,17 @@ inputs hold more than one fault may complete with the status of any of them.
      - NO_CONSTANTS
      - The job uses the loaded constants and the table is unlocked, or the
        part of the table that the job uses is incomplete
+   * - 12
+     - NO_SEED
+     - A VERIFY_BATCH found the DRBG not instantiated, at admission or at a
+       scalar request
 
 Descriptor fields are checked at admission, in the order of the table below,
 and only where the opcode uses them. A count or kfmt out of range gives
 INVALID. An opcode that the build lacks also gives INVALID, ahead of the DST
-and constant checks. The build without the pairing lacks VERIFY_FAST and
-VERIFY_AGG. The build without G1 lacks CHECK_G1, VERIFY_FAST and HASH_G1, and it takes
+and constant checks. The build without the pairing lacks VERIFY_FAST,
+VERIFY_AGG and VERIFY_BATCH. The build without G1 lacks CHECK_G1, VERIFY_FAST,
+VERIFY_BATCH and HASH_G1, and it takes
 VERIFY_AGG only with AFFINE_TRUSTED keys, so a VERIFY_AGG with COMPRESSED keys
 gives INVALID there.
 
@@ -480,6 +564,12 @@ gives INVALID there.
      - no (each record's length is checked when it is read)
      - yes
      - yes
+   * - VERIFY_BATCH
+     - 0 or 1
+     - 1 to 127
+     - no (each record's length is checked when it is read)
+     - yes
+     - yes, then the DRBG instantiated (NO_SEED)
    * - CHECK_G1, CHECK_G2
      - no
      - no
@@ -604,6 +694,68 @@ admission, or while the staged length is 0. The write response of DST_COMMIT
 returns once the copy is done, and no descriptor is admitted during the copy.
 Bytes of a slot beyond its committed length are undefined.
 
+DRBG
+----
+
+The scalars of VERIFY_BATCH come from Hash_DRBG of NIST SP 800-90A Rev. 1 over
+SHA-256, with seedlen 440 bits and security strength 256 bits. It has no
+prediction resistance, personalization string or additional input. The host
+supplies the entropy input (32 bytes) and the nonce (16 bytes) through
+DRBG_SEED0 to DRBG_SEED11. Byte k of the seed string is byte k mod 4 of word
+k / 4, so DRBG_SEED0 bits 7 to 0 hold the first byte of the entropy input and
+DRBG_SEED8 bits 7 to 0 the first byte of the nonce. A write sets the word's
+written bit in DRBG_STATUS.SEED_WRITTEN.
+
+A write to DRBG_CTRL gives a command, which is accepted or refused at once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Accepted when
+     - Effect
+   * - INSTANTIATE
+     - all 12 seed words written, not BUSY
+     - The known-answer test, then Instantiate with the entropy input and nonce
+   * - RESEED
+     - the 8 entropy words written, INSTANTIATED, not BUSY
+     - Reseed with the entropy input
+   * - UNINSTANTIATE
+     - not BUSY, no job in flight, no descriptor being validated or waiting for
+       admission
+     - V, C and the reseed counter cleared, INSTANTIATED and RESEED_REQUIRED clear
+
+A refused command sets STICKY.DRBG_REFUSED and logs its command code. An
+accepted command copies the seed words it uses and then clears all 12 words and
+their written bits. A reset clears them too, and leaves the DRBG
+uninstantiated. A command is BUSY from its acceptance until it has taken
+effect. INSTANTIATE and RESEED are accepted while jobs run, and take effect
+between two generate calls.
+
+Every INSTANTIATE first runs a known-answer test: Instantiate with a built-in
+entropy input (the bytes 0x00 to 0x1F) and nonce (0x20 to 0x2F), then one
+generate call, whose 256-bit Hashgen block must equal the value below. On a
+mismatch the DRBG is left uninstantiated, DRBG_STATUS.SELFTEST_FAILED is set,
+and the event is logged. SELFTEST_FAILED clears when a later INSTANTIATE passes
+its test, or at reset.
+
+  0x48f1bd755b6b0625155a440483340d86901795fb5f804e0e5e2720d8c1692912
+
+A VERIFY_BATCH asks for one scalar at the start of each record. Requests are
+served in arrival order, one generate call of 64 bits each: the Hashgen block
+of V, then V = V + H(0x03 ‖ V) + C + reseed_counter. The scalar is the leftmost
+64 bits of the block with bit 63 set. Before each call the reseed counter is
+compared with DRBG_INTERVAL. When the counter is above the interval the DRBG
+makes no call, sets RESEED_REQUIRED and logs the event once. Requests then wait
+until a RESEED has taken effect. Such a job can be aborted as usual, and its
+request is then withdrawn. While the DRBG is not instantiated, every waiting and
+every new request is answered with a failure, and its job completes with
+NO_SEED. A scalar that is drawn for a job that has meanwhile been aborted is
+dropped, and the call still counts.
+
+With no other request waiting and no command running, a scalar is ready within
+2,000 cycles of its request.
+
 Interrupt
 ---------
 
@@ -658,6 +810,18 @@ An event that finds the log full sets STICKY.ERRLOG_OVERFLOW and is not logged.
      - 6
      - ABORT_UNKNOWN_TAG
      - tag
+   * - 8
+     - 7
+     - DRBG_REFUSED
+     - command
+   * - 9
+     - 8
+     - DRBG_RESEED_REQUIRED: the reseed counter passed DRBG_INTERVAL
+     - 0
+   * - 10
+     - 9
+     - DRBG_SELFTEST_FAILED: the known-answer test of an INSTANTIATE failed
+     - 0
 
 Ordering rules
 --------------
@@ -668,8 +832,12 @@ Ordering rules
   completion's own write response.
 * Host memory read by a job may be read twice (once to check the encodings and
   once for the field work), and the pair records and keys of a VERIFY_AGG three
-  times (a third time to check every key before the job takes pool pages). A
-  host that changes it while the job runs gets a status for one of the
-  readings.
-* Unlock against admission, DST commit against jobs, and abort against commit
-  resolve as stated in their sections.
+  times (a third time to check every key before the job takes pool pages).
+  The records of a VERIFY_BATCH are read up to four times (the first reading of
+  keys and of signatures, the checks, and the record's own step). A host that
+  changes memory while the job runs gets a status for one of the readings.
+* Unlock against admission, DST commit against jobs, UNINSTANTIATE against
+  jobs, and abort against commit resolve as stated in their sections.
+* A DRBG command that takes effect while VERIFY_BATCH jobs run splits the
+  sequence of generate calls at one call. Which call that is depends on timing,
+  and the calls after it use the new state.
