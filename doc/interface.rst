@@ -833,8 +833,9 @@ Ordering rules
 * Host memory read by a job may be read twice (once to check the encodings and
   once for the field work), and the pair records and keys of a VERIFY_AGG three
   times (a third time to check every key before the job takes pool pages).
-  The records of a VERIFY_BATCH are read up to four times (the first reading of
-  keys and of signatures, the checks, and the record's own step). A host that
+  The records of a VERIFY_BATCH are read up to five times (with the key and
+  with the signature in the first pass, with each again in the checks, and
+  once more for the message). A host that
   changes memory while the job runs gets a status for one of the readings.
 * Unlock against admission, DST commit against jobs, UNINSTANTIATE against
   jobs, and abort against commit resolve as stated in their sections.
