@@ -479,7 +479,7 @@ module hbv_xmd #(
     else phase_q <= phase_q + 1'b1;
   end
 
-  hbv_xmd_round #(
+  hbv_sha256_round #(
       .StreamW(StreamW)
   ) u_round (
       .clk_i         (clk_i),

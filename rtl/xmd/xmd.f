@@ -1,5 +1,4 @@
 // xmd
-rtl/xmd/hbv_xmd_round.sv
 rtl/xmd/hbv_xmd_stream.sv
 rtl/xmd/hbv_xmd_dst.sv
 rtl/xmd/hbv_xmd.sv

@@ -1,5 +1,5 @@
-// SHA-256 round datapath shared by the hash streams, four stages deep.
-module hbv_xmd_round #(
+// SHA-256 round datapath, four stages deep, shared by the streams of one hash unit.
+module hbv_sha256_round #(
     parameter int unsigned StreamW = 2
 ) (
     input  logic               clk_i,
