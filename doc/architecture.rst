@@ -508,7 +508,7 @@ are ``rtl/hbv_default.f``, ``rtl/hbv_no_pairing.f``, ``rtl/hbv_no_g1.f`` and
      - ``hbv_pkg``
      - Configuration, sizes, encodings and the types between units
    * - ``common``
-     - ``hbv_fifo``, ``hbv_ram_1r1w``, ``hbv_rst_sync``
+     - ``hbv_fifo``, ``hbv_ram_1r1w``, ``hbv_rst_sync``, ``hbv_sha256_round``
      - Simulation model of the register-file macro in ``sim/``
    * - ``csr``
      - ``hbv_csr``
@@ -530,8 +530,8 @@ are ``rtl/hbv_default.f``, ``rtl/hbv_no_pairing.f``, ``rtl/hbv_no_g1.f`` and
        encoder)
    * - ``xmd``
      - ``hbv_xmd``
-     - ``hbv_xmd_stream`` (one of the four streams), ``hbv_xmd_round`` (the
-       shared round pipeline), ``hbv_xmd_dst`` (DST copies of the streams)
+     - ``hbv_xmd_stream`` (one of the four streams), ``hbv_xmd_dst`` (DST
+       copies of the streams), with the round pipeline ``hbv_sha256_round``
    * - ``orf``
      - ``hbv_orf``
      - ``hbv_orf_read`` (operand reads of one lane), ``hbv_orf_const`` with
@@ -559,10 +559,15 @@ are ``rtl/hbv_default.f``, ``rtl/hbv_no_pairing.f``, ``rtl/hbv_no_g1.f`` and
    * - ``pair``
      - ``hbv_pair``
      - ``hbv_pair_microcode_pkg`` (listing), ``hbv_pair_pages``
+   * - ``drbg``
+     - ``hbv_drbg``
+     - the generated ``hbv_drbg_kat_pkg`` (known-answer values), with the
+       round pipeline ``hbv_sha256_round``
    * - ``top``
      - ``hbv_top``
      -
 
-The constant ROM and the exponent digit ROM are written by
-``rtl/orf/gen_const_rom.py`` and ``rtl/seq/gen_exp_rom.py``, and the unit tests
-regenerate them and compare them with the committed files.
+The constant ROM, the exponent digit ROM and the DRBG's known-answer package are
+written by ``rtl/orf/gen_const_rom.py``, ``rtl/seq/gen_exp_rom.py`` and
+``rtl/drbg/gen_kat_pkg.py``, and the unit tests regenerate them and compare them
+with the committed files.
