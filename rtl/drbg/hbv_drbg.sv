@@ -35,6 +35,7 @@ module hbv_drbg
   localparam int unsigned DigestChunks = 256 / ChunkW;
   localparam int unsigned CountW = 33;  // reseed counter, up to an interval of 2^32 - 1 plus one
   localparam int unsigned DfTailW = 2 * 256 - SeedW;  // bits of the second Hash_df digest left out
+  localparam logic [ChunkW-1:0] TopChunkMask = ChunkW'({(SeedW - ChunkW * (Chunks - 1)) {1'b1}});
 
   localparam logic [255:0] ShaInit = 256'h6a09e667_bb67ae85_3c6ef372_a54ff53a_510e527f_9b05688c_1f83d9ab_5be0cd19;
   localparam logic [31:0] DfBits = SeedW;  // no_of_bits_to_return of Hash_df
@@ -160,13 +161,15 @@ module hbv_drbg
   logic [   CTX_W-1:0] answer_ctx;
   logic                req_fire;
   logic [Contexts-1:0] req_onehot;
+  logic [Contexts-1:0] flush_onehot;
+  logic [Contexts-1:0] answer_onehot;
   logic [Contexts-1:0] clear_mask;
 
   assign flush_head = flush_valid_i && (flush_ctx_i == head_ctx);
   assign flush_call = flush_valid_i && (flush_ctx_i == call_ctx_q);
 
-  // A request of a context that is being flushed in the same cycle is left for the next cycle, so
-  // that no answer goes out for a withdrawn request.
+  // Hold back a failure in the cycle its context is flushed, so that no answer goes out for a
+  // withdrawn request.
   assign fail_fire = !instantiated_q && head_valid && !flush_head;
   assign call_stale = call_withdrawn_q || flush_call;
   assign scalar_fire = call_done && !call_stale;
@@ -179,10 +182,12 @@ module hbv_drbg
   always_comb begin
     for (int unsigned k = 0; k < Contexts; k++) begin
       req_onehot[k] = req_fire && (req_i.ctx == CTX_W'(k));
-      clear_mask[k] = (flush_valid_i && (flush_ctx_i == CTX_W'(k)))
-          || (answer_fire && (answer_ctx == CTX_W'(k)));
+      flush_onehot[k] = flush_valid_i && (flush_ctx_i == CTX_W'(k));
+      answer_onehot[k] = answer_ctx == CTX_W'(k);
     end
   end
+
+  assign clear_mask = flush_onehot | (answer_onehot & {Contexts{answer_fire}});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -298,9 +303,8 @@ module hbv_drbg
     if (state_q == ST_FINAL) digest <= chain_sum;
   end
 
-  // STATE UPDATE SUM
-  // V + H(0x03 || V) + C + counter, one 64-bit chunk a cycle. V and C turn by one chunk each cycle
-  // and are back in place after the last one.
+  // STATE UPDATE
+  // V and C turn by one chunk a cycle and are back in place after the last chunk.
   logic [ChunkW-1:0] hash_chunk;
   logic [ChunkW-1:0] count_chunk;
   logic [ChunkW+1:0] chunk_sum;
@@ -312,8 +316,7 @@ module hbv_drbg
   assign chunk_sum = (ChunkW + 2)'(v_q[ChunkW-1:0]) + (ChunkW + 2)'(c_q[ChunkW-1:0])
       + (ChunkW + 2)'(hash_chunk) + (ChunkW + 2)'(count_chunk) + (ChunkW + 2)'(carry_q);
   assign last_chunk = (32'(chunk_q) == Chunks - 1);
-  assign chunk_out = last_chunk ? (chunk_sum[ChunkW-1:0] & ChunkW'({SeedW - ChunkW * (Chunks - 1){1'b1}}))
-                                : chunk_sum[ChunkW-1:0];
+  assign chunk_out = chunk_sum[ChunkW-1:0] & (last_chunk ? TopChunkMask : '1);
 
   // SEQUENCE
   logic  kat_pass;
@@ -341,6 +344,7 @@ module hbv_drbg
     case (step_q)
       STEP_KAT_DF1:    step_after = STEP_KAT_DF2;
       STEP_KAT_DF2:    step_after = STEP_KAT_BLOCK;
+      // The self-test leaves out C, on which the compared block does not depend.
       STEP_KAT_BLOCK:  step_after = STEP_SEED_DF1;
       STEP_SEED_DF1:   step_after = STEP_SEED_DF2;
       STEP_SEED_DF2:   step_after = STEP_CONST_DF1;
@@ -560,20 +564,28 @@ module hbv_drbg
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_done |-> cmd_pending_q);
   a_req_context :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_fire |-> (32'(req_i.ctx) < Contexts) && !pending_q[req_i.ctx]
-      && !(flush_valid_i && (flush_ctx_i == req_i.ctx)));
+      req_fire |-> (32'(req_i.ctx) < Contexts) && ((pending_q & req_onehot) == '0)
+      && ((flush_onehot & req_onehot) == '0));
   a_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       req_valid_i && !req_ready_o |=> req_valid_i && $stable(
       req_i
   ));
   a_answer_owed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) answer_fire |-> pending_q[answer_ctx]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) answer_fire |-> (pending_q & answer_onehot) != '0);
   a_one_answer_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(fail_fire && scalar_fire));
+  logic call_owed;  // the request of the running call is pending with its generation
+
+  always_comb begin
+    call_owed = 1'b0;
+    for (int unsigned k = 0; k < Contexts; k++) begin
+      if ((call_ctx_q == CTX_W'(k)) && pending_q[k] && (gen_q[k] == call_gen_q)) call_owed = 1'b1;
+    end
+  end
+
   a_scalar_current_gen :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      scalar_fire |-> pending_q[call_ctx_q] && (gen_q[call_ctx_q] == call_gen_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) scalar_fire |-> call_owed);
   a_no_answer_after_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       answer_fire |-> !(flush_valid_i && (flush_ctx_i == answer_ctx)));
