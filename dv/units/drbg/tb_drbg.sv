@@ -468,6 +468,14 @@ module tb_drbg;
     if (status.instantiated) fail_check("instantiated after UNINSTANTIATE");
     for (int k = 1; k <= 3; k++) request(k);
     wait_idle(AnswerCycles);
+
+    // A flush in the cycle in which its failure would be answered
+    request(4);
+    if (!u_dut.fail_fire) fail_check("no failure answer due for ctx 4");
+    drive_flush(4);
+    @(negedge clk);
+    flush_valid = 1'b0;
+    wait_idle(AnswerCycles);
     if (answers != 5 || fails != 3)
       fail_check($sformatf("%0d answers, %0d failures", answers, fails));
   endtask
@@ -476,9 +484,9 @@ module tb_drbg;
     command("I");
     wait_idle(CommandCycles);
     request(0);
-    wait_idle(CallCycles);
+    wait_until_running(0, CallCycles);
 
-    // The self-test of a second INSTANTIATE fails while requests wait
+    // A second INSTANTIATE, accepted during a call, fails its self-test while requests wait
     fork
       command("F");
       begin
