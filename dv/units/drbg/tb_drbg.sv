@@ -3,7 +3,11 @@ module tb_drbg;
 
   import hbv_pkg::*;
 
+`ifdef TB_CFG
+  localparam hbv_cfg_t Cfg = `TB_CFG;
+`else
   localparam hbv_cfg_t Cfg = HBV_CFG_DEFAULT;
+`endif
   localparam int Contexts = Cfg.num_contexts;
   localparam logic [31:0] NoLimit = 32'hffff_ffff;
   localparam int CallCycles = 1_000;  // one generate call takes about 800
@@ -681,14 +685,17 @@ module tb_drbg;
     idle_inputs();
     interval = NoLimit;
     if (!$value$plusargs("vectors=%s", vector_dir)) $fatal(1, "no +vectors=DIR");
-    run_case("stream", CommandCycles + 17 * CallCycles);
-    run_case("reseed", 3 * CommandCycles + 12 * CallCycles);
-    run_case("interval", 2 * CommandCycles + 9 * CallCycles);
-    run_case("uninstantiate", CommandCycles + 3 * CallCycles);
-    run_case("selftest", 3 * CommandCycles + 4 * CallCycles);
-    run_case("flush", CommandCycles + 7 * CallCycles);
+    // The directed cases name up to 11 contexts, so a smaller build runs the random case alone.
+    if (Contexts == MAX_CONTEXTS) begin
+      run_case("stream", CommandCycles + 17 * CallCycles);
+      run_case("reseed", 3 * CommandCycles + 12 * CallCycles);
+      run_case("interval", 2 * CommandCycles + 9 * CallCycles);
+      run_case("uninstantiate", CommandCycles + 3 * CallCycles);
+      run_case("selftest", 3 * CommandCycles + 4 * CallCycles);
+      run_case("flush", CommandCycles + 7 * CallCycles);
+    end
     run_case("order", CommandCycles + (RandomCalls + Contexts + 2) * CallCycles);
-    run_case("reset", 4 * CommandCycles + 4 * CallCycles);
+    if (Contexts == MAX_CONTEXTS) run_case("reset", 4 * CommandCycles + 4 * CallCycles);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "drbg test failed");
     $finish;
