@@ -294,7 +294,7 @@ module tb_drbg;
     rst_n = 1'b1;
   endtask
 
-  // Drive a request in the current cycle; the caller is at a falling edge.
+  // Called at a falling edge, and the caller drops the request a cycle later.
   task automatic drive_request(int ctx);
     req_valid = 1'b1;
     req.ctx   = CTX_W'(ctx);
