@@ -90,6 +90,13 @@ module hbv_csr #(
     input logic perf_mul_issue_i,
     input logic perf_lin_issue_i,
 
+    output logic                             drbg_cmd_valid_o,
+    output hbv_pkg::hbv_drbg_cmd_t           drbg_cmd_o,
+    output logic                      [31:0] drbg_interval_o,
+    input  hbv_pkg::hbv_drbg_status_t        drbg_status_i,
+    input  logic                             drbg_event_valid_i,
+    input  hbv_pkg::hbv_drbg_event_e         drbg_event_i,
+
     output logic irq_o
 );
 
@@ -124,11 +131,16 @@ module hbv_csr #(
   localparam logic [11:0] RegDstCommit = 12'h098;
   localparam logic [11:0] RegDstValid = 12'h09c;
   localparam logic [11:0] RegPerfBase = 12'h0c0;  // four counters, 8 bytes each
+  localparam logic [11:0] RegDrbgSeed0 = 12'h100;  // twelve words
+  localparam logic [11:0] RegDrbgCtrl = 12'h130;
+  localparam logic [11:0] RegDrbgStatus = 12'h134;
+  localparam logic [11:0] RegDrbgInterval = 12'h138;
 
   localparam logic [31:0] IdValue = 32'h4842_4c53;
   localparam int unsigned NumCounters = 4;
   localparam int unsigned LogDepth = 16;
   localparam int unsigned ConstWords = FP_W / AXIL_DATA_W;
+  localparam logic HasBatch = hbv_has_batch(Cfg);
 
   // STICKY BITS
   localparam int unsigned StUnlock = 0;
@@ -138,7 +150,10 @@ module hbv_csr #(
   localparam int unsigned StCplWrite = 4;
   localparam int unsigned StOverflow = 5;
   localparam int unsigned StAbortTag = 6;
-  localparam int unsigned StickyW = 7;
+  localparam int unsigned StDrbgRefused = 7;
+  localparam int unsigned StDrbgReseed = 8;
+  localparam int unsigned StDrbgSelftest = 9;
+  localparam int unsigned StickyW = 10;
 
   // SHARED SIGNALS
   logic                   ring_desc_valid;
@@ -446,9 +461,126 @@ module hbv_csr #(
       .dst_rd_data_o    (dst_rd_data_o)
   );
 
+  // DRBG REGISTERS
+  // An accepted command is sent in the next cycle, and the staging words are cleared at the end
+  // of that cycle. Every command is refused in the send cycle and the one after it, so that the
+  // unit's own BUSY has time to rise before the next command is judged.
+  localparam int unsigned SeedIndexW = $clog2(DRBG_SEED_WORDS);
+  localparam int unsigned SeedBytes = DRBG_SEED_WORDS * 4;
+  localparam int unsigned EntropyBytes = DRBG_ENTROPY_WORDS * 4;
+
+  logic                   drbg_refused;
+  logic [AXIL_DATA_W-1:0] drbg_status_word;
+  logic [AXIL_DATA_W-1:0] drbg_interval;
+  logic                   drbg_reseed_event;
+  logic                   drbg_selftest_event;
+
+  if (HasBatch) begin : g_drbg
+    logic         [DRBG_SEED_WORDS-1:0] seed_written_q;
+    logic         [    AXIL_DATA_W-1:0] seed_q          [DRBG_SEED_WORDS];
+    logic                               sent_q;
+    hbv_drbg_op_e                       op_q;
+    logic         [    AXIL_DATA_W-1:0] interval_q;
+    hbv_drbg_op_e                       command;
+    logic                               busy;
+    logic                               command_write;
+    logic                               command_allowed;
+    logic                               accepted;
+    logic                               seed_write;
+    logic         [     SeedIndexW-1:0] seed_index;
+    logic         [    SeedBytes*8-1:0] seed_string;
+
+    assign command = hbv_drbg_op_e'(write_data[1:0]);
+    assign command_write = wr_hit(write_en, write_addr, RegDrbgCtrl) && command != DRBG_OP_NONE;
+    assign seed_index = write_addr[SeedIndexW+1:2];
+    assign seed_write = write_en && write_addr >= RegDrbgSeed0 && write_addr < RegDrbgCtrl;
+    assign busy = drbg_status_i.busy || drbg_cmd_valid_o || sent_q;
+
+    always_comb begin
+      case (command)
+        DRBG_OP_INSTANTIATE: command_allowed = &seed_written_q;
+        DRBG_OP_RESEED:
+        command_allowed = &seed_written_q[DRBG_ENTROPY_WORDS-1:0] && drbg_status_i.instantiated;
+        DRBG_OP_UNINSTANTIATE: command_allowed = !tables_busy;
+        default: command_allowed = 1'b0;
+      endcase
+    end
+
+    assign drbg_refused = command_write && (busy || !command_allowed);
+    assign accepted     = command_write && !busy && command_allowed;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        seed_written_q   <= '0;
+        drbg_cmd_valid_o <= 1'b0;
+        sent_q           <= 1'b0;
+        op_q             <= DRBG_OP_NONE;
+        interval_q       <= '1;
+        for (int unsigned i = 0; i < DRBG_SEED_WORDS; i++) seed_q[i] <= '0;
+      end else begin
+        drbg_cmd_valid_o <= accepted;
+        sent_q           <= drbg_cmd_valid_o;
+        if (accepted) op_q <= command;
+        if (drbg_cmd_valid_o) begin
+          seed_written_q <= '0;
+          for (int unsigned i = 0; i < DRBG_SEED_WORDS; i++) seed_q[i] <= '0;
+        end
+        if (seed_write) begin
+          seed_written_q[seed_index] <= 1'b1;
+          seed_q[seed_index]    <= write_data;
+        end
+        if (wr_hit(write_en, write_addr, RegDrbgInterval) && write_data != '0)
+          interval_q <= write_data;
+      end
+    end
+
+    // Byte k of the seed string is byte k mod 4 of word k / 4, and the string's first byte goes
+    // to the top of each vector.
+    always_comb begin
+      for (int unsigned k = 0; k < SeedBytes; k++) begin
+        seed_string[(SeedBytes-1-k)*8+:8] = seed_q[k/4][(k%4)*8+:8];
+      end
+    end
+
+    assign drbg_cmd_o.op = op_q;
+    assign drbg_cmd_o.entropy = seed_string[SeedBytes*8-1-:EntropyBytes*8];
+    assign drbg_cmd_o.nonce = seed_string[(SeedBytes-EntropyBytes)*8-1:0];
+    assign drbg_interval_o = interval_q;
+    assign drbg_interval = interval_q;
+    assign drbg_status_word = {
+      4'd0,
+      seed_written_q,
+      12'd0,
+      drbg_status_i.selftest_failed,
+      drbg_status_i.reseed_required,
+      busy,
+      drbg_status_i.instantiated
+    };
+
+    assign drbg_reseed_event = drbg_event_valid_i && drbg_event_i == DRBG_EVENT_RESEED_REQUIRED;
+    assign drbg_selftest_event = drbg_event_valid_i && drbg_event_i == DRBG_EVENT_SELFTEST_FAILED;
+  end else begin : g_no_drbg
+    // A build without batch verification has no DRBG, so its registers read 0 and take no write.
+    /* verilator lint_off UNUSEDSIGNAL */
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-but-set-variable"
+    logic unused_drbg;
+`pragma diagnostic pop
+    assign unused_drbg         = ^{drbg_status_i, drbg_event_valid_i, drbg_event_i};
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign drbg_refused        = 1'b0;
+    assign drbg_status_word    = '0;
+    assign drbg_interval       = '0;
+    assign drbg_reseed_event   = 1'b0;
+    assign drbg_selftest_event = 1'b0;
+    assign drbg_cmd_valid_o    = 1'b0;
+    assign drbg_cmd_o          = '0;
+    assign drbg_interval_o     = '1;
+  end
+
   // ERROR EVENTS
-  // Job-table entries go to the log at once. Events of this block wait in their own registers,
-  // and a register write is held while its event waits.
+  // Job-table entries go to the log at once. Events of this block and of the DRBG wait in their
+  // own registers, and a register write is held while its event waits.
   typedef struct packed {
     logic [6:0]  code;
     logic [23:0] info;
@@ -460,6 +592,8 @@ module hbv_csr #(
   log_entry_t                          fetch_entry_q;
   logic                                cpl_event_q;
   log_entry_t                          cpl_entry_q;
+  logic                                reseed_event_q;
+  logic                                selftest_event_q;
   logic                                log_push;
   log_entry_t                          log_entry;
   logic                                log_ready;
@@ -470,42 +604,60 @@ module hbv_csr #(
   logic                                take_fetch;
   logic                                take_cpl;
   logic                                take_reg;
+  logic                                take_reseed;
+  logic                                take_selftest;
   logic       [           StickyW-1:0] sticky_q;
   logic       [           StickyW-1:0] sticky_set;
 
   assign write_hold = reg_event_q || dst_busy;
   assign take_fetch = fetch_event_q && !log_valid_i;
-  assign take_cpl   = cpl_event_q && !log_valid_i && !fetch_event_q;
-  assign take_reg   = reg_event_q && !log_valid_i && !fetch_event_q && !cpl_event_q;
-  assign log_push   = log_valid_i || fetch_event_q || cpl_event_q || reg_event_q;
+  assign take_cpl = cpl_event_q && !log_valid_i && !fetch_event_q;
+  assign take_reseed = reseed_event_q && !log_valid_i && !fetch_event_q && !cpl_event_q;
+  assign take_selftest = selftest_event_q && !log_valid_i && !fetch_event_q && !cpl_event_q &&
+      !reseed_event_q;
+  assign take_reg = reg_event_q && !log_valid_i && !fetch_event_q && !cpl_event_q &&
+      !reseed_event_q && !selftest_event_q;
+  assign log_push = log_valid_i || fetch_event_q || cpl_event_q || reseed_event_q ||
+      selftest_event_q || reg_event_q;
 
   always_comb begin
     if (log_valid_i) log_entry = '{code: log_code_i[6:0], info: log_info_i};
     else if (fetch_event_q) log_entry = fetch_entry_q;
     else if (cpl_event_q) log_entry = cpl_entry_q;
+    else if (reseed_event_q) log_entry = '{code: LOG_DRBG_RESEED_REQUIRED[6:0], info: '0};
+    else if (selftest_event_q) log_entry = '{code: LOG_DRBG_SELFTEST_FAILED[6:0], info: '0};
     else log_entry = reg_entry_q;
   end
 
   always_comb begin
-    sticky_set               = '0;
-    sticky_set[StUnlock]     = unlock_refused;
-    sticky_set[StConstWrite] = const_refused;
-    sticky_set[StDstCommit]  = dst_refused;
-    sticky_set[StFetch]      = fetch_error;
-    sticky_set[StCplWrite]   = write_error;
-    sticky_set[StOverflow]   = log_push && !log_ready;
-    sticky_set[StAbortTag]   = log_valid_i && (log_code_i == LOG_ABORT_UNKNOWN_TAG);
+    sticky_set                 = '0;
+    sticky_set[StUnlock]       = unlock_refused;
+    sticky_set[StConstWrite]   = const_refused;
+    sticky_set[StDstCommit]    = dst_refused;
+    sticky_set[StFetch]        = fetch_error;
+    sticky_set[StCplWrite]     = write_error;
+    sticky_set[StOverflow]     = log_push && !log_ready;
+    sticky_set[StAbortTag]     = log_valid_i && (log_code_i == LOG_ABORT_UNKNOWN_TAG);
+    sticky_set[StDrbgRefused]  = drbg_refused;
+    sticky_set[StDrbgReseed]   = drbg_reseed_event;
+    sticky_set[StDrbgSelftest] = drbg_selftest_event;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reg_event_q   <= 1'b0;
-      fetch_event_q <= 1'b0;
-      cpl_event_q   <= 1'b0;
-      sticky_q      <= '0;
+      reg_event_q      <= 1'b0;
+      fetch_event_q    <= 1'b0;
+      cpl_event_q      <= 1'b0;
+      reseed_event_q   <= 1'b0;
+      selftest_event_q <= 1'b0;
+      sticky_q         <= '0;
     end else begin
       if (take_reg) reg_event_q <= 1'b0;
-      else if (unlock_refused || const_refused || dst_refused) reg_event_q <= 1'b1;
+      else if (unlock_refused || const_refused || dst_refused || drbg_refused) reg_event_q <= 1'b1;
+      if (take_reseed) reseed_event_q <= 1'b0;
+      else if (drbg_reseed_event) reseed_event_q <= 1'b1;
+      if (take_selftest) selftest_event_q <= 1'b0;
+      else if (drbg_selftest_event) selftest_event_q <= 1'b1;
       if (take_fetch) fetch_event_q <= 1'b0;
       else if (fetch_error) fetch_event_q <= 1'b1;
       if (take_cpl) cpl_event_q <= 1'b0;
@@ -522,6 +674,7 @@ module hbv_csr #(
       reg_entry_q <= '{code: LOG_CONST_WRITE_REFUSED[6:0], info: 24'(const_index_q)};
     if (dst_refused)
       reg_entry_q <= '{code: LOG_DST_COMMIT_REFUSED[6:0], info: 24'(write_data[DST_SLOT_W-1:0])};
+    if (drbg_refused) reg_entry_q <= '{code: LOG_DRBG_REFUSED[6:0], info: 24'(write_data[1:0])};
     if (fetch_error) fetch_entry_q <= '{code: LOG_SQ_FETCH_ERROR[6:0], info: 24'(sq_head)};
     if (write_error) cpl_entry_q <= '{code: LOG_CQ_WRITE_ERROR[6:0], info: 24'(cq_tail)};
   end
@@ -626,8 +779,14 @@ module hbv_csr #(
     case (read_addr)
       RegId: read_data = IdValue;
       RegBuild:
-      read_data = {8'(VERSION_MAJOR), 8'(VERSION_MINOR), 6'd0, Cfg.has_g1, Cfg.has_pairing,
-                   8'(Cfg.num_contexts)};
+      read_data = {
+        8'(VERSION_MAJOR),
+        8'(VERSION_MINOR),
+        6'd0,
+        Cfg.has_g1,
+        Cfg.has_pairing,
+        8'(Cfg.num_contexts)
+      };
       RegCtrl: read_data = {30'd0, drain_o, enable_q};
       RegStatus: read_data = {27'd0, bus_idle_i, lock_q, cq_stopped, sq_stopped, status_idle};
       RegSqBaseLo: read_data = {sq_base_q[31:6], 6'd0};
@@ -649,6 +808,8 @@ module hbv_csr #(
       RegConstIndex: read_data = 32'(const_index_q);
       RegDstStageLen: read_data = 32'(dst_stage_len);
       RegDstValid: read_data = 32'(dst_valid_o);
+      RegDrbgStatus: read_data = drbg_status_word;
+      RegDrbgInterval: read_data = drbg_interval;
       default: begin
         for (int unsigned i = 0; i < NumCounters; i++) begin
           if (read_addr == RegPerfBase + 12'(8 * i)) read_data = counter_q[i][31:0];
@@ -693,11 +854,11 @@ module hbv_csr #(
   ));
   a_one_event :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {unlock_refused, const_refused, dst_refused}
+      {unlock_refused, const_refused, dst_refused, drbg_refused}
   ));
   a_event_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (unlock_refused || const_refused || dst_refused) |-> !reg_event_q);
+      (unlock_refused || const_refused || dst_refused || drbg_refused) |-> !reg_event_q);
   a_fetch_event_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_error |-> !fetch_event_q);
   a_cpl_event_kept :
@@ -749,6 +910,47 @@ module hbv_csr #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       const_wr_valid_o |-> 32'(const_wr_o.index) >= CONST_LOADED_BASE &&
           32'(const_wr_o.index) < NUM_CONSTS);
+
+  // DRBG commands and events
+  if (HasBatch) begin : g_drbg_checks
+    a_drbg_cmd_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        drbg_cmd_valid_o |-> !drbg_status_i.busy);
+    a_drbg_cmd_apart :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) drbg_cmd_valid_o |=> !drbg_cmd_valid_o);
+    a_drbg_cmd_op :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        drbg_cmd_valid_o |-> drbg_cmd_o.op != DRBG_OP_NONE);
+    a_drbg_instantiate_seeded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        drbg_cmd_valid_o && drbg_cmd_o.op == DRBG_OP_INSTANTIATE |-> &g_drbg.seed_written_q);
+    a_drbg_reseed_seeded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        drbg_cmd_valid_o && drbg_cmd_o.op == DRBG_OP_RESEED |->
+            &g_drbg.seed_written_q[DRBG_ENTROPY_WORDS-1:0] && $past(
+        drbg_status_i.instantiated
+    ));
+    a_drbg_uninstantiate_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        drbg_cmd_valid_o && drbg_cmd_o.op == DRBG_OP_UNINSTANTIATE |-> $past(
+        !tables_busy
+    ));
+    a_drbg_seed_cleared :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        drbg_cmd_valid_o |=> g_drbg.seed_written_q == '0 && drbg_cmd_o.entropy == '0 &&
+            drbg_cmd_o.nonce == '0);
+    a_drbg_interval_nonzero :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) drbg_interval_o != '0);
+    a_reseed_event_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) drbg_reseed_event |-> !reseed_event_q);
+    a_selftest_event_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        drbg_selftest_event |-> !selftest_event_q);
+  end else begin : g_no_drbg_checks
+    a_drbg_absent :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !drbg_cmd_valid_o && sticky_q[StDrbgSelftest:StDrbgRefused] == '0);
+  end
 `endif
 
 endmodule
