@@ -1,7 +1,13 @@
 // Unit testbench of hbv_csr with hbv_dma, the AXI4 memory model and a job-table model.
+`ifndef HBV_CSR_CFG
+`define HBV_CSR_CFG hbv_pkg::HBV_CFG_DEFAULT
+`endif
+
 module tb_hbv_csr;
   import hbv_pkg::*;
 
+  localparam hbv_cfg_t Cfg = `HBV_CSR_CFG;
+  localparam logic HasBatch = hbv_has_batch(Cfg);
   localparam int unsigned NC = NUM_CLIENTS;
 
   // REGISTER OFFSETS
@@ -16,6 +22,8 @@ module tb_hbv_csr;
   localparam logic [11:0] DST_STAGE_DATA = 12'h094, DST_COMMIT = 12'h098, DST_VALID = 12'h09c;
   localparam logic [11:0] PERF_CYCLES = 12'h0c0, PERF_MUL = 12'h0c8, PERF_LIN = 12'h0d0;
   localparam logic [11:0] PERF_COMPLETIONS = 12'h0d8;
+  localparam logic [11:0] DRBG_SEED0 = 12'h100, DRBG_CTRL = 12'h130, DRBG_STATUS = 12'h134;
+  localparam logic [11:0] DRBG_INTERVAL = 12'h138;
 
   localparam logic [63:0] SqBase = 64'h0000_0012_3456_7000;
   localparam logic [63:0] CqBase = 64'h0000_0012_3460_0000;
@@ -32,43 +40,49 @@ module tb_hbv_csr;
   logic [1:0] bresp, rresp;
 
   // BLOCK SIGNALS
-  logic                            rd_req_valid;
-  logic                            rd_req_ready;
-  hbv_rd_req_t                     rd_req;
-  logic                            wr_req_valid;
-  logic                            wr_req_ready;
-  hbv_wr_req_t                     wr_req;
-  logic                            wr_beat_valid;
-  logic                            wr_beat_ready;
-  hbv_wr_beat_t                    wr_beat;
-  logic                            drain;
-  logic                            bus_idle;
-  logic                            desc_valid;
-  logic                            desc_ready;
-  hbv_desc_t                       desc;
-  logic          [ RING_IDX_W-1:0] desc_index;
-  logic                            cpl_valid;
-  logic                            cpl_ready;
-  hbv_cpl_t                        cpl;
-  logic                            abort_valid;
-  logic          [      TAG_W-1:0] abort_tag;
-  logic                            jobs_busy;
-  logic                            const_locked;
-  logic          [CONST_PARTS-1:0] const_complete;
-  logic          [  DST_SLOTS-1:0] dst_valid;
-  logic                            log_valid;
-  logic          [            7:0] log_code;
-  logic          [           23:0] log_info;
-  logic                            const_wr_valid;
-  hbv_const_wr_t                   const_wr;
-  logic          [DST_SLOTS*8-1:0] dst_len;
-  logic                            dst_rd_en;
-  logic          [ DST_SLOT_W-1:0] dst_rd_slot;
-  logic          [            5:0] dst_rd_word;
-  logic          [           31:0] dst_rd_data;
-  logic                            perf_mul;
-  logic                            perf_lin;
-  logic                            irq;
+  logic                               rd_req_valid;
+  logic                               rd_req_ready;
+  hbv_rd_req_t                        rd_req;
+  logic                               wr_req_valid;
+  logic                               wr_req_ready;
+  hbv_wr_req_t                        wr_req;
+  logic                               wr_beat_valid;
+  logic                               wr_beat_ready;
+  hbv_wr_beat_t                       wr_beat;
+  logic                               drain;
+  logic                               bus_idle;
+  logic                               desc_valid;
+  logic                               desc_ready;
+  hbv_desc_t                          desc;
+  logic             [ RING_IDX_W-1:0] desc_index;
+  logic                               cpl_valid;
+  logic                               cpl_ready;
+  hbv_cpl_t                           cpl;
+  logic                               abort_valid;
+  logic             [      TAG_W-1:0] abort_tag;
+  logic                               jobs_busy;
+  logic                               const_locked;
+  logic             [CONST_PARTS-1:0] const_complete;
+  logic             [  DST_SLOTS-1:0] dst_valid;
+  logic                               log_valid;
+  logic             [            7:0] log_code;
+  logic             [           23:0] log_info;
+  logic                               const_wr_valid;
+  hbv_const_wr_t                      const_wr;
+  logic             [DST_SLOTS*8-1:0] dst_len;
+  logic                               dst_rd_en;
+  logic             [ DST_SLOT_W-1:0] dst_rd_slot;
+  logic             [            5:0] dst_rd_word;
+  logic             [           31:0] dst_rd_data;
+  logic                               perf_mul;
+  logic                               perf_lin;
+  logic                               irq;
+  logic                               drbg_cmd_valid;
+  hbv_drbg_cmd_t                      drbg_cmd;
+  logic             [           31:0] drbg_interval;
+  hbv_drbg_status_t                   drbg_status;
+  logic                               drbg_event_valid;
+  hbv_drbg_event_e                    drbg_event;
 
   // DMA PORTS
   logic [NC-1:0] dma_rd_req_valid, dma_rd_req_ready, dma_rd_beat_valid, dma_rd_credit;
@@ -104,68 +118,76 @@ module tb_hbv_csr;
   logic [AXI_DATA_W-1:0] m_wdata, m_rdata;
   logic [AXI_STRB_W-1:0] m_wstrb;
 
-  hbv_csr u_csr (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .s_axil_awaddr   (awaddr),
-      .s_axil_awvalid  (awvalid),
-      .s_axil_awready  (awready),
-      .s_axil_wdata    (wdata),
-      .s_axil_wstrb    (wstrb),
-      .s_axil_wvalid   (wvalid),
-      .s_axil_wready   (wready),
-      .s_axil_bresp    (bresp),
-      .s_axil_bvalid   (bvalid),
-      .s_axil_bready   (bready),
-      .s_axil_araddr   (araddr),
-      .s_axil_arvalid  (arvalid),
-      .s_axil_arready  (arready),
-      .s_axil_rdata    (rdata),
-      .s_axil_rresp    (rresp),
-      .s_axil_rvalid   (rvalid),
-      .s_axil_rready   (rready),
-      .rd_req_valid_o  (rd_req_valid),
-      .rd_req_ready_i  (rd_req_ready),
-      .rd_req_o        (rd_req),
-      .rd_beat_valid_i (dma_rd_beat_valid[CLIENT_RING]),
-      .rd_beat_i       (dma_rd_beat[CLIENT_RING]),
-      .rd_credit_o     (rd_credit),
-      .wr_req_valid_o  (wr_req_valid),
-      .wr_req_ready_i  (wr_req_ready),
-      .wr_req_o        (wr_req),
-      .wr_beat_valid_o (wr_beat_valid),
-      .wr_beat_ready_i (wr_beat_ready),
-      .wr_beat_o       (wr_beat),
-      .wr_rsp_valid_i  (dma_wr_rsp_valid[CLIENT_RING]),
-      .wr_rsp_i        (dma_wr_rsp),
-      .drain_o         (drain),
-      .bus_idle_i      (bus_idle),
-      .desc_valid_o    (desc_valid),
-      .desc_ready_i    (desc_ready),
-      .desc_o          (desc),
-      .desc_index_o    (desc_index),
-      .cpl_valid_i     (cpl_valid),
-      .cpl_ready_o     (cpl_ready),
-      .cpl_i           (cpl),
-      .abort_valid_o   (abort_valid),
-      .abort_tag_o     (abort_tag),
-      .jobs_busy_i     (jobs_busy),
-      .const_locked_o  (const_locked),
-      .const_complete_o(const_complete),
-      .dst_valid_o     (dst_valid),
-      .log_valid_i     (log_valid),
-      .log_code_i      (log_code),
-      .log_info_i      (log_info),
-      .const_wr_valid_o(const_wr_valid),
-      .const_wr_o      (const_wr),
-      .dst_len_o       (dst_len),
-      .dst_rd_en_i     (dst_rd_en),
-      .dst_rd_slot_i   (dst_rd_slot),
-      .dst_rd_word_i   (dst_rd_word),
-      .dst_rd_data_o   (dst_rd_data),
-      .perf_mul_issue_i(perf_mul),
-      .perf_lin_issue_i(perf_lin),
-      .irq_o           (irq)
+  hbv_csr #(
+      .Cfg(Cfg)
+  ) u_csr (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .s_axil_awaddr     (awaddr),
+      .s_axil_awvalid    (awvalid),
+      .s_axil_awready    (awready),
+      .s_axil_wdata      (wdata),
+      .s_axil_wstrb      (wstrb),
+      .s_axil_wvalid     (wvalid),
+      .s_axil_wready     (wready),
+      .s_axil_bresp      (bresp),
+      .s_axil_bvalid     (bvalid),
+      .s_axil_bready     (bready),
+      .s_axil_araddr     (araddr),
+      .s_axil_arvalid    (arvalid),
+      .s_axil_arready    (arready),
+      .s_axil_rdata      (rdata),
+      .s_axil_rresp      (rresp),
+      .s_axil_rvalid     (rvalid),
+      .s_axil_rready     (rready),
+      .rd_req_valid_o    (rd_req_valid),
+      .rd_req_ready_i    (rd_req_ready),
+      .rd_req_o          (rd_req),
+      .rd_beat_valid_i   (dma_rd_beat_valid[CLIENT_RING]),
+      .rd_beat_i         (dma_rd_beat[CLIENT_RING]),
+      .rd_credit_o       (rd_credit),
+      .wr_req_valid_o    (wr_req_valid),
+      .wr_req_ready_i    (wr_req_ready),
+      .wr_req_o          (wr_req),
+      .wr_beat_valid_o   (wr_beat_valid),
+      .wr_beat_ready_i   (wr_beat_ready),
+      .wr_beat_o         (wr_beat),
+      .wr_rsp_valid_i    (dma_wr_rsp_valid[CLIENT_RING]),
+      .wr_rsp_i          (dma_wr_rsp),
+      .drain_o           (drain),
+      .bus_idle_i        (bus_idle),
+      .desc_valid_o      (desc_valid),
+      .desc_ready_i      (desc_ready),
+      .desc_o            (desc),
+      .desc_index_o      (desc_index),
+      .cpl_valid_i       (cpl_valid),
+      .cpl_ready_o       (cpl_ready),
+      .cpl_i             (cpl),
+      .abort_valid_o     (abort_valid),
+      .abort_tag_o       (abort_tag),
+      .jobs_busy_i       (jobs_busy),
+      .const_locked_o    (const_locked),
+      .const_complete_o  (const_complete),
+      .dst_valid_o       (dst_valid),
+      .log_valid_i       (log_valid),
+      .log_code_i        (log_code),
+      .log_info_i        (log_info),
+      .const_wr_valid_o  (const_wr_valid),
+      .const_wr_o        (const_wr),
+      .dst_len_o         (dst_len),
+      .dst_rd_en_i       (dst_rd_en),
+      .dst_rd_slot_i     (dst_rd_slot),
+      .dst_rd_word_i     (dst_rd_word),
+      .dst_rd_data_o     (dst_rd_data),
+      .perf_mul_issue_i  (perf_mul),
+      .perf_lin_issue_i  (perf_lin),
+      .drbg_cmd_valid_o  (drbg_cmd_valid),
+      .drbg_cmd_o        (drbg_cmd),
+      .drbg_interval_o   (drbg_interval),
+      .drbg_status_i     (drbg_status),
+      .drbg_event_valid_i(drbg_event_valid),
+      .drbg_event_i      (drbg_event),
+      .irq_o             (irq)
   );
 
   always_comb begin
@@ -402,10 +424,12 @@ module tb_hbv_csr;
   int unsigned               aborts = 0;
   logic          [TAG_W-1:0] last_abort_tag;
 
+  logic                      desc_manual = 1'b0;  // a test case drives desc_ready itself
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (desc_valid && desc_ready) taken.push_back('{index: desc_index, desc: desc});
-      desc_ready <= $urandom_range(99) < desc_accept_pct;
+      if (!desc_manual) desc_ready <= $urandom_range(99) < desc_accept_pct;
       if (cpl_valid && cpl_ready) void'(cpl_queue.pop_front());
       if (!cpl_valid || cpl_ready) begin
         cpl_valid <= cpl_queue.size() != 0;
@@ -603,11 +627,11 @@ module tb_hbv_csr;
         PERF_CYCLES
     };
     expect_reg(ID, 32'h4842_4c53, "ID");
-    expect_reg(BUILD, 32'h0101_0310, "BUILD");
+    expect_reg(BUILD, {8'd1, 8'd2, 6'd0, Cfg.has_g1, Cfg.has_pairing, 8'd16}, "BUILD");
     reg_read(BUILD, build_value);
-    if (build_value[31:24] != 8'd1 || build_value[23:16] != 8'd1)
-      error($sformatf("BUILD gives version %0d.%0d, expected 1.1", build_value[31:24],
-                      build_value[23:16]));
+    if (build_value[31:24] != 8'd1 || build_value[23:16] != 8'd2)
+      error($sformatf(
+            "BUILD gives version %0d.%0d, expected 1.2", build_value[31:24], build_value[23:16]));
     expect_reg(STATUS, 32'h11, "STATUS after reset");
     expect_reg(IRQ_COALESCE, 32'h1, "IRQ_COALESCE after reset");
     expect_reg(CTRL, 32'h0, "CTRL after reset");
@@ -1276,28 +1300,662 @@ module tb_hbv_csr;
     report("drain", e);
   endtask
 
-  initial begin
-    awvalid     = 1'b0;
-    wvalid      = 1'b0;
-    bready      = 1'b0;
-    arvalid     = 1'b0;
-    rready      = 1'b0;
-    awaddr      = '0;
-    araddr      = '0;
-    wdata       = '0;
-    wstrb       = '0;
-    cpl_valid   = 1'b0;
-    cpl         = '0;
+  // DRBG MODEL
+  // INSTANTIATE and RESEED hold BUSY from the cycle after the command for drbg_latency cycles.
+  // UNINSTANTIATE takes effect at the next edge and never raises BUSY, so only the register
+  // block's own hold refuses a command written right behind it.
+  int unsigned             drbg_latency = 300;
+  logic                    drbg_selftest_pass = 1'b1;
+  logic                    drbg_busy_force = 1'b0;
+  logic                    drbg_all_ones = 1'b0;
+  hbv_drbg_status_t        drbg_state;
+  hbv_drbg_op_e            drbg_running = DRBG_OP_NONE;
+  int unsigned             drbg_countdown = 0;
+  hbv_drbg_cmd_t           drbg_seen                   [              $];
+  logic             [31:0] seed_words                  [DRBG_SEED_WORDS];
+  logic             [31:0] seed_peek                   [DRBG_SEED_WORDS];
+
+  always_comb begin
+    drbg_status      = drbg_state;
+    drbg_status.busy = drbg_state.busy || drbg_busy_force;
+    if (drbg_all_ones) drbg_status = '1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drbg_state <= '0;
+      drbg_countdown = 0;
+    end else if (drbg_cmd_valid) begin
+      drbg_seen.push_back(drbg_cmd);
+      if (drbg_cmd.op == DRBG_OP_UNINSTANTIATE) begin
+        drbg_state.instantiated    <= 1'b0;
+        drbg_state.reseed_required <= 1'b0;
+      end else begin
+        drbg_state.busy <= 1'b1;
+        drbg_running   = drbg_cmd.op;
+        drbg_countdown = drbg_latency;
+      end
+    end else if (drbg_countdown != 0) begin
+      drbg_countdown--;
+      if (drbg_countdown == 0) begin
+        drbg_state.busy            <= 1'b0;
+        drbg_state.reseed_required <= 1'b0;
+        if (drbg_running == DRBG_OP_INSTANTIATE) begin
+          drbg_state.instantiated    <= drbg_selftest_pass;
+          drbg_state.selftest_failed <= !drbg_selftest_pass;
+        end
+      end
+    end
+  end
+
+  if (HasBatch) begin : g_seed_peek
+    assign seed_peek = u_csr.g_drbg.seed_q;
+  end else begin : g_no_seed_peek
+    always_comb foreach (seed_peek[i]) seed_peek[i] = '0;
+  end
+
+  // Cycles of the last command write, descriptor take and command pulse
+  longint unsigned ctrl_write_cycle = 0;
+  longint unsigned previous_ctrl_write_cycle = 0;
+  longint unsigned take_cycle = 0;
+  longint unsigned reset_cycle = 0;
+  longint unsigned aw_taken_cycle = 0;
+  longint unsigned ar_taken_cycle = 0;
+  int unsigned     drbg_pulses = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_csr.write_en && u_csr.write_addr == DRBG_CTRL) begin
+      previous_ctrl_write_cycle = ctrl_write_cycle;
+      ctrl_write_cycle = cycle_count;
+    end
+    if (rst_n && desc_valid && desc_ready) take_cycle = cycle_count;
+    if (rst_n && drbg_cmd_valid) drbg_pulses++;
+    if (!rst_n) reset_cycle = cycle_count;
+    if (awvalid && awready && wvalid && wready) aw_taken_cycle = cycle_count;
+    if (arvalid && arready) ar_taken_cycle = cycle_count;
+  end
+
+  // A DRBG event in the same cycle as a descriptor fetch error
+  logic        drbg_on_fetch_error = 1'b0;
+  int unsigned drbg_fetch_hits = 0;
+
+  always @(negedge clk) begin
+    if (drbg_on_fetch_error) begin
+      drbg_event_valid = u_csr.fetch_error;
+      drbg_event       = DRBG_EVENT_RESEED_REQUIRED;
+      if (u_csr.fetch_error) drbg_fetch_hits++;
+    end
+  end
+
+  task automatic drbg_fire(hbv_drbg_event_e kind);
+    @(negedge clk);
+    drbg_event_valid = 1'b1;
+    drbg_event       = kind;
+    @(negedge clk);
+    drbg_event_valid = 1'b0;
+  endtask
+
+  task automatic write_seeds(logic [DRBG_SEED_WORDS-1:0] which);
+    int unsigned order[$];
+    for (int unsigned i = 0; i < DRBG_SEED_WORDS; i++) if (which[i]) order.push_back(i);
+    order.shuffle();
+    foreach (order[i]) reg_write(DRBG_SEED0 + 12'(4 * order[i]), seed_words[order[i]]);
+  endtask
+
+  task automatic random_seeds();
+    foreach (seed_words[i]) seed_words[i] = $urandom;
+  endtask
+
+  // Byte k of the seed string is byte k mod 4 of word k / 4. The entropy input is bytes 0 to 31
+  // and the nonce bytes 32 to 47, each with its first byte on top.
+  function automatic hbv_drbg_cmd_t expected_cmd(hbv_drbg_op_e op);
+    hbv_drbg_cmd_t cmd;
+    logic [7:0] string_bytes[48];
+    for (int unsigned k = 0; k < 48; k++) string_bytes[k] = seed_words[k/4][8*(k%4)+:8];
+    cmd    = '0;
+    cmd.op = op;
+    for (int unsigned k = 0; k < 32; k++) cmd.entropy[255-8*k-:8] = string_bytes[k];
+    for (int unsigned k = 0; k < 16; k++) cmd.nonce[127-8*k-:8] = string_bytes[32+k];
+    return cmd;
+  endfunction
+
+  // Flags as {SELFTEST_FAILED, RESEED_REQUIRED, BUSY, INSTANTIATED}
+  task automatic expect_drbg_status(logic [11:0] written, logic [3:0] flags, string what);
+    expect_reg(DRBG_STATUS, {4'd0, written, 12'd0, flags}, what);
+  endtask
+
+  task automatic expect_sent(hbv_drbg_op_e op, int unsigned sent_count, string what);
+    hbv_drbg_cmd_t wanted;
+    wanted = expected_cmd(op);
+    cycles(2);
+    if (drbg_seen.size() != sent_count + 1) begin
+      error($sformatf("%s: %0d commands sent, expected 1", what, drbg_seen.size() - sent_count));
+    end else if (drbg_seen[sent_count].op != op || drbg_seen[sent_count].entropy != wanted.entropy ||
+                 (op == DRBG_OP_INSTANTIATE && drbg_seen[sent_count].nonce != wanted.nonce)) begin
+      error($sformatf(
+            "%s: command %0d entropy %h nonce %h",
+            what,
+            drbg_seen[sent_count].op,
+            drbg_seen[sent_count].entropy,
+            drbg_seen[sent_count].nonce
+            ));
+    end
+  endtask
+
+  task automatic expect_refused(logic [1:0] command, int unsigned sent_count, string what);
+    logic [31:0] irq_status;
+    cycles(2);
+    if (drbg_seen.size() != sent_count) error($sformatf("%s: command sent", what));
+    expect_reg(STICKY, 32'h80, what);
+    expect_reg(ERRLOG_COUNT, 32'd1, what);
+    expect_log(LOG_DRBG_REFUSED[6:0], 24'(command), what);
+    reg_read(IRQ_STATUS, irq_status);
+    if (!irq_status[1]) error($sformatf("%s: no error interrupt", what));
+    clear_events();
+  endtask
+
+  task automatic expect_seeds_cleared(string what);
+    foreach (seed_peek[i]) begin
+      if (seed_peek[i] != '0) error($sformatf("%s: seed word %0d not cleared", what, i));
+    end
+  endtask
+
+  task automatic wait_drbg_idle();
+    int unsigned n = 0;
+    cycles(3);
+    while (drbg_status.busy) begin
+      @(posedge clk);
+      if (++n == 2000) begin
+        error("DRBG model stays busy");
+        return;
+      end
+    end
+  endtask
+
+  task automatic test_drbg_commands();
+    int unsigned e = errors;
+    int unsigned sent_count;
+    int unsigned missing;
+    clear_events();
+    drbg_seen.delete();
+    expect_drbg_status(12'h000, 4'b0000, "DRBG_STATUS after reset");
+
+    // seed bytes 0x00 to 0x2f, read back as 0
+    foreach (seed_words[i]) begin
+      seed_words[i] = {8'(4 * i + 3), 8'(4 * i + 2), 8'(4 * i + 1), 8'(4 * i)};
+    end
+    write_seeds(12'h0a5);
+    expect_drbg_status(12'h0a5, 4'b0000, "five words written");
+    write_seeds(12'hf5a);
+    expect_drbg_status(12'hfff, 4'b0000, "every word written");
+    for (int unsigned i = 0; i < DRBG_SEED_WORDS; i++) begin
+      expect_reg(DRBG_SEED0 + 12'(4 * i), 32'h0, "seed word read");
+    end
+    expect_reg(DRBG_CTRL, 32'h0, "DRBG_CTRL read");
+
+    // INSTANTIATE takes the words and clears them
+    sent_count = drbg_seen.size();
+    reg_write(DRBG_CTRL, 32'h1);
+    expect_sent(DRBG_OP_INSTANTIATE, sent_count, "INSTANTIATE");
+    if (drbg_seen.size() == sent_count + 1 &&
+        (drbg_seen[sent_count].entropy != 256'h000102030405060708090a0b0c0d0e0f101112131415161718191a1b1c1d1e1f ||
+         drbg_seen[sent_count].nonce != 128'h202122232425262728292a2b2c2d2e2f)) begin
+      error("seed bytes 0x00 to 0x2f placed wrong");
+    end
+    expect_drbg_status(12'h000, 4'b0010, "INSTANTIATE running");
+    expect_seeds_cleared("INSTANTIATE");
+    wait_drbg_idle();
+    expect_drbg_status(12'h000, 4'b0001, "instantiated");
+
+    // a word missing
+    random_seeds();
+    missing = $urandom_range(DRBG_ENTROPY_WORDS - 1);
+    write_seeds(~(12'h1 << missing));
+    sent_count = drbg_seen.size();
+    reg_write(DRBG_CTRL, 32'h1);
+    expect_refused(2'd1, sent_count, $sformatf("INSTANTIATE without word %0d", missing));
+    reg_write(DRBG_CTRL, 32'hffff_fffe);
+    expect_refused(2'd2, sent_count, $sformatf("RESEED without word %0d", missing));
+    expect_drbg_status(~(12'h1 << missing), 4'b0001, "refusals keep the words");
+    write_seeds(12'h1 << missing);
+    missing = DRBG_ENTROPY_WORDS + $urandom_range(DRBG_SEED_WORDS - DRBG_ENTROPY_WORDS - 1);
+    reg_write(DRBG_CTRL, 32'h2);
+    expect_sent(DRBG_OP_RESEED, sent_count, "RESEED");
+    expect_reg(STICKY, 32'h0, "RESEED");
+    expect_seeds_cleared("RESEED");
+    wait_drbg_idle();
+
+    // the nonce matters to INSTANTIATE alone
+    random_seeds();
+    write_seeds(~(12'h1 << missing));
+    sent_count = drbg_seen.size();
+    reg_write(DRBG_CTRL, 32'h1);
+    expect_refused(2'd1, sent_count, $sformatf("INSTANTIATE without word %0d", missing));
+    reg_write(DRBG_CTRL, 32'h2);
+    expect_sent(DRBG_OP_RESEED, sent_count, "RESEED without a nonce word");
+    expect_drbg_status(12'h000, 4'b0011, "RESEED clears all twelve words");
+    expect_seeds_cleared("RESEED without a nonce word");
+
+    // every command while BUSY
+    random_seeds();
+    write_seeds('1);
+    sent_count = drbg_seen.size();
+    for (logic [1:0] command = 1; command != 0; command++) begin
+      reg_write(DRBG_CTRL, 32'(command));
+      expect_refused(command, sent_count, $sformatf("command %0d while BUSY", command));
+    end
+    expect_drbg_status(12'hfff, 4'b0011, "refusals while BUSY keep the words");
+    wait_drbg_idle();
+    drbg_busy_force = 1'b1;
+    reg_write(DRBG_CTRL, 32'h3);
+    expect_refused(2'd3, sent_count, "UNINSTANTIATE while BUSY");
+    drbg_busy_force = 1'b0;
+
+    // command 0
+    reg_write(DRBG_CTRL, 32'h0);
+    reg_write(DRBG_CTRL, 32'hffff_fffc);
+    if (drbg_seen.size() != sent_count) error("command 0 sent");
+    expect_reg(STICKY, 32'h0, "command 0");
+    expect_reg(ERRLOG_COUNT, 32'h0, "command 0");
+    expect_drbg_status(12'hfff, 4'b0001, "command 0 keeps the words");
+
+    // a failed self-test
+    drbg_selftest_pass = 1'b0;
+    reg_write(DRBG_CTRL, 32'h1);
+    expect_sent(DRBG_OP_INSTANTIATE, sent_count, "second INSTANTIATE");
+    wait_drbg_idle();
+    drbg_selftest_pass = 1'b1;
+    expect_drbg_status(12'h000, 4'b1000, "self-test failed");
+    write_seeds(12'h0ff);
+    sent_count = drbg_seen.size();
+    reg_write(DRBG_CTRL, 32'h2);
+    expect_refused(2'd2, sent_count, "RESEED while not instantiated");
+    write_seeds(12'hf00);
+    reg_write(DRBG_CTRL, 32'h1);
+    expect_sent(DRBG_OP_INSTANTIATE, sent_count, "INSTANTIATE after a failed self-test");
+    wait_drbg_idle();
+    expect_drbg_status(12'h000, 4'b0001, "self-test passed");
+    expect_reg(STICKY, 32'h0, "no refusal");
+    report("DRBG seed words and commands", e);
+  endtask
+
+  // Two writes go out back to back, the second's address and data presented while the first's
+  // response is still pending, so the second is taken two cycles after the first.
+  task automatic back_to_back(logic [11:0] addr, logic [31:0] first, logic [31:0] second);
+    int unsigned sent = 0;
+    int unsigned responses = 0;
+    int unsigned n = 0;
+    bready  <= 1'b1;
+    awvalid <= 1'b1;
+    wvalid  <= 1'b1;
+    awaddr  <= addr;
+    wdata   <= first;
+    wstrb   <= 4'hf;
+    while (responses < 2) begin
+      @(posedge clk);
+      if (bvalid && bready) responses++;
+      if (awvalid && awready && wvalid && wready) begin
+        sent++;
+        wdata   <= second;
+        awvalid <= sent < 2;
+        wvalid  <= sent < 2;
+      end
+      if (++n == 100) begin
+        error("back-to-back writes not answered");
+        break;
+      end
+    end
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    bready  <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic test_drbg_back_to_back();
+    int unsigned e = errors;
+    int unsigned sent_count;
+    clear_events();
+    wait_drbg_idle();
+    sent_count = drbg_seen.size();
+    back_to_back(DRBG_CTRL, 32'h3, 32'h3);
+    if (ctrl_write_cycle != previous_ctrl_write_cycle + 2) begin
+      error($sformatf(
+            "second command %0d cycles after the first, expected 2",
+            ctrl_write_cycle - previous_ctrl_write_cycle
+            ));
+    end
+    if (drbg_seen.size() != sent_count + 1 || drbg_seen[sent_count].op != DRBG_OP_UNINSTANTIATE)
+      error("first UNINSTANTIATE not sent");
+    if (drbg_pulses == 0 || drbg_status.busy) error("DRBG model raised BUSY");
+    expect_refused(2'd3, sent_count + 1, "command in the cycle after the previous command");
+    expect_drbg_status(12'h000, 4'b0000, "uninstantiated");
+    reg_write(DRBG_CTRL, 32'h3);
+    cycles(2);
+    if (drbg_seen.size() != sent_count + 2) error("later UNINSTANTIATE not sent");
+    expect_reg(STICKY, 32'h0, "later UNINSTANTIATE");
+    report("DRBG command right behind the previous one", e);
+  endtask
+
+  // The UNINSTANTIATE write is taken in the cycle in which a descriptor is taken (lead 0) or in
+  // the cycle after (lead 1).
+  task automatic uninstantiate_at_take(int unsigned lead);
+    int unsigned n = 0;
+    @(negedge clk);
+    desc_manual = 1'b1;
     desc_ready  = 1'b0;
-    jobs_busy   = 1'b0;
-    log_valid   = 1'b0;
-    log_code    = '0;
-    log_info    = '0;
-    perf_mul    = 1'b0;
-    perf_lin    = 1'b0;
-    dst_rd_en   = 1'b0;
-    dst_rd_slot = '0;
-    dst_rd_word = '0;
+    post(1);
+    while (!desc_valid) begin
+      @(negedge clk);
+      if (++n == 2000) begin
+        error("no descriptor on offer");
+        break;
+      end
+    end
+    awaddr  <= DRBG_CTRL;
+    wdata   <= 32'h3;
+    wstrb   <= 4'hf;
+    awvalid <= 1'b1;
+    wvalid  <= 1'b1;
+    bready  <= 1'b1;
+    desc_ready = (lead == 1);
+    @(negedge clk);
+    if (!(u_csr.aw_held_q && u_csr.w_held_q)) error("UNINSTANTIATE write not taken at once");
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    desc_ready = (lead == 0);
+    @(negedge clk);
+    desc_ready = 1'b0;
+    while (!bvalid) @(negedge clk);
+    @(negedge clk);
+    bready <= 1'b0;
+    desc_manual = 1'b0;
+    if (ctrl_write_cycle != take_cycle + lead) begin
+      error($sformatf(
+            "UNINSTANTIATE %0d cycles after the take, expected %0d",
+            ctrl_write_cycle - take_cycle,
+            lead
+            ));
+    end
+  endtask
+
+  task automatic test_drbg_uninstantiate();
+    int unsigned e = errors;
+    int unsigned sent_count;
+    clear_events();
+    random_seeds();
+    write_seeds('1);
+    reg_write(DRBG_CTRL, 32'h1);
+    wait_drbg_idle();
+    expect_drbg_status(12'h000, 4'b0001, "instantiated");
+    write_seeds(12'h00f);
+    sent_count = drbg_seen.size();
+
+    jobs_busy  = 1'b1;
+    reg_write(DRBG_CTRL, 32'h3);
+    jobs_busy = 1'b0;
+    expect_refused(2'd3, sent_count, "UNINSTANTIATE with a job in flight");
+
+    desc_accept_pct = 0;
+    post(1);
+    while (!desc_valid) @(posedge clk);
+    reg_write(DRBG_CTRL, 32'h3);
+    expect_refused(2'd3, sent_count, "UNINSTANTIATE with a descriptor waiting for admission");
+    desc_accept_pct = 50;
+    run_jobs(1);
+
+    uninstantiate_at_take(0);
+    expect_refused(2'd3, sent_count, "UNINSTANTIATE in the cycle of an admission");
+    uninstantiate_at_take(1);
+    expect_refused(2'd3, sent_count, "UNINSTANTIATE in the cycle after an admission");
+    complete_taken(8'(ST_OK));
+    drain_completions(2);
+    expect_drbg_status(12'h00f, 4'b0001, "refused UNINSTANTIATE keeps the words");
+
+    reg_write(DRBG_CTRL, 32'h3);
+    cycles(2);
+    if (drbg_seen.size() != sent_count + 1 || drbg_seen[sent_count].op != DRBG_OP_UNINSTANTIATE)
+      error("UNINSTANTIATE not sent");
+    expect_drbg_status(12'h000, 4'b0000, "UNINSTANTIATE clears the words");
+    expect_seeds_cleared("UNINSTANTIATE");
+    expect_reg(STICKY, 32'h0, "UNINSTANTIATE accepted");
+    report("UNINSTANTIATE against jobs and admission", e);
+  endtask
+
+  task automatic test_drbg_interval();
+    int unsigned e = errors;
+    clear_events();
+    expect_reg(DRBG_INTERVAL, 32'hffff_ffff, "DRBG_INTERVAL after reset");
+    if (drbg_interval !== 32'hffff_ffff) error("interval port after reset");
+    reg_write(DRBG_INTERVAL, 32'h10);
+    expect_reg(DRBG_INTERVAL, 32'h10, "DRBG_INTERVAL written");
+    reg_write(DRBG_INTERVAL, 32'h0);
+    expect_reg(DRBG_INTERVAL, 32'h10, "DRBG_INTERVAL write of 0");
+    if (drbg_interval !== 32'h10) error("interval port after a write of 0");
+    reg_write(DRBG_INTERVAL, 32'h1);
+    expect_reg(DRBG_INTERVAL, 32'h1, "DRBG_INTERVAL of 1");
+    if (drbg_interval !== 32'h1) error("interval port of 1");
+    reg_write(DRBG_INTERVAL, 32'hffff_fffe);
+    expect_reg(DRBG_INTERVAL, 32'hffff_fffe, "DRBG_INTERVAL of 2^32 - 2");
+    reg_write(DRBG_STATUS, 32'hffff_ffff);
+    expect_drbg_status(12'h000, 4'b0000, "DRBG_STATUS is read-only");
+    expect_reg(STICKY, 32'h0, "interval writes");
+    expect_reg(ERRLOG_COUNT, 32'h0, "interval writes");
+    report("DRBG interval", e);
+  endtask
+
+  task automatic test_drbg_events();
+    int unsigned e = errors;
+    int unsigned first = sq_tail;
+    logic [31:0] entry;
+    logic [31:0] rest[$];
+    logic [63:0] bad;
+    clear_events();
+
+    // each event alone
+    drbg_fire(DRBG_EVENT_RESEED_REQUIRED);
+    expect_reg(STICKY, 32'h100, "reseed required");
+    expect_log(LOG_DRBG_RESEED_REQUIRED[6:0], 24'd0, "reseed required");
+    expect_reg(IRQ_STATUS, 32'h2, "reseed required");
+    clear_events();
+    drbg_fire(DRBG_EVENT_SELFTEST_FAILED);
+    expect_reg(STICKY, 32'h200, "self-test failed");
+    expect_log(LOG_DRBG_SELFTEST_FAILED[6:0], 24'd0, "self-test failed");
+    expect_reg(IRQ_STATUS, 32'h2, "self-test failed");
+    clear_events();
+
+    // both against job-table entries and a refusal
+    fork
+      begin
+        for (int unsigned i = 0; i < 12; i++) begin
+          @(negedge clk);
+          log_valid        = 1'b1;
+          log_code         = 8'h30 + 8'(i);
+          log_info         = 24'h200 + 24'(i);
+          drbg_event_valid = i < 2;
+          drbg_event       = (i == 0) ? DRBG_EVENT_RESEED_REQUIRED : DRBG_EVENT_SELFTEST_FAILED;
+        end
+        @(negedge clk);
+        log_valid        = 1'b0;
+        drbg_event_valid = 1'b0;
+      end
+      begin
+        cycles(2);
+        reg_write(DRBG_CTRL, 32'h1);
+      end
+    join
+    cycles(4);
+    expect_reg(ERRLOG_COUNT, 32'd15, "events against job-table entries");
+    for (int unsigned i = 0; i < 12; i++) begin
+      expect_log(7'h30 + 7'(i), 24'h200 + 24'(i), "job-table entries first");
+    end
+    for (int unsigned i = 0; i < 3; i++) begin
+      reg_read(ERRLOG, entry);
+      rest.push_back(entry);
+    end
+    rest.sort();
+    if (rest[0] != {1'b1, LOG_DRBG_REFUSED[6:0], 24'd1} ||
+        rest[1] != {1'b1, LOG_DRBG_RESEED_REQUIRED[6:0], 24'd0} ||
+        rest[2] != {1'b1, LOG_DRBG_SELFTEST_FAILED[6:0], 24'd0}) begin
+      error($sformatf("events behind the job-table entries %p", rest));
+    end
+    expect_reg(STICKY, 32'h380, "events against job-table entries");
+    expect_reg(IRQ_STATUS, 32'h2, "events against job-table entries");
+    clear_events();
+
+    // in the cycle of a descriptor fetch error
+    bad = SqBase + 64'(64 * (sq_tail % 256));
+    u_mem.store.windows.push_back('{lo: bad, hi: bad + 16, resp: AXI_RESP_SLVERR});
+    drbg_fetch_hits = 0;
+    drbg_on_fetch_error = 1'b1;
+    post(1);
+    while (drbg_fetch_hits == 0) @(posedge clk);
+    @(negedge clk);
+    drbg_on_fetch_error = 1'b0;
+    drbg_event_valid = 1'b0;
+    cycles(4);
+    expect_reg(STICKY, 32'h108, "event with a fetch error");
+    expect_reg(ERRLOG_COUNT, 32'd2, "event with a fetch error");
+    for (int unsigned i = 0; i < 2; i++) begin
+      reg_read(ERRLOG, entry);
+      rest[i] = entry;
+    end
+    rest = rest[0:1];
+    rest.sort();
+    if (rest[0] != {1'b1, LOG_SQ_FETCH_ERROR[6:0], 24'(first)} ||
+        rest[1] != {1'b1, LOG_DRBG_RESEED_REQUIRED[6:0], 24'd0})
+      error($sformatf("entries %h %h with a fetch error", rest[0], rest[1]));
+    u_mem.store.windows.delete();
+    reg_write(RESTART, 32'h1);
+    run_jobs(1);
+    clear_events();
+
+    // with a full log
+    for (int unsigned i = 0; i < 16; i++) begin
+      @(negedge clk);
+      log_valid = 1'b1;
+      log_code  = 8'h40 + 8'(i);
+      log_info  = 24'h300 + 24'(i);
+    end
+    @(negedge clk);
+    log_valid = 1'b0;
+    drbg_fire(DRBG_EVENT_RESEED_REQUIRED);
+    drbg_fire(DRBG_EVENT_SELFTEST_FAILED);
+    reg_write(DRBG_CTRL, 32'h2);
+    expect_reg(ERRLOG_COUNT, 32'd16, "events with a full log");
+    expect_reg(STICKY, 32'h3a0, "events with a full log");
+    expect_reg(IRQ_STATUS, 32'h2, "events with a full log");
+    for (int unsigned i = 0; i < 16; i++) begin
+      expect_log(7'h40 + 7'(i), 24'h300 + 24'(i), "full log keeps its entries");
+    end
+    expect_reg(ERRLOG, 32'h0, "nothing logged with a full log");
+    clear_events();
+    report("DRBG events in the error log", e);
+  endtask
+
+  // The block is reset with state in every DRBG register, and the first accesses are presented
+  // while the reset is still asserted.
+  task automatic test_drbg_reset();
+    int unsigned e = errors;
+    logic [31:0] interval_read;
+    random_seeds();
+    write_seeds(12'h0ff);
+    reg_write(DRBG_CTRL, 32'h1);
+    reg_write(DRBG_INTERVAL, 32'h1234);
+    reg_write(STICKY, 32'h0);
+    expect_reg(STICKY, 32'h80, "refusal sent_count reset");
+    cycles(2);
+    rst_n = 1'b0;
+    awaddr  <= DRBG_SEED0 + 12'h14;
+    wdata   <= 32'h5a5a_0001;
+    wstrb   <= 4'hf;
+    awvalid <= 1'b1;
+    wvalid  <= 1'b1;
+    bready  <= 1'b1;
+    araddr  <= DRBG_INTERVAL;
+    arvalid <= 1'b1;
+    rready  <= 1'b1;
+    cycles(3);
+    if (awready || wready || arready) error("DRBG register access taken in reset");
+    rst_n = 1'b1;
+    @(posedge clk);
+    @(posedge clk);
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    arvalid <= 1'b0;
+    while (!rvalid) @(posedge clk);
+    interval_read = rdata;
+    cycles(2);
+    rready <= 1'b0;
+    bready <= 1'b0;
+    if (aw_taken_cycle != reset_cycle + 2 || ar_taken_cycle != reset_cycle + 2) begin
+      error($sformatf(
+            "first accesses taken %0d and %0d cycles after reset, expected 2",
+            aw_taken_cycle - reset_cycle,
+            ar_taken_cycle - reset_cycle
+            ));
+    end
+    if (interval_read !== 32'hffff_ffff)
+      error($sformatf("DRBG_INTERVAL %h after reset", interval_read));
+    if (drbg_interval !== 32'hffff_ffff) error("interval port after reset");
+    expect_drbg_status(12'h020, 4'b0000, "first write after reset");
+    expect_reg(STICKY, 32'h0, "STICKY after reset");
+    for (int unsigned i = 0; i < DRBG_SEED_WORDS; i++) begin
+      if (i != 5 && seed_peek[i] != '0) error($sformatf("seed word %0d kept by reset", i));
+    end
+    if (seed_peek[5] != 32'h5a5a_0001) error("seed word written in the first cycle");
+    report("DRBG registers after reset and in its first cycle", e);
+  endtask
+
+  task automatic test_drbg_absent();
+    int unsigned e = errors;
+    clear_events();
+    drbg_all_ones = 1'b1;
+    random_seeds();
+    write_seeds('1);
+    expect_reg(DRBG_STATUS, 32'h0, "DRBG_STATUS without a DRBG");
+    for (int unsigned i = 0; i < DRBG_SEED_WORDS; i++) begin
+      expect_reg(DRBG_SEED0 + 12'(4 * i), 32'h0, "seed word without a DRBG");
+    end
+    expect_reg(DRBG_INTERVAL, 32'h0, "DRBG_INTERVAL without a DRBG");
+    reg_write(DRBG_INTERVAL, 32'h5);
+    expect_reg(DRBG_INTERVAL, 32'h0, "DRBG_INTERVAL written without a DRBG");
+    for (int unsigned command = 0; command < 4; command++) reg_write(DRBG_CTRL, command);
+    drbg_fire(DRBG_EVENT_RESEED_REQUIRED);
+    drbg_fire(DRBG_EVENT_SELFTEST_FAILED);
+    expect_reg(DRBG_CTRL, 32'h0, "DRBG_CTRL without a DRBG");
+    expect_reg(DRBG_STATUS, 32'h0, "DRBG_STATUS without a DRBG");
+    expect_reg(STICKY, 32'h0, "no DRBG refusal or event");
+    expect_reg(ERRLOG_COUNT, 32'h0, "no DRBG refusal or event");
+    expect_reg(IRQ_STATUS, 32'h0, "no DRBG refusal or event");
+    if (drbg_pulses != 0) error("DRBG command sent without a DRBG");
+    drbg_all_ones = 1'b0;
+    report("DRBG registers of a build without batch verification", e);
+  endtask
+
+  initial begin
+    awvalid          = 1'b0;
+    wvalid           = 1'b0;
+    bready           = 1'b0;
+    arvalid          = 1'b0;
+    rready           = 1'b0;
+    awaddr           = '0;
+    araddr           = '0;
+    wdata            = '0;
+    wstrb            = '0;
+    cpl_valid        = 1'b0;
+    cpl              = '0;
+    desc_ready       = 1'b0;
+    jobs_busy        = 1'b0;
+    log_valid        = 1'b0;
+    log_code         = '0;
+    log_info         = '0;
+    perf_mul         = 1'b0;
+    perf_lin         = 1'b0;
+    dst_rd_en        = 1'b0;
+    dst_rd_slot      = '0;
+    dst_rd_word      = '0;
+    drbg_event_valid = 1'b0;
+    drbg_event       = DRBG_EVENT_RESEED_REQUIRED;
     for (int unsigned i = 0; i < RING_ENTRIES; i++) cpl_count[i] = 0;
     cycles(3);
     if (awready || wready || arready || irq) error("register port active in reset");
@@ -1305,36 +1963,55 @@ module tb_hbv_csr;
 
     arm_watchdog("register access", 1_000);
     test_registers();
-    arm_watchdog("constant table lock and refusals", 1_200);
-    test_constants();
-    arm_watchdog("constant table written bits and part record", 140_000);
-    test_const_parts();
-    arm_watchdog("DST staging, commit and refusals", 1_000);
-    test_dst();
-    arm_watchdog("ring fetch and completion", 3_000);
-    test_rings();
-    arm_watchdog("descriptor fetch error and restart", 2_500);
-    test_fetch_error();
-    arm_watchdog("completion write error and restart", 3_000);
-    test_write_error();
-    arm_watchdog("full completion ring", 2_000);
-    test_full_ring();
-    arm_watchdog("completion writes behind a long write", 2_000);
-    test_write_contention();
-    arm_watchdog("full submission ring and both rings wrapping", 18_000);
-    test_ring_wrap();
-    arm_watchdog("interrupt coalescing by count and timer", 2_500);
-    test_coalescing();
-    arm_watchdog("error log", 500);
-    test_errlog();
-    arm_watchdog("performance counters", 500);
-    test_counters();
-    arm_watchdog("unlock and commit against admission", 500);
-    test_unlock_race();
-    arm_watchdog("drain", 1_000);
-    test_drain();
-    arm_watchdog("reset clears the written bits", 20_000);
-    test_reset_clears();
+    if (HasBatch) begin
+      arm_watchdog("constant table lock and refusals", 1_200);
+      test_constants();
+      arm_watchdog("constant table written bits and part record", 140_000);
+      test_const_parts();
+      arm_watchdog("DST staging, commit and refusals", 1_000);
+      test_dst();
+      arm_watchdog("ring fetch and completion", 3_000);
+      test_rings();
+      arm_watchdog("descriptor fetch error and restart", 2_500);
+      test_fetch_error();
+      arm_watchdog("completion write error and restart", 3_000);
+      test_write_error();
+      arm_watchdog("full completion ring", 2_000);
+      test_full_ring();
+      arm_watchdog("completion writes behind a long write", 2_000);
+      test_write_contention();
+      arm_watchdog("full submission ring and both rings wrapping", 18_000);
+      test_ring_wrap();
+      arm_watchdog("interrupt coalescing by count and timer", 2_500);
+      test_coalescing();
+      arm_watchdog("error log", 500);
+      test_errlog();
+      arm_watchdog("performance counters", 500);
+      test_counters();
+      arm_watchdog("unlock and commit against admission", 500);
+      test_unlock_race();
+      arm_watchdog("drain", 1_000);
+      test_drain();
+      arm_watchdog("DRBG interval", 300);
+      test_drbg_interval();
+      arm_watchdog("DRBG seed words and commands", 6_500);
+      test_drbg_commands();
+      arm_watchdog("DRBG command right behind the previous one", 300);
+      test_drbg_back_to_back();
+      arm_watchdog("UNINSTANTIATE against jobs and admission", 2_500);
+      test_drbg_uninstantiate();
+      arm_watchdog("DRBG events in the error log", 1_200);
+      test_drbg_events();
+      arm_watchdog("reset clears the written bits", 20_000);
+      test_reset_clears();
+      arm_watchdog("DRBG registers after reset and in its first cycle", 300);
+      test_drbg_reset();
+    end else begin
+      arm_watchdog("error log", 500);
+      test_errlog();
+      arm_watchdog("DRBG registers of a build without batch verification", 600);
+      test_drbg_absent();
+    end
 
     if (u_mem.errors != 0) begin
       $display("memory model reported %0d errors", u_mem.errors);
@@ -1345,9 +2022,9 @@ module tb_hbv_csr;
     $finish;
   end
 
-  // The whole run ends at about 128,000 time units, so a hang stops at ten times that.
+  // The whole run ends at about 134,000 time units, so a hang stops at ten times that.
   initial begin
-    #1_300_000;
+    #1_400_000;
     $display("%0d passed, %0d failed", passed, failed + 1);
     $fatal(1, "watchdog");
   end
