@@ -39,6 +39,21 @@
 #define HBV_PERF_LIN_ISSUES_HI  0x0D4u
 #define HBV_PERF_COMPLETIONS_LO 0x0D8u
 #define HBV_PERF_COMPLETIONS_HI 0x0DCu
+#define HBV_DRBG_SEED0          0x100u
+#define HBV_DRBG_SEED1          0x104u
+#define HBV_DRBG_SEED2          0x108u
+#define HBV_DRBG_SEED3          0x10Cu
+#define HBV_DRBG_SEED4          0x110u
+#define HBV_DRBG_SEED5          0x114u
+#define HBV_DRBG_SEED6          0x118u
+#define HBV_DRBG_SEED7          0x11Cu
+#define HBV_DRBG_SEED8          0x120u
+#define HBV_DRBG_SEED9          0x124u
+#define HBV_DRBG_SEED10         0x128u
+#define HBV_DRBG_SEED11         0x12Cu
+#define HBV_DRBG_CTRL           0x130u
+#define HBV_DRBG_STATUS         0x134u
+#define HBV_DRBG_INTERVAL       0x138u
 
 /* FIELDS */
 #define HBV_ID_VALUE 0x48424C53u
@@ -52,7 +67,7 @@
 #define HBV_BUILD_VERSION_MAJOR_SHIFT 24u
 
 #define HBV_VERSION_MAJOR 1u
-#define HBV_VERSION_MINOR 1u
+#define HBV_VERSION_MINOR 2u
 
 #define HBV_CTRL_ENABLE (1u << 0)
 #define HBV_CTRL_DRAIN  (1u << 1)
@@ -91,6 +106,9 @@
 #define HBV_STICKY_CQ_WRITE_ERROR      (1u << 4)
 #define HBV_STICKY_ERRLOG_OVERFLOW     (1u << 5)
 #define HBV_STICKY_ABORT_UNKNOWN_TAG   (1u << 6)
+#define HBV_STICKY_DRBG_REFUSED         (1u << 7)
+#define HBV_STICKY_DRBG_RESEED_REQUIRED (1u << 8)
+#define HBV_STICKY_DRBG_SELFTEST_FAILED (1u << 9)
 
 #define HBV_ERRLOG_VALID        (1u << 31)
 #define HBV_ERRLOG_CODE(entry)  (((uint32_t)(entry) >> 24) & 0x7Fu)
@@ -113,6 +131,23 @@
 #define HBV_DST_MAX_BYTES   255u
 #define HBV_DST_COMMIT_MASK 0x7u
 
+#define HBV_DRBG_SEED_WORDS    12u
+#define HBV_DRBG_ENTROPY_WORDS 8u
+
+#define HBV_DRBG_CTRL_COMMAND_MASK   0x3u
+#define HBV_DRBG_CTRL_INSTANTIATE    1u
+#define HBV_DRBG_CTRL_RESEED         2u
+#define HBV_DRBG_CTRL_UNINSTANTIATE  3u
+
+#define HBV_DRBG_STATUS_INSTANTIATED       (1u << 0)
+#define HBV_DRBG_STATUS_BUSY               (1u << 1)
+#define HBV_DRBG_STATUS_RESEED_REQUIRED    (1u << 2)
+#define HBV_DRBG_STATUS_SELFTEST_FAILED    (1u << 3)
+#define HBV_DRBG_STATUS_SEED_WRITTEN_MASK  0xFFFu
+#define HBV_DRBG_STATUS_SEED_WRITTEN_SHIFT 16u
+
+#define HBV_DRBG_INTERVAL_RESET 0xFFFFFFFFu
+
 /* ERROR LOG CODES */
 #define HBV_LOG_UNLOCK_REFUSED      1u
 #define HBV_LOG_CONST_WRITE_REFUSED 2u
@@ -120,6 +155,9 @@
 #define HBV_LOG_SQ_FETCH_ERROR      4u
 #define HBV_LOG_CQ_WRITE_ERROR      5u
 #define HBV_LOG_ABORT_UNKNOWN_TAG   7u
+#define HBV_LOG_DRBG_REFUSED          8u
+#define HBV_LOG_DRBG_RESEED_REQUIRED  9u
+#define HBV_LOG_DRBG_SELFTEST_FAILED  10u
 
 /* OPCODES AND KEY FORMATS */
 #define HBV_OP_HASH_G2     0x01u
@@ -128,6 +166,7 @@
 #define HBV_OP_CHECK_G1    0x04u
 #define HBV_OP_CHECK_G2    0x05u
 #define HBV_OP_HASH_G1     0x06u
+#define HBV_OP_VERIFY_BATCH 0x07u
 
 #define HBV_KFMT_COMPRESSED     0u
 #define HBV_KFMT_AFFINE_TRUSTED 1u
@@ -145,6 +184,7 @@
 #define HBV_ST_BUS_ERROR        9u
 #define HBV_ST_ABORTED          10u
 #define HBV_ST_NO_CONSTANTS     11u
+#define HBV_ST_NO_SEED          12u
 
 /* MEMORY STRUCTURES */
 /* The block reads and writes these little-endian, so the layouts hold on a little-endian host. */
@@ -177,8 +217,17 @@ struct hbv_pair_rec {
   uint8_t  reserved[14];
 };
 
+struct hbv_batch_rec {
+  uint64_t key_addr;
+  uint64_t msg_addr;
+  uint16_t msg_len;
+  uint8_t  reserved[6];
+  uint64_t sig_addr;
+};
+
 _Static_assert(sizeof(struct hbv_desc) == 64, "descriptor is 64 bytes");
 _Static_assert(sizeof(struct hbv_cpl) == 16, "completion is 16 bytes");
 _Static_assert(sizeof(struct hbv_pair_rec) == 32, "pair record is 32 bytes");
+_Static_assert(sizeof(struct hbv_batch_rec) == 32, "batch record is 32 bytes");
 
 #endif

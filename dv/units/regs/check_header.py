@@ -89,7 +89,7 @@ def parse_fields(text):
         high = int(match.group(1))
         low = int(match.group(2)) if match.group(2) else high
         rest = match.group(3)
-        named = re.match(rf"^({NAME})(?:\s*\(.*\))?$", rest)
+        named = re.match(rf"^({NAME})(?:\s*\(.*\)|:.*)?$", rest)
         fields.append({"name": named.group(1) if named else None, "high": high, "low": low})
     return fields
 
@@ -111,7 +111,8 @@ def parse_int(text):
 def read_spec(path):
     lines = Path(path).read_text().splitlines()
     text = "\n".join(lines)
-    spec = {"registers": {}, "fields": {}, "alias": {}, "texts": {}}
+    spec = {"registers": {}, "fields": {}, "alias": {}, "texts": {}, "resets": {}, "arrays": {},
+            "values": {}}
 
     header, rows = parse_list_table(lines, "Registers")
     if header != ["Offset", "Name", "Access", "Reset", "Fields"]:
@@ -127,6 +128,17 @@ def read_spec(path):
                 spec["registers"][name + "_LO"] = first + 8 * number
                 spec["registers"][name + "_HI"] = first + 8 * number + 4
             continue
+        # A row of numbered words, such as DRBG_SEED0 to DRBG_SEED11
+        words = re.fullmatch(r"([A-Z][A-Z0-9_]*?)(\d+) to \1(\d+)", name_text)
+        if span and words:
+            first, last = (int(value, 16) for value in span.groups())
+            low, high = int(words.group(2)), int(words.group(3))
+            if last - first != 4 * (high - low):
+                raise CheckError(f"register words {name_text!r} do not fill {offset_text}")
+            spec["arrays"][words.group(1)] = (first, high - low + 1, fields_text)
+            for number in range(low, high + 1):
+                spec["registers"][f"{words.group(1)}{number}"] = first + 4 * (number - low)
+            continue
         offsets = [parse_int(value) for value in offset_text.split(",")]
         if len(offsets) != len(names) or not all(re.fullmatch(NAME, name) for name in names):
             raise CheckError(f"register row {offset_text!r} / {name_text!r} not understood")
@@ -134,6 +146,12 @@ def read_spec(path):
             spec["registers"][name] = offset
             spec["texts"][name] = fields_text
             spec["fields"][name] = parse_fields(fields_text)
+            if re.fullmatch(r"0x[0-9A-F]+|\d+", reset_text):
+                spec["resets"][name] = parse_int(reset_text)
+            values = re.search(rf"\] {NAME}: (.*)$", fields_text)
+            if values:
+                spec["values"][name] = {value_name: int(value) for value, value_name in
+                                        re.findall(rf"(\d+) ({NAME})", values.group(1))}
             alias = re.fullmatch(rf"Same bits as ({NAME})", fields_text)
             if alias:
                 spec["alias"][name] = alias.group(1)
@@ -165,7 +183,7 @@ def read_spec(path):
     if not dst:
         raise CheckError("descriptor table: DST slot range not found")
     spec["dst_slots"] = int(dst.group(2)) - int(dst.group(1)) + 1
-    for title in ("Completion", "Pair record"):
+    for title in ("Completion", "Pair record", "Batch record"):
         _, rows = parse_list_table(lines, title)
         spec["structs"][title] = [(field, *byte_range(bytes_)) for bytes_, field, _ in rows]
 
@@ -299,6 +317,8 @@ def read_rtl(root):
                       re.findall(r"\bOPC_(\w+)\s*= 8'h([0-9a-fA-F]+)", package)}
     rtl["kfmt"] = {name: int(code) for name, code in
                    re.findall(r"\bKFMT_(\w+) = 8'd(\d+);", package)}
+    rtl["drbg_ops"] = {name: int(code) for name, code in
+                       re.findall(r"\bDRBG_OP_(\w+)\s*= 2'd(\d+)", package)}
     rtl["log"] = {name: int(code, 16) for name, code in
                   re.findall(r"\bLOG_(\w+) = 8'h([0-9a-fA-F]+);", package)}
     rtl["base_align"] = {ring: 2 ** int(low) for low, ring in
@@ -320,10 +340,14 @@ RTL_STICKY_EVENTS = {
     "CplWrite": "CQ_WRITE_ERROR",
     "Overflow": "ERRLOG_OVERFLOW",
     "AbortTag": "ABORT_UNKNOWN_TAG",
+    "DrbgRefused": "DRBG_REFUSED",
+    "DrbgReseed": "DRBG_RESEED_REQUIRED",
+    "DrbgSelftest": "DRBG_SELFTEST_FAILED",
 }
 
 # Header structures and the specification tables that give their layout
-STRUCT_TABLES = {"hbv_desc": "Descriptor", "hbv_cpl": "Completion", "hbv_pair_rec": "Pair record"}
+STRUCT_TABLES = {"hbv_desc": "Descriptor", "hbv_cpl": "Completion", "hbv_pair_rec": "Pair record",
+                 "hbv_batch_rec": "Batch record"}
 
 
 def field_mask(field):
@@ -356,9 +380,12 @@ class Checker:
         spec, header, rtl = self.spec, self.header, self.rtl
 
         # Offsets
+        # The RTL names the first of a row of numbered words only.
+        later_words = {f"{base}{number}" for base, (_, count, _) in spec["arrays"].items()
+                       for number in range(1, count)}
         for register, offset in spec["registers"].items():
             self.expect(f"header HBV_{register}", self.define(f"HBV_{register}"), offset)
-            if not register.startswith("PERF_"):
+            if not register.startswith("PERF_") and register not in later_words:
                 self.expect(f"RTL offset of {register}", rtl["registers"].get(register), offset)
         counters = {name: offset for name, offset in spec["registers"].items()
                     if name.startswith("PERF_") and name.endswith("_LO")}
@@ -410,6 +437,31 @@ class Checker:
                     self.expect(f"header {name}", self.define(name), field_mask(fields[0]))
                     if fields[0]["low"]:
                         self.errors.append(f"header {name}: field does not start at bit 0")
+
+        # Reset values and field values
+        for name, (_, where) in header["defines"].items():
+            reset = re.fullmatch(r"HBV_(\w+)_RESET", name)
+            if reset:
+                self.expect(f"header {name}", self.define(name), spec["resets"].get(reset.group(1)))
+        for register, values in spec["values"].items():
+            for value_name, value in values.items():
+                self.expect(f"header HBV_{register}_{value_name}",
+                            self.define(f"HBV_{register}_{value_name}"), value)
+
+        # DRBG
+        # The seed row gives the word count, and its text the entropy words. The command values
+        # are those of the DRBG command type, with 0 for no command.
+        seed_first, seed_count, seed_text = spec["arrays"].get("DRBG_SEED", (None, None, ""))
+        entropy = re.search(r"entropy input in words (\d+) to (\d+)", seed_text)
+        entropy_words = int(entropy.group(2)) - int(entropy.group(1)) + 1 if entropy else None
+        self.expect("header HBV_DRBG_SEED_WORDS", self.define("HBV_DRBG_SEED_WORDS"), seed_count)
+        self.expect("RTL DRBG_SEED_WORDS", rtl["params"].get("DRBG_SEED_WORDS"), seed_count)
+        self.expect("header HBV_DRBG_ENTROPY_WORDS", self.define("HBV_DRBG_ENTROPY_WORDS"),
+                    entropy_words)
+        self.expect("RTL DRBG_ENTROPY_WORDS", rtl["params"].get("DRBG_ENTROPY_WORDS"), entropy_words)
+        self.expect("RTL DRBG_SEED0 offset", rtl["registers"].get("DRBG_SEED0"), seed_first)
+        commands = dict(spec["values"].get("DRBG_CTRL", {}), NONE=0)
+        self.expect("RTL DRBG commands", rtl["drbg_ops"], commands)
 
         # Register value composers
         count, timer = self.field_of("IRQ_COALESCE", "COUNT"), self.field_of("IRQ_COALESCE", "TIMER")
