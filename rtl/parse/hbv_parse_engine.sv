@@ -71,8 +71,9 @@ module hbv_parse_engine #(
   logic        [               CTX_W-1:0] ctx_q;
   logic        [               GEN_W-1:0] gen_q;
   hbv_enc_e                               enc_q;  // encoding being checked
-  logic                                   records_q;  // pair records, each followed by its key
-  hbv_enc_e                               key_enc_q;
+  logic                                   records_q;  // records, each followed by its point
+  logic                                   record_only_q;  // batch records read for their messages
+  hbv_enc_e                               point_enc_q;  // encoding that a record points to
   logic        [          AXI_ADDR_W-1:0] record_addr_q;  // next record
   logic                                   rec_valid_q;
   logic        [           MSG_LEN_W-1:0] msg_len_q;
@@ -117,15 +118,22 @@ module hbv_parse_engine #(
     return (slot == '1) ? PointSlotFirst : slot + 1'b1;
   endfunction
 
-  // A record command reads one record, then its key, so only the first record is counted here.
+  function automatic logic is_record(hbv_enc_e enc);
+    return enc inside {ENC_PAIR_RECORD, ENC_BATCH_KEY, ENC_BATCH_SIG, ENC_BATCH_RECORD};
+  endfunction
+
+  // A record command reads one record, then what it points to, so only the first record is
+  // counted here.
   function automatic logic [TotalW-1:0] command_bytes(hbv_enc_e enc, logic [COUNT_W-1:0] count);
     logic [TotalW-1:0] count16;
     count16 = TotalW'(count) << 4;
-    case (enc)
-      ENC_G1_COMPRESSED: return (count16 << 1) + count16;
-      ENC_PAIR_RECORD:   return (count == '0) ? '0 : RecordBytes;
-      default:           return (count16 << 2) + (count16 << 1);
-    endcase
+    if (is_record(enc)) return (count == '0) ? '0 : RecordBytes;
+    if (enc == ENC_G1_COMPRESSED) return (count16 << 1) + count16;
+    return (count16 << 2) + (count16 << 1);
+  endfunction
+
+  function automatic logic [TotalW-1:0] point_bytes(hbv_enc_e enc);
+    return TotalW'({(enc == ENC_G1_COMPRESSED) ? 3'd3 : 3'd6, 4'b0000});
   endfunction
 
   // READ REQUESTS
@@ -138,10 +146,11 @@ module hbv_parse_engine #(
 
   assign pass2_room = !word_valid_q && (32'(write_count) <= WriteDepth - 2);
 
-  // A record is read only once the previous key has left the write queue, and its key only
-  // once the record has been reported, so the job table sees records and keys in order.
+  // A record is read only once the previous point has left the write queue and the previous
+  // record has been reported, and its point only once the record has been reported, so the job
+  // table sees records and points in order.
   always_comb begin
-    if (records_q && (enc_q == ENC_PAIR_RECORD)) req_room = !wr_valid_o;
+    if (records_q && (enc_q == ENC_PAIR_RECORD)) req_room = !wr_valid_o && !rec_valid_q;
     else if (records_q) req_room = !rec_valid_q && (!pass2_q || pass2_room);
     else req_room = !pass2_q || pass2_room;
   end
@@ -285,11 +294,11 @@ module hbv_parse_engine #(
   // COORDINATES
   logic word_ok;
   logic record_end;  // length word of a record accepted
-  logic key_end;  // last word of a record's key accepted
+  logic point_end;  // last word of the key or signature of a record accepted
 
   assign word_ok = word_valid_q && !draining_q && !check_fail;
   assign record_end = word_ok && enc_end && (enc_q == ENC_PAIR_RECORD);
-  assign key_end = word_ok && enc_end && records_q && (enc_q != ENC_PAIR_RECORD);
+  assign point_end = word_ok && enc_end && records_q && (enc_q != ENC_PAIR_RECORD);
 
   always_comb begin
     write_push = 1'b0;
@@ -339,13 +348,14 @@ module hbv_parse_engine #(
   logic finished;
 
   assign finished = active_q && !draining_q && (check_left_q == '0) && !wr_valid_o
-      && !report_valid_q;
+      && !rec_valid_q && !report_valid_q;
   assign release_cmd = kill_o || (report_take_i && !report_fail_q)
       || (draining_q && !req_out_q && !report_valid_q);
 
   // RECORDS
-  // The key address is in bytes 0 to 7 of the record and the message address in bytes 8 to 15,
-  // both little-endian like the beat, so they are read straight from the first word.
+  // The key address is in bytes 0 to 7 of the record, the message address in bytes 8 to 15 and
+  // the signature address in bytes 24 to 31, all little-endian like the beat, so they are read
+  // straight from the two words.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) rec_valid_q <= 1'b0;
     else if (start_i || kill_o || rec_take_i) rec_valid_q <= 1'b0;
@@ -383,7 +393,7 @@ module hbv_parse_engine #(
       check_left_q   <= start_cmd_i.count;
       word_index_q   <= '0;
       slot_q         <= start_cmd_i.slot;
-      enc_q          <= start_cmd_i.enc;
+      enc_q          <= is_record(start_cmd_i.enc) ? ENC_PAIR_RECORD : start_cmd_i.enc;
       report_valid_q <= 1'b0;
       report_fail_q  <= 1'b0;
     end else begin
@@ -408,12 +418,16 @@ module hbv_parse_engine #(
         report_status_q <= check_status;
       end else if (word_ok) begin
         word_index_q <= enc_end ? '0 : word_index_q + 3'd1;
-        if (enc_end && (enc_q != ENC_PAIR_RECORD)) check_left_q <= check_left_q - 1'b1;
-        if (record_end) begin
-          enc_q      <= key_enc_q;
-          req_left_q <= TotalW'({(key_enc_q == ENC_G1_AFFINE) ? 3'd6 : 3'd3, 4'b0000});
+        if (enc_end && ((enc_q != ENC_PAIR_RECORD) || record_only_q)) begin
+          check_left_q <= check_left_q - 1'b1;
         end
-        if (key_end) begin
+        if (record_end && record_only_q) begin
+          req_left_q <= (check_left_q == COUNT_W'(1'b1)) ? '0 : RecordBytes;
+        end else if (record_end) begin
+          enc_q      <= point_enc_q;
+          req_left_q <= point_bytes(point_enc_q);
+        end
+        if (point_end) begin
           enc_q      <= ENC_PAIR_RECORD;
           req_left_q <= (check_left_q == COUNT_W'(1'b1)) ? '0 : RecordBytes;
         end
@@ -434,11 +448,14 @@ module hbv_parse_engine #(
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      ctx_q     <= start_cmd_i.ctx;
-      gen_q     <= start_cmd_i.gen;
-      pass2_q   <= start_cmd_i.pass2;
-      records_q <= (start_cmd_i.enc == ENC_PAIR_RECORD);
-      key_enc_q <= start_cmd_i.key_affine ? ENC_G1_AFFINE : ENC_G1_COMPRESSED;
+      ctx_q         <= start_cmd_i.ctx;
+      gen_q         <= start_cmd_i.gen;
+      pass2_q       <= start_cmd_i.pass2;
+      records_q     <= is_record(start_cmd_i.enc);
+      record_only_q <= (start_cmd_i.enc == ENC_BATCH_RECORD);
+      if (start_cmd_i.enc == ENC_BATCH_SIG) point_enc_q <= ENC_G2_COMPRESSED;
+      else if (start_cmd_i.key_affine) point_enc_q <= ENC_G1_AFFINE;
+      else point_enc_q <= ENC_G1_COMPRESSED;
     end
   end
 
@@ -447,10 +464,10 @@ module hbv_parse_engine #(
       req_addr_q <= start_cmd_i.addr;
     end else if (req_take_i) begin
       req_addr_q <= req_addr_q + AXI_ADDR_W'(req_len_o);
-    end else if (record_end) begin
-      req_addr_q    <= coord_q[63:0];
+    end else if (record_end && !record_only_q) begin
+      req_addr_q    <= (point_enc_q == ENC_G2_COMPRESSED) ? word_q[127:64] : coord_q[63:0];
       record_addr_q <= req_addr_q;
-    end else if (key_end) begin
+    end else if (point_end) begin
       req_addr_q <= record_addr_q;
     end
   end
@@ -477,6 +494,9 @@ module hbv_parse_engine #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (rec_take_i |-> rec_valid_q) and (record_end |-> !rec_valid_q)
       and (rec_valid_q |-> !req_out_q && !wr_valid_o));
+  a_record_only_writes_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      active_q && records_q && record_only_q |-> !write_push && !point_end);
   a_words_whole :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       active_q && !req_out_q && !draining_q |-> have_q == '0);
