@@ -11,11 +11,14 @@ from hbv_model import encoding as model  # noqa: E402
 from hbv_model.txn import MSG_MAX_BYTES, unpack_pair_record  # noqa: E402
 
 P = 0x1A0111EA397FE69A4B1BA7B6434BACD764774B84F38512BF6730D2A0F6B0F6241EABFFFEB153FFFFB9FEFFFFFFFFAAAB
-G1_COMPRESSED, G1_AFFINE, G2_COMPRESSED, PAIR_RECORD = range(4)
+(G1_COMPRESSED, G1_AFFINE, G2_COMPRESSED, PAIR_RECORD,
+ BATCH_KEY, BATCH_SIG, BATCH_RECORD) = range(7)
+RECORD_ENCS = (PAIR_RECORD, BATCH_KEY, BATCH_SIG, BATCH_RECORD)
+BATCH_ENCS = (BATCH_KEY, BATCH_SIG, BATCH_RECORD)
 SIZE = {G1_COMPRESSED: 48, G1_AFFINE: 96, G2_COMPRESSED: 96, PAIR_RECORD: 32}
 OK, BAD_FLAGS, X_OUT_OF_RANGE, INFINITY, BAD_LENGTH = 0, 2, 3, 6, 7
 FLAG_C, FLAG_I, FLAG_S = 0x80, 0x40, 0x20
-MEMORY_BYTES = 1 << 20
+MEMORY_BYTES = 1 << 21
 MODE_NORMAL, MODE_FLUSH, MODE_ERROR = 0, 1, 2
 
 
@@ -111,18 +114,34 @@ class Command:
 
 
 class Record:
-    def __init__(self, msg_addr, msg_len, reserved, key, shared=None):
+    def __init__(self, msg_addr, msg_len, reserved, key, shared=None, sig=None):
         self.msg_addr, self.msg_len, self.reserved = msg_addr, msg_len, reserved
         self.key, self.shared = key, shared  # shared: index of an earlier record with this key
+        self.sig = sig  # signature of a batch record
+
+
+def unpack_batch_record(data):
+    key_addr, msg_addr, msg_len = unpack_pair_record(data)
+    return key_addr, msg_addr, msg_len, int.from_bytes(data[24:32], "little")
+
+
+def point_of(enc, key_affine):
+    # Encoding that each record of a record command points to, None for records alone.
+    if enc == BATCH_SIG:
+        return G2_COMPRESSED
+    if enc == BATCH_RECORD:
+        return None
+    return G1_AFFINE if key_affine else G1_COMPRESSED
 
 
 def layout(command, memory, rng):
     """Places the command in memory and returns its expected reads, reports and writes."""
-    slot = rng.randrange(8, 16)
+    # Batch signatures start at slot 8 as the job table places them, other commands anywhere.
+    slot = 8 if command.enc == BATCH_SIG else rng.randrange(8, 16)
     first_slot = slot
     writes, records, reads = [], [], []
     status, fail_at = OK, -1
-    if command.enc != PAIR_RECORD:
+    if command.enc not in RECORD_ENCS:
         stream = b"".join(command.items)
         address = memory.place(stream)
         segments = None
@@ -136,14 +155,19 @@ def layout(command, memory, rng):
                 status, fail_at = st, SIZE[command.enc] * index + offset
                 break
     else:
-        key_enc = G1_AFFINE if command.key_affine else G1_COMPRESSED
+        point_enc = point_of(command.enc, command.key_affine)
+        batch = command.enc in BATCH_ENCS
         address = memory.place(bytes(32 * len(command.items)))
         order = [k for k, item in enumerate(command.items) if item.shared is None]
         rng.shuffle(order)
         key_addr = {}
         for k in order:
             key_addr[k] = memory.place(command.items[k].key, gap=64)
-        segments = []  # (stream offset, address, length, record index, is key)
+        sig_addr = {}
+        if batch:
+            for k in rng.sample(range(len(command.items)), len(command.items)):
+                sig_addr[k] = memory.place(command.items[k].sig, gap=64)
+        segments = []  # (stream offset, address, length, record index, is key or signature)
         base = 0
         for k, item in enumerate(command.items):
             owner = k
@@ -151,25 +175,34 @@ def layout(command, memory, rng):
                 owner = command.items[owner].shared
             kaddr = key_addr[owner]
             rec = (kaddr.to_bytes(8, "little") + item.msg_addr.to_bytes(8, "little")
-                   + item.msg_len.to_bytes(2, "little") + item.reserved)
+                   + item.msg_len.to_bytes(2, "little"))
+            if batch:
+                rec += item.reserved[:6] + sig_addr[k].to_bytes(8, "little")
+            else:
+                rec += item.reserved
             memory.data[address + 32 * k:address + 32 * k + 32] = rec
-            key_addr_read, msg_addr, msg_len = unpack_pair_record(rec)
+            key_addr_read, msg_addr, msg_len, sig_addr_read = unpack_batch_record(rec)
             segments.append((base, address + 32 * k, 32, k, False))
             if msg_len > MSG_MAX_BYTES:
                 status, fail_at = BAD_LENGTH, base + 17
                 break
             base += 32
             records.append((msg_addr, msg_len, 1))
-            key = bytes(memory.data[key_addr_read:key_addr_read + SIZE[key_enc]])
-            segments.append((base, key_addr_read, SIZE[key_enc], k, True))
-            st, offset, coords = check(key_enc, key)
-            targets, slot = slots_of(key_enc, slot)
+            if point_enc is None:
+                continue
+            point_addr = sig_addr_read if point_enc == G2_COMPRESSED else key_addr_read
+            point = bytes(memory.data[point_addr:point_addr + SIZE[point_enc]])
+            segments.append((base, point_addr, SIZE[point_enc], k, True))
+            st, offset, coords = check(point_enc, point)
+            targets, slot = slots_of(point_enc, slot)
+            if command.enc == BATCH_SIG:
+                assert targets == [9 + 2 * (k % 4), 8 + 2 * (k % 4)], (k, targets)
             for target, c in zip(targets, coords):
                 writes.append((target,) + c + (int(st == OK), k))
             if st != OK:
                 status, fail_at = st, base + offset
                 break
-            base += SIZE[key_enc]
+            base += SIZE[point_enc]
         reads = [(a, n) for _, a, n, _, _ in segments]
 
     if command.mode == MODE_FLUSH:
@@ -182,7 +215,10 @@ def layout(command, memory, rng):
         if segments is not None:
             hit = max(i for i, s in enumerate(segments) if s[0] <= command.param)
             reads = reads[:hit + 1]
-            reported = sum(1 for s in segments[:hit + 1] if s[4])
+            if command.enc == BATCH_RECORD:
+                reported = hit
+            else:
+                reported = sum(1 for s in segments[:hit + 1] if s[4])
             records = records[:reported]
             writes = [w for w in writes if w[5] < reported]
     if not command.pass2:
@@ -365,6 +401,104 @@ def main():
                                                  else rng.randrange(32))
                 commands.append(Command(PAIR_RECORD, pass2, records(key_affine, count),
                                         MODE_ERROR, offset, key_affine))
+
+    # BATCH RECORDS
+    def batch_record(key_affine, length=None, key=None, sig=None):
+        item = record(key_affine, length, key)
+        item.sig = good(G2_COMPRESSED) if sig is None else sig
+        return item
+
+    def batch_records(key_affine, count):
+        items = records(key_affine, count)
+        for item in items:
+            item.sig = good(G2_COMPRESSED)
+        return items
+
+    def key_faults(key_affine):
+        size, flags = (96, FLAG_I) if key_affine else (48, FLAG_C | FLAG_I)
+        faults = [bad_key(key_affine),
+                  bytes([flags]) + bytes(size - 2) + b"\x01",
+                  bytes([flags | 0x01]) + bytes(size - 1),
+                  bytes([flags]) + bytes(size - 1)]
+        if key_affine:
+            faults += [encode(G1_AFFINE, 0, [P, coord()]), encode(G1_AFFINE, 0, [coord(), P])]
+        else:
+            faults.append(encode(G1_COMPRESSED, FLAG_C | FLAG_S, [P]))
+        return faults
+
+    def sig_faults():
+        flags = FLAG_C | FLAG_I
+        return [encode(G2_COMPRESSED, FLAG_S, [coord(), coord()]),
+                bytes([flags | FLAG_S]) + bytes(95),
+                bytes([flags]) + bytes(94) + b"\x01",
+                bytes([flags]) + bytes(47) + b"\x80" + bytes(47),
+                bytes([flags]) + bytes(95),
+                encode(G2_COMPRESSED, FLAG_C, [P, coord()]),
+                encode(G2_COMPRESSED, FLAG_C | FLAG_S, [coord(), P])]
+
+    # every batch encoding, count, key format and pass
+    for enc in BATCH_ENCS:
+        for count in (1, 4, 5, 9):
+            for key_affine in (0, 1):
+                for pass2 in (0, 1):
+                    commands.append(Command(enc, pass2, batch_records(key_affine, count),
+                                            key_affine=key_affine))
+
+    # rejections in the record, the key and the signature, at the first and the last record
+    for enc in BATCH_ENCS:
+        for key_affine in (0, 1):
+            faults = [("length", None)]
+            if enc == BATCH_KEY:
+                faults += [("key", data) for data in key_faults(key_affine)]
+            if enc == BATCH_SIG and not key_affine:
+                faults += [("sig", data) for data in sig_faults()]
+            for kind, data in faults:
+                for last in (0, 1):
+                    items = batch_records(key_affine, rng.choice([1, 4, 5, 9]))
+                    k = len(items) - 1 if last else 0
+                    if kind == "length":
+                        length = rng.choice([MSG_MAX_BYTES + 1,
+                                             rng.randrange(MSG_MAX_BYTES + 1, 1 << 16)])
+                        items[k] = batch_record(key_affine, length)
+                    elif kind == "key":
+                        items[k] = batch_record(key_affine, key=data)
+                    else:
+                        items[k] = batch_record(key_affine, sig=data)
+                    commands.append(Command(enc, rng.randrange(2), items, key_affine=key_affine))
+
+    # 127 records, good and with a fault in the last one
+    for enc in BATCH_ENCS:
+        key_affine = rng.randrange(2)
+        commands.append(Command(enc, 1, batch_records(key_affine, 127), key_affine=key_affine))
+        items = batch_records(key_affine, 127)
+        if enc == BATCH_KEY:
+            items[126] = batch_record(key_affine, key=bad_key(key_affine))
+        elif enc == BATCH_SIG:
+            items[126] = batch_record(key_affine, sig=sig_faults()[0])
+        else:
+            items[126] = batch_record(key_affine, MSG_MAX_BYTES + 1)
+        commands.append(Command(enc, rng.randrange(2), items, key_affine=key_affine))
+
+    # bus errors in a record, a key and a signature
+    for enc in BATCH_ENCS:
+        for key_affine in (0, 1):
+            point = point_of(enc, key_affine)
+            for in_point in ((0,) if point is None else (0, 1)):
+                count = rng.randrange(2, 12)
+                k = rng.randrange(count)
+                stride = 32 + (0 if point is None else SIZE[point])
+                offset = k * stride + (32 + rng.randrange(SIZE[point]) if in_point
+                                       else rng.randrange(32))
+                commands.append(Command(enc, rng.randrange(2), batch_records(key_affine, count),
+                                        MODE_ERROR, offset, key_affine))
+
+    # flushes in mid-command
+    for enc in BATCH_ENCS:
+        for _ in range(3):
+            key_affine = rng.randrange(2)
+            commands.append(Command(enc, rng.randrange(2),
+                                    batch_records(key_affine, rng.randrange(4, 40)), MODE_FLUSH,
+                                    rng.randrange(10, 600), key_affine))
 
     rng.shuffle(commands)
 

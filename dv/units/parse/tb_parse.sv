@@ -3,14 +3,14 @@ module tb_parse;
 
   import hbv_pkg::*;
 
-  localparam int MaxCmds = 256;
+  localparam int MaxCmds = 512;
   localparam int MaxWrites = 16384;
   localparam int MaxRecords = 8192;
   localparam int MaxReads = 16384;
   localparam int MaxOuts = 64;
-  localparam int MemBytes = 1 << 20;
+  localparam int MemBytes = 1 << 21;
   localparam int MaxReqs = 8;
-  localparam int Watchdog = 200_000;
+  localparam int Watchdog = 300_000;
   localparam int ResetCmds = 16;
   localparam int RejectLimit = 1000;  // cycles from the offending byte to the failure
   localparam int ModeFlush = 1;
@@ -273,6 +273,21 @@ module tb_parse;
   logic [CTX_W-1:0] req_ctx[$];
   logic [GEN_W-1:0] req_gen[$];
 
+  function automatic bit is_record(int enc);
+    return enc inside {int'(ENC_PAIR_RECORD), int'(ENC_BATCH_KEY), int'(ENC_BATCH_SIG),
+                       int'(ENC_BATCH_RECORD)};
+  endfunction
+
+  function automatic bit is_batch(int enc);
+    return enc inside {int'(ENC_BATCH_KEY), int'(ENC_BATCH_SIG), int'(ENC_BATCH_RECORD)};
+  endfunction
+
+  // The flush is decided in the same clock block that checks the reports, so a report seen
+  // in that cycle or the next was sent before the unit could see the flush.
+  function automatic bit flush_unseen(int j);
+    return cmd_flushed[j] && (cycle <= cmd_flush_cyc[j] + 1);
+  endfunction
+
   task automatic fail(string what);
     failed++;
     $display("FAIL cycle %0d: %s", cycle, what);
@@ -298,7 +313,7 @@ module tb_parse;
   task automatic check_complete(int j, string what);
     if (records_missing(j) != 0)
       fail($sformatf("command %0d %s with %0d records missing", j, what, records_missing(j)));
-    if ((cmd_enc[j] == int'(ENC_PAIR_RECORD)) && (cmd_nreq[j] != cmd_nreads[j]))
+    if (is_record(cmd_enc[j]) && (cmd_nreq[j] != cmd_nreads[j]))
       fail($sformatf("command %0d %s after %0d of %0d reads", j, what, cmd_nreq[j],
                      cmd_nreads[j]));
   endtask
@@ -310,10 +325,14 @@ module tb_parse;
     int reads;
     case (cmd_enc[j])
       int'(ENC_G1_COMPRESSED): bytes = 48 * cmd_count[j];
-      int'(ENC_PAIR_RECORD):   bytes = (cmd_affine[j] != 0) ? 128 * cmd_count[j] : 80 * cmd_count[j];
+      int'(ENC_PAIR_RECORD), int'(ENC_BATCH_KEY):
+      bytes = (cmd_affine[j] != 0) ? 128 * cmd_count[j] : 80 * cmd_count[j];
+      int'(ENC_BATCH_SIG):     bytes = 128 * cmd_count[j];
+      int'(ENC_BATCH_RECORD):  bytes = 32 * cmd_count[j];
       default:                 bytes = 96 * cmd_count[j];
     endcase
-    if (cmd_enc[j] == int'(ENC_PAIR_RECORD)) reads = 2 * cmd_count[j];
+    if (cmd_enc[j] == int'(ENC_BATCH_RECORD)) reads = cmd_count[j];
+    else if (is_record(cmd_enc[j])) reads = 2 * cmd_count[j];
     else if (cmd_pass2[j] != 0) reads = cmd_count[j];
     else reads = 1 + bytes / 4096;
     return CmdCycles + ReadCycles * reads + 2 * bytes;
@@ -322,6 +341,9 @@ module tb_parse;
   int record_cycles[2];
   int record_count[2];
   int limit_use;  // largest share of its cycle limit that a command took, in percent
+  int batch_done[3][2];  // batch commands done, by encoding and pass
+  int batch_latency;  // worst rejection of a batch command from its byte
+  int batch_worst_cmd;
 
   task automatic finish_cmd(int j);
     finished++;
@@ -333,6 +355,9 @@ module tb_parse;
           && !cmd_flushed[j]) begin
         record_cycles[cmd_pass2[j]] += cycle - cmd_start[j];
         record_count[cmd_pass2[j]] += cmd_count[j];
+      end
+      if ((phase == 0) && is_batch(cmd_enc[j]) && (cmd_done_at[j] >= 0) && !cmd_flushed[j]) begin
+        batch_done[cmd_enc[j]-int'(ENC_BATCH_KEY)][cmd_pass2[j]]++;
       end
     end
     ctx_cmd[cmd_ctx[j]]  = -1;
@@ -356,6 +381,9 @@ module tb_parse;
     max_latency = 0;
     max_word_latency = 0;
     worst_cmd = -1;
+    batch_latency = 0;
+    batch_worst_cmd = -1;
+    batch_done = '{default: 0};
     phase = 0;
     memory_hold = 0;
     reset_at = -1;
@@ -498,8 +526,8 @@ module tb_parse;
         if ((j < 0) || (rd_req.client != CLIENT_PARSE)) begin
           fail("read request of an unknown command");
         end else begin
-          if (cmd_enc[j] == int'(ENC_PAIR_RECORD)) begin
-            // a record, then its key, then the next record, each in one request
+          if (is_record(cmd_enc[j])) begin
+            // a record, then its key or signature, then the next record, each in one request
             int s;
             s = cmd_sbase[j] + cmd_nreq[j];
             if ((cmd_nreq[j] >= cmd_nreads[j]) || (rd_req.addr != AXI_ADDR_W'(read_addr_exp[s]))
@@ -618,8 +646,8 @@ module tb_parse;
                ));
         end else begin
           wr_seen[match] = 1'b1;
-          if ((cmd_enc[j] == int'(ENC_PAIR_RECORD)) && (cmd_recs[j] <= wr_owner[match]))
-            fail($sformatf("command %0d wrote key %0d before its record", j, wr_owner[match]));
+          if (is_record(cmd_enc[j]) && (cmd_recs[j] <= wr_owner[match]))
+            fail($sformatf("command %0d wrote point %0d before its record", j, wr_owner[match]));
         end
       end
       for (int s = 0; s < MAX_CONTEXTS * LB_SLOTS; s++) begin
@@ -633,7 +661,7 @@ module tb_parse;
       if (done_valid) begin
         int j;
         j = gen_cmd[done.ctx][done.gen];
-        if ((j >= 0) && cmd_flushed[j] && (cycle == cmd_flush_cyc[j] + 1)) begin
+        if ((j >= 0) && flush_unseen(j)) begin
           // report sent before the flush reached the unit
         end else if ((j < 0) || (ctx_cmd[done.ctx] != j) || cmd_flushed[j]
                      || (cmd_done_at[j] >= 0)) begin
@@ -653,7 +681,7 @@ module tb_parse;
       if (fail_valid) begin
         int j;
         j = gen_cmd[fail_report.ctx][fail_report.gen];
-        if ((j >= 0) && cmd_flushed[j] && (cycle == cmd_flush_cyc[j] + 1)) begin
+        if ((j >= 0) && flush_unseen(j)) begin
           // report sent before the flush reached the unit
         end else if ((j < 0) || (ctx_cmd[fail_report.ctx] != j) || cmd_flushed[j]
                      || cmd_failed[j]) begin
@@ -673,6 +701,10 @@ module tb_parse;
             max_latency = latency;
             worst_cmd   = j;
           end
+          if (is_batch(cmd_enc[j]) && (cmd_mode[j] == 0) && (latency > batch_latency)) begin
+            batch_latency   = latency;
+            batch_worst_cmd = j;
+          end
           if ((cmd_word_at[j] >= 0) && (cycle - cmd_word_at[j] > max_word_latency))
             max_word_latency = cycle - cmd_word_at[j];
           if (cmd_mode[j] == 0) check_complete(j, "failed");
@@ -685,12 +717,12 @@ module tb_parse;
       if (rec_valid) begin
         int j;
         j = gen_cmd[rec.ctx][rec.gen];
-        if ((j >= 0) && cmd_flushed[j] && (cycle == cmd_flush_cyc[j] + 1)) begin
+        if ((j >= 0) && flush_unseen(j)) begin
           // report sent before the flush reached the unit
         end else if ((j < 0) || (ctx_cmd[rec.ctx] != j) || cmd_flushed[j] || cmd_failed[j]
                      || (cmd_done_at[j] >= 0)) begin
           fail($sformatf("record of a command not in flight (ctx %0d gen %0d)", rec.ctx, rec.gen));
-        end else if ((cmd_enc[j] != int'(ENC_PAIR_RECORD)) || (cmd_recs[j] >= cmd_nrecs[j])) begin
+        end else if (!is_record(cmd_enc[j]) || (cmd_recs[j] >= cmd_nrecs[j])) begin
           fail($sformatf("command %0d unexpected record %0d", j, cmd_recs[j]));
         end else begin
           int r;
@@ -727,7 +759,16 @@ module tb_parse;
         $display("records: %0d cycles each in pass 1, %0d in pass 2, longest command %0d%% of its limit",
                  record_cycles[0] / ((record_count[0] > 0) ? record_count[0] : 1),
                  record_cycles[1] / ((record_count[1] > 0) ? record_count[1] : 1), limit_use);
+        $display("batch rejection at most %0d cycles after the byte (command %0d)", batch_latency,
+                 batch_worst_cmd);
         if ((record_count[0] == 0) || (record_count[1] == 0)) fail("no record command finished");
+        for (int e = 0; e < 3; e++) begin
+          $display("%s done in pass 1 and 2: %0d %0d", hbv_enc_e'(int'(ENC_BATCH_KEY) + e),
+                   batch_done[e][0], batch_done[e][1]);
+          if ((batch_done[e][0] == 0) || (batch_done[e][1] == 0))
+            fail($sformatf("no %s command finished in each pass",
+                           hbv_enc_e'(int'(ENC_BATCH_KEY) + e)));
+        end
         if (flush_race && (races == 0)) fail("no flush met a report");
         phase = 1;
         run_cmds = ResetCmds;
