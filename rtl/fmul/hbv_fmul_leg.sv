@@ -202,6 +202,23 @@ module hbv_fmul_leg #(
       fail_valid_o |-> rsp_valid_o && !rsp_o.residue);
   a_dispatch_to_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dispatch |-> !engine_busy[free_engine]);
+
+  // Every step takes at least one bit off the lengths of a and n together, so a run lasts at
+  // most 2 x FP_BITS steps. The engine count in hbv_fmul rests on that bound.
+  localparam int unsigned RunBound = 2 * FP_BITS + 2;
+
+  for (genvar e = 0; e < Engines; e++) begin : g_run_bound
+    int unsigned run_cycles;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) run_cycles <= 0;
+      else if (engine_start[e] || !engine_busy[e]) run_cycles <= 0;
+      else if (!engine_done[e]) run_cycles <= run_cycles + 1;
+    end
+
+    a_run_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) run_cycles <= RunBound);
+  end
 `endif
 
 endmodule
