@@ -379,7 +379,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--mul-cycles", type=int, default=12000)
     parser.add_argument("--lin-cycles", type=int, default=12000)
-    parser.add_argument("--legendre", type=int, default=128)
+    parser.add_argument("--legendre", type=int, default=256)
     args = parser.parse_args()
     rng = random.Random(args.seed)
     os.makedirs(args.out, exist_ok=True)

@@ -6,6 +6,7 @@ module tb_hbv_fmul;
   localparam int MaxSlots = 16384;
   localparam int MaxSymbols = 256;
   localparam int SymbolBudget = 30000;
+  localparam int ThroughputRuns = 2;  // 128 symbols, then every symbol of the vectors
   localparam int Watchdog = 100000;
   localparam int FlushCtx = 3;
   localparam int KeepCtx = 5;
@@ -315,6 +316,8 @@ module tb_hbv_fmul;
   int         leg_cycles = 0;
   int         leg_phase_cycle = 0;
   int         leg_kept = 0;
+  int         leg_run = 0;
+  int         leg_target = 0;  // symbols of the current throughput run
   bit         leg_seen                   [256];
 
   function automatic bit expected_residue(int index);
@@ -360,8 +363,9 @@ module tb_hbv_fmul;
           "Legendre request %0d failure report", index));
   endtask
 
-  // Throughput: every symbol as soon as the lane takes it. Flush: requests of two contexts
-  // fill the engines and the queue, then one context is flushed mid-symbol.
+  // Throughput: every symbol as soon as the lane takes it, first 128 and then 256 of them. Flush:
+  // requests of two contexts fill the engines and the queue, then one context is flushed
+  // mid-symbol.
   task automatic drive_leg();
     leg_valid   = 1'b0;
     leg_req     = hbv_leg_req_t'({$urandom, $urandom});
@@ -370,7 +374,8 @@ module tb_hbv_fmul;
     leg_phase_cycle++;
     case (leg_phase)
       LEG_THROUGHPUT: begin
-        if (leg_next < symbols && leg_ready) begin
+        if (leg_target == 0) leg_target = (leg_run == 0 && symbols > 128) ? 128 : symbols;
+        if (leg_next < leg_target && leg_ready && leg_phase_cycle > 2) begin
           leg_valid   = 1'b1;
           leg_req.ctx = CTX_W'(leg_next % 16);
           leg_req.gen = GEN_W'(leg_next / 16);
@@ -378,13 +383,19 @@ module tb_hbv_fmul;
           if (leg_start < 0) leg_start = cycle + 1;
           leg_next++;
         end
-        if (leg_answered == symbols) begin
+        if (leg_answered == leg_target) begin
           leg_cycles = cycle - leg_start;
-          $display("Legendre lane: %0d symbols in %0d cycles (budget %0d)", symbols, leg_cycles,
-                   SymbolBudget);
-          check(leg_cycles <= SymbolBudget, "Legendre throughput");
-          leg_phase = LEG_FLUSH_FILL;
+          $display("Legendre lane: %0d symbols in %0d cycles (budget %0d)", leg_target,
+                   leg_cycles, SymbolBudget);
+          check(leg_cycles <= SymbolBudget, $sformatf("Legendre throughput of %0d symbols",
+                                                      leg_target));
+          leg_run++;
+          if (leg_run == ThroughputRuns) leg_phase = LEG_FLUSH_FILL;
+          foreach (leg_seen[i]) leg_seen[i] = 1'b0;
           leg_next = 0;
+          leg_answered = 0;
+          leg_start = -1;
+          leg_target = 0;
           leg_phase_cycle = 0;
         end
       end
