@@ -695,6 +695,38 @@ module tb_hbv_dma;
     report("byte budgets", e);
   endtask
 
+  // The largest batch job: 127 records read five times, their keys and signatures three times
+  // and their 4 KiB messages once, 613,664 bytes in all. The budget must carry every byte of it
+  // and refuse the next one.
+  task automatic test_batch_budget();
+    int unsigned e = errors;
+    int unsigned ar_before;
+    int unsigned total = 0;
+    logic [63:0] records = 64'h100_0000;
+    fails.delete();
+    set_budget(4'd11, 32'd613_664);
+    for (int unsigned i = 0; i < 127; i++) begin
+      for (int unsigned k = 0; k < 5; k++) read(CLIENT_PARSE, 4'd11, 4'd5, records + 64'(32 * i), 32);
+      for (int unsigned k = 0; k < 3; k++) begin
+        read(CLIENT_PARSE, 4'd11, 4'd5, records + 64'h1_0000 + 64'(96 * i), 96);
+        read(CLIENT_PARSE, 4'd11, 4'd5, records + 64'h2_0000 + 64'(96 * i), 96);
+      end
+      read(CLIENT_XMD, 4'd11, 4'd5, records + 64'h10_0000 + 64'(4104 * i), 4096);
+      total += 5 * 32 + 6 * 96 + 4096;
+    end
+    if (total != 613_664) error($sformatf("batch reads add up to %0d bytes", total));
+    settle("batch budget");
+    if (fails.size() != 0) error($sformatf("%0d failures within the batch budget", fails.size()));
+    ar_before = u_mem.ar_count;
+    rd_queue[CLIENT_PARSE].push_back(make_read(4'd11, 4'd5, records, 1));
+    rd_queue[CLIENT_PARSE][0].over_budget = 1'b1;
+    settle("batch budget");
+    if (u_mem.ar_count != ar_before) error("read beyond the batch budget was issued");
+    if (fail_count(4'd11, 4'd5, ST_BAD_LENGTH) != 1) error("batch budget overrun not charged once");
+    budgets_open();
+    report("batch budget", e);
+  endtask
+
   // Takes the context's requests off the client queues, as the clients do on a flush.
   task automatic flush(logic [CTX_W-1:0] ctx);
     @(negedge clk);
@@ -822,6 +854,7 @@ module tb_hbv_dma;
     test_write_rate();
     test_errors();
     test_budget();
+    test_batch_budget();
     test_flush();
     test_flush_stress();
     test_drain();
@@ -834,7 +867,7 @@ module tb_hbv_dma;
   end
 
   // WATCHDOG
-  // The whole run ends at about 143,000 time units, so a hang stops at seven times that.
+  // The whole run ends at about 310,000 time units, so a hang stops at three times that.
   initial begin
     #1_000_000;
     $display("%0d passed, %0d failed", passed, failed + 1);
