@@ -127,9 +127,11 @@ module hbv_parse_engine #(
   function automatic logic [TotalW-1:0] command_bytes(hbv_enc_e enc, logic [COUNT_W-1:0] count);
     logic [TotalW-1:0] count16;
     count16 = TotalW'(count) << 4;
-    if (is_record(enc)) return (count == '0) ? '0 : RecordBytes;
-    if (enc == ENC_G1_COMPRESSED) return (count16 << 1) + count16;
-    return (count16 << 2) + (count16 << 1);
+    case (enc)
+      ENC_G1_COMPRESSED: return (count16 << 1) + count16;
+      ENC_G1_AFFINE, ENC_G2_COMPRESSED: return (count16 << 2) + (count16 << 1);
+      default: return (count == '0) ? '0 : RecordBytes;
+    endcase
   endfunction
 
   function automatic logic [TotalW-1:0] point_bytes(hbv_enc_e enc);
