@@ -65,15 +65,11 @@ module hbv_fmul #(
   );
 
   // LEGENDRE LANE
-  // Eight engines finish 256 symbols within about 24,500 cycles even when every run takes its
-  // bound of 2 x 381 steps.
   hbv_fmul_leg #(
-      .Cfg       (Cfg),
-      .leg_req_t (leg_req_t),
-      .leg_rsp_t (leg_rsp_t),
-      .fail_t    (fail_t),
-      .Engines   (8),
-      .QueueDepth(4)
+      .Cfg      (Cfg),
+      .leg_req_t(leg_req_t),
+      .leg_rsp_t(leg_rsp_t),
+      .fail_t   (fail_t)
   ) u_leg (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),

@@ -4,7 +4,9 @@ module hbv_fmul_leg #(
     parameter type               leg_req_t  = hbv_pkg::hbv_leg_req_t,
     parameter type               leg_rsp_t  = hbv_pkg::hbv_leg_rsp_t,
     parameter type               fail_t     = hbv_pkg::hbv_fail_t,
-    parameter int unsigned       Engines    = 4,
+    // Eight engines finish 256 symbols within about 24,500 cycles even when every run takes its
+    // bound of 2 x 381 steps. The field unit takes these defaults, as do the layout's unit runs.
+    parameter int unsigned       Engines    = 8,
     parameter int unsigned       QueueDepth = 4
 ) (
     input  logic                                 clk_i,
@@ -204,7 +206,7 @@ module hbv_fmul_leg #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) dispatch |-> !engine_busy[free_engine]);
 
   // Every step takes at least one bit off the lengths of a and n together, so a run lasts at
-  // most 2 x FP_BITS steps. The engine count in hbv_fmul rests on that bound.
+  // most 2 x FP_BITS steps. The engine count rests on that bound.
   localparam int unsigned RunBound = 2 * FP_BITS + 2;
 
   for (genvar e = 0; e < Engines; e++) begin : g_run_bound
