@@ -578,7 +578,9 @@ module hbv_top
         .flags_i      (flags),
         .flag_busy_i  (flag_busy),
         .lb_valid_i   (lb_valid),
-        .page_map_i   (page_map)
+        .page_map_i   (page_map),
+        .scalar_valid_i(1'b0),
+        .scalar_i      ('0)
     );
   end else begin : g_no_g1
     // The job table never starts a unit the build lacks.
