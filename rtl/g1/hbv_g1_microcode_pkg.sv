@@ -9,7 +9,7 @@ package hbv_g1_microcode_pkg;
   // Results kept for later routines of the job:
   // - DECOMP leaves (x, y, 1) in PX, PY, PZ, and SUBGROUP reads them there unchanged.
   // - AGGREGATE leaves the sum in AGX, AGY, AGZ, homogeneous projective.
-  // - AFFINE and PAIR_KEY leave the stored affine point in PX, PY.
+  // - AFFINE, PAIR_KEY and BATCH_KEY leave the stored affine point in PX, PY.
 
   // complete addition, homogeneous projective, A3 = A1 + A2
   localparam hbv_opnd_t AX1 = reg_opnd(0);
@@ -135,6 +135,16 @@ package hbv_g1_microcode_pkg;
   localparam hbv_opnd_t OX = S0;
   localparam hbv_opnd_t OY = S1;
 
+  // Small multiples of the batch key, entry d of the window table at ScalarTable + d ScalarStride.
+  // The stride of 4 keeps every entry in the banks of A2, opposite the accumulator in A1. Entry 0
+  // is never read, because zero windows are skipped.
+  localparam int unsigned ScalarWindow = 2;
+  localparam int unsigned ScalarStride = 4;
+  localparam int unsigned ScalarTable = 25;
+  localparam hbv_opnd_t MX = reg_opnd(ScalarTable);
+  localparam hbv_opnd_t MY = reg_opnd(ScalarTable + 1);
+  localparam hbv_opnd_t MZ = reg_opnd(ScalarTable + 2);
+
   // Compressed keys use slots 8 to 15 in turn, affine keys take x and y from slot 8 up.
   localparam int unsigned KeySlot = 8;
 
@@ -203,11 +213,19 @@ package hbv_g1_microcode_pkg;
   localparam int unsigned L_HPREP = L_HDBL + 17;
   localparam int unsigned L_HLADDER = L_HPREP + 5;
   localparam int unsigned L_HASH_OUT = L_HLADDER + 13;
-  localparam int unsigned L_END = L_HASH_OUT + 18;
+  localparam int unsigned L_BATCH_KEY = L_HASH_OUT + 18;
+  localparam int unsigned L_BATCH_WINDOW = L_BATCH_KEY + 25;
+  localparam int unsigned L_BATCH_AFFINE = L_BATCH_KEY + 34;
+  localparam int unsigned L_END = L_BATCH_KEY + 41;
 
   localparam int unsigned L_FAIL_INF = L_FAIL;
   localparam int unsigned L_FAIL_CURVE = L_FAIL + 1;
   localparam int unsigned L_FAIL_SUB = L_FAIL + 2;
+
+  // Coordinate k of entry d of the window table.
+  function automatic hbv_opnd_t multiple(int unsigned digit, int unsigned k);
+    return reg_opnd(ScalarTable + ScalarStride * digit + k);
+  endfunction
 
   // LEVEL REGISTERS
   function automatic hbv_opnd_t level_x(int unsigned level);
@@ -360,16 +378,16 @@ package hbv_g1_microcode_pkg;
     int unsigned slot;
     slot = KeySlot + 2 * key;
     case (step)
-      0:  return wait_lb(3 << slot);
-      1:  return cond(mop2(MOP_LOAD, SX, lb_opnd(slot)), COND_INF, F_INF);
-      2:  return mop2(MOP_LOAD, SY, lb_opnd(slot + 1));
-      3:  return mop3(MOP_MUL_SD, SR, SX, K_ZERO);
-      4:  return mop3(MOP_MUL_SD, SL, SY, K_ZERO);
-      5:  return mop3(MOP_MUL, SR, SR, SX);
-      6:  return mop3(MOP_MUL, SL, SL, K_RAW_ONE);
-      7:  return mop3(MOP_ADD, SR, SR, SB);
-      8:  return cond(mop3(MOP_SUB, SR, SL, SR), COND_ZERO, F_OK);
-      9:  return flag_op(F_OK, F_OK, F_INF, TRUTH_AND_NOT);
+      0: return wait_lb(3 << slot);
+      1: return cond(mop2(MOP_LOAD, SX, lb_opnd(slot)), COND_INF, F_INF);
+      2: return mop2(MOP_LOAD, SY, lb_opnd(slot + 1));
+      3: return mop3(MOP_MUL_SD, SR, SX, K_ZERO);
+      4: return mop3(MOP_MUL_SD, SL, SY, K_ZERO);
+      5: return mop3(MOP_MUL, SR, SR, SX);
+      6: return mop3(MOP_MUL, SL, SL, K_RAW_ONE);
+      7: return mop3(MOP_ADD, SR, SR, SB);
+      8: return cond(mop3(MOP_SUB, SR, SL, SR), COND_ZERO, F_OK);
+      9: return flag_op(F_OK, F_OK, F_INF, TRUTH_AND_NOT);
       10: return branch(F_OK, 1'b0, L_SCREEN_REJECT);
       11: return loop(ctrl(SEQ_NOP, 0, 0), 1'b1, L_SCREEN_PAIRS + 13 * ((key < 3) ? key + 1 : 0));
       default: return done();
@@ -523,16 +541,16 @@ package hbv_g1_microcode_pkg;
       L_CHECK_AFFINE + 10: i = ret();
 
       // SUBGROUP CHECK [x^2]P = -sigma(P) = (beta X : -Y : Z), infinity rejected
-      L_SIGMA + 0: i = mop2(MOP_MOV, AX2, PX);
-      L_SIGMA + 1: i = mop2(MOP_MOV, AY2, PY);
-      L_SIGMA + 2: i = mop2(MOP_MOV, AZ2, PZ);
-      L_SIGMA + 3: i = call(L_LADDER);
-      L_SIGMA + 4: i = mop3(MOP_MUL_SD, S0, JZ, K_ZERO);
-      L_SIGMA + 5: i = mop3(MOP_MUL, AX2, JX, JZ);
-      L_SIGMA + 6: i = mop3(MOP_MUL, AZ2, S0, JZ);
-      L_SIGMA + 7: i = mop2(MOP_MOV, AY2, JY);
-      L_SIGMA + 8: i = call(L_LADDER);
-      L_SIGMA + 9: i = mop3(MOP_MUL, TX, PX, K_BETA);
+      L_SIGMA + 0:  i = mop2(MOP_MOV, AX2, PX);
+      L_SIGMA + 1:  i = mop2(MOP_MOV, AY2, PY);
+      L_SIGMA + 2:  i = mop2(MOP_MOV, AZ2, PZ);
+      L_SIGMA + 3:  i = call(L_LADDER);
+      L_SIGMA + 4:  i = mop3(MOP_MUL_SD, S0, JZ, K_ZERO);
+      L_SIGMA + 5:  i = mop3(MOP_MUL, AX2, JX, JZ);
+      L_SIGMA + 6:  i = mop3(MOP_MUL, AZ2, S0, JZ);
+      L_SIGMA + 7:  i = mop2(MOP_MOV, AY2, JY);
+      L_SIGMA + 8:  i = call(L_LADDER);
+      L_SIGMA + 9:  i = mop3(MOP_MUL, TX, PX, K_BETA);
       L_SIGMA + 10: i = mop2(MOP_NEG, TY, PY);
 
       // Jacobian against homogeneous: X1 Z2 = X2 Z1^2 and Y1 Z2 = Y2 Z1^3
@@ -605,8 +623,10 @@ package hbv_g1_microcode_pkg;
       L_PAIR_KEY_A + 2: i = mop2(MOP_LOAD, PY, lb_opnd(KeySlot + 1));
       L_PAIR_KEY_A + 3: i = call(L_CHECK_AFFINE);
 
-      L_STORE_P + 0: i = offset(mop2(MOP_STORE, pair_opnd(PW_PX), PX), OFS_PAIR, OFS_NONE, OFS_NONE);
-      L_STORE_P + 1: i = offset(mop2(MOP_STORE, pair_opnd(PW_PY), PY), OFS_PAIR, OFS_NONE, OFS_NONE);
+      L_STORE_P + 0:
+      i = offset(mop2(MOP_STORE, pair_opnd(PW_PX), PX), OFS_PAIR, OFS_NONE, OFS_NONE);
+      L_STORE_P + 1:
+      i = offset(mop2(MOP_STORE, pair_opnd(PW_PY), PY), OFS_PAIR, OFS_NONE, OFS_NONE);
       L_STORE_P + 2: i = done();
 
       // AFFINE AGGREGATE into P, then stored
@@ -660,14 +680,14 @@ package hbv_g1_microcode_pkg;
       // Affine keys are checked in the carry without a branch. Their rejections gather in
       // F_REJECTED and F_FIRST_INF and fail the job once the keys are summed, which spares
       // the context a queue drain per key.
-      L_TAIL_A + 0:  i = mop3(MOP_MUL, AX2, AX2, K_R2);
-      L_TAIL_A + 1:  i = mop3(MOP_MUL, AY2, AY2, K_R2);
-      L_TAIL_A + 2:  i = mop3(MOP_MUL_SD, TMP, AX2, K_ZERO);
-      L_TAIL_A + 3:  i = mop3(MOP_MUL, TMP, TMP, AX2);
-      L_TAIL_A + 4:  i = mop3(MOP_ADD, TMP, TMP, K_B);
-      L_TAIL_A + 5:  i = mop3(MOP_MUL_SD, CAN, AY2, K_ZERO);
-      L_TAIL_A + 6:  i = cond(mop3(MOP_SUB, CAN, CAN, TMP), COND_ZERO, F_OK);
-      L_TAIL_A + 7:  i = mop2(MOP_MOV, AZ2, K_ONE);
+      L_TAIL_A + 0: i = mop3(MOP_MUL, AX2, AX2, K_R2);
+      L_TAIL_A + 1: i = mop3(MOP_MUL, AY2, AY2, K_R2);
+      L_TAIL_A + 2: i = mop3(MOP_MUL_SD, TMP, AX2, K_ZERO);
+      L_TAIL_A + 3: i = mop3(MOP_MUL, TMP, TMP, AX2);
+      L_TAIL_A + 4: i = mop3(MOP_ADD, TMP, TMP, K_B);
+      L_TAIL_A + 5: i = mop3(MOP_MUL_SD, CAN, AY2, K_ZERO);
+      L_TAIL_A + 6: i = cond(mop3(MOP_SUB, CAN, CAN, TMP), COND_ZERO, F_OK);
+      L_TAIL_A + 7: i = mop2(MOP_MOV, AZ2, K_ONE);
 
       // rejected = infinity or off the curve, kept in F_OK
       L_TAIL_A + 8:  i = flag_op(F_OK, F_INF, F_OK, TruthOrNot);
@@ -780,6 +800,61 @@ package hbv_g1_microcode_pkg;
       L_HASH_OUT + 15: i = mop2(MOP_STORE, out_opnd(0), OX);
       L_HASH_OUT + 16: i = mop2(MOP_STORE, out_opnd(1), OY);
       L_HASH_OUT + 17: i = done();
+
+      // BATCH KEY: [r] pk by 2-bit windows over P, 2P and 3P, from and back to P of the pair
+      L_BATCH_KEY + 0:
+      i = offset(mop2(MOP_LOAD, AX1, pair_opnd(PW_PX)), OFS_NONE, OFS_PAIR, OFS_NONE);
+      L_BATCH_KEY + 1:
+      i = offset(mop2(MOP_LOAD, AY1, pair_opnd(PW_PY)), OFS_NONE, OFS_PAIR, OFS_NONE);
+      L_BATCH_KEY + 2: i = mop2(MOP_MOV, AZ1, K_ONE);
+      L_BATCH_KEY + 3: i = mop2(MOP_MOV, multiple(1, 0), AX1);
+      L_BATCH_KEY + 4: i = mop2(MOP_MOV, multiple(1, 1), AY1);
+      L_BATCH_KEY + 5: i = mop2(MOP_MOV, multiple(1, 2), K_ONE);
+      L_BATCH_KEY + 6: i = mop2(MOP_MOV, AX2, AX1);
+      L_BATCH_KEY + 7: i = mop2(MOP_MOV, AY2, AY1);
+      L_BATCH_KEY + 8: i = mop2(MOP_MOV, AZ2, K_ONE);
+      L_BATCH_KEY + 9: i = call(L_HPREP);
+      L_BATCH_KEY + 10: i = call(L_HDBL);
+      L_BATCH_KEY + 11: i = mop2(MOP_MOV, multiple(2, 0), AX1);
+      L_BATCH_KEY + 12: i = mop2(MOP_MOV, multiple(2, 1), AY1);
+      L_BATCH_KEY + 13: i = mop2(MOP_MOV, multiple(2, 2), AZ1);
+      L_BATCH_KEY + 14: i = call(L_HADD);
+      L_BATCH_KEY + 15: i = mop2(MOP_MOV, multiple(3, 0), AX1);
+      L_BATCH_KEY + 16: i = mop2(MOP_MOV, multiple(3, 1), AY1);
+      L_BATCH_KEY + 17: i = mop2(MOP_MOV, multiple(3, 2), AZ1);
+
+      // The table is built before the wait, so that a late scalar costs the ladder alone. Bit 63
+      // is always set, so the top window is never zero and starts the accumulator.
+      L_BATCH_KEY + 18: i = exp_init(0);
+      L_BATCH_KEY + 19: i = wait_scalar();
+      L_BATCH_KEY + 20: i = scalar_step(L_BATCH_AFFINE);
+      L_BATCH_KEY + 21: i = offset(mop2(MOP_MOV, AX1, MX), OFS_NONE, OFS_SCALAR, OFS_NONE);
+      L_BATCH_KEY + 22: i = offset(mop2(MOP_MOV, AY1, MY), OFS_NONE, OFS_SCALAR, OFS_NONE);
+      L_BATCH_KEY + 23: i = offset(mop2(MOP_MOV, AZ1, MZ), OFS_NONE, OFS_SCALAR, OFS_NONE);
+      L_BATCH_KEY + 24: i = call(L_HPREP);
+
+      // the addend is copied ahead of the doublings, which leave A2 alone
+      L_BATCH_WINDOW + 0: i = scalar_step(L_BATCH_AFFINE);
+      L_BATCH_WINDOW + 1:
+      i = skip_zero(offset(mop2(MOP_MOV, AX2, MX), OFS_NONE, OFS_SCALAR, OFS_NONE));
+      L_BATCH_WINDOW + 2:
+      i = skip_zero(offset(mop2(MOP_MOV, AY2, MY), OFS_NONE, OFS_SCALAR, OFS_NONE));
+      L_BATCH_WINDOW + 3:
+      i = skip_zero(offset(mop2(MOP_MOV, AZ2, MZ), OFS_NONE, OFS_SCALAR, OFS_NONE));
+      L_BATCH_WINDOW + 4: i = call(L_HDBL);
+      L_BATCH_WINDOW + 5: i = call(L_HDBL);
+      L_BATCH_WINDOW + 6: i = skip_zero(call(L_HADD));
+      L_BATCH_WINDOW + 7: i = skip_zero(call(L_HPREP));
+      L_BATCH_WINDOW + 8: i = jump(L_BATCH_WINDOW);
+
+      // A key of small order outside G1 can scale to infinity, which fails before the STOREs.
+      L_BATCH_AFFINE + 0: i = cond(mop2(MOP_MOV, W1, AZ1), COND_ZERO, F_INF);
+      L_BATCH_AFFINE + 1: i = exp_init(EXP_INVERSE);
+      L_BATCH_AFFINE + 2: i = call(L_POW);
+      L_BATCH_AFFINE + 3: i = mop3(MOP_MUL, PX, AX1, ACC);
+      L_BATCH_AFFINE + 4: i = mop3(MOP_MUL, PY, AY1, ACC);
+      L_BATCH_AFFINE + 5: i = branch(F_INF, 1'b1, L_FAIL_INF);
+      L_BATCH_AFFINE + 6: i = jump(L_STORE_P);
 
       // Each word of a repeated block is matched against the address. The table is filled at
       // elaboration, so none of these compares is built.
