@@ -9,6 +9,7 @@ REPO = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(REPO / "dv" / "model"))
 
 from hbv_model import corners  # noqa: E402
+from hbv_model import drbg  # noqa: E402
 from hbv_model import encoding as enc  # noqa: E402
 from hbv_model import field as fd  # noqa: E402
 from hbv_model.curve import BETA, G1, G1_GEN, g1_to_projective  # noqa: E402
@@ -16,7 +17,7 @@ from hbv_model.encoding import DecodeError, Status  # noqa: E402
 from hbv_model.field import P, R_ORDER, X_PARAM  # noqa: E402
 
 ROUTINES = {"screen": 5, "decomp": 6, "subgroup": 7, "aggregate": 8, "affine": 9, "pair_key": 13,
-            "hash_out": 16}
+            "hash_out": 16, "batch_key": 22}
 
 # registers of the two isogeny images handed over by the map unit
 IMAGE_REGISTERS = (0, 24)
@@ -31,6 +32,11 @@ WATCH_AFFINE_KEY = 2_000
 WATCH_COMPRESSED_KEY = 40_000
 WATCH_FINISH = 20_000
 WATCH_HASH_OUT = 5_000
+WATCH_BATCH_KEY = 40_000
+
+# Every batch scalar has bit 63 set.
+SCALAR_TOP = 1 << 63
+SCALAR_MAX = (1 << 64) - 1
 
 
 def mont(value):
@@ -52,12 +58,18 @@ class Run:
         self.flush_after = 0
         self.watchdog = WATCH_BASE
         self.presets = []  # (register, Montgomery value) written before the start
+        self.scalar = None  # (scalar, cycles after the start or 0 before it, failure response first)
+        self.pair_in = None  # P words of the pair slot before the start, Montgomery
 
     def lines(self):
         out = [f"run {self.routine} {ROUTINES[self.routine]} {self.count} {int(self.affine)} "
                f"{self.pair} {self.watchdog} {self.flush_after}"]
         for register, value in self.presets:
             out.append(f"preset {register} {value:x}")
+        if self.scalar is not None:
+            out.append(f"scalar {self.scalar[0]:x} {self.scalar[1]} {int(self.scalar[2])}")
+        if self.pair_in is not None:
+            out.append(f"pair_in {self.pair_in[0]:x} {self.pair_in[1]:x}")
         for value, sign, infinity in self.words:
             out.append(f"lb {value:x} {int(sign)} {int(infinity)}")
         out.append(f"status {self.status}")
@@ -266,6 +278,45 @@ def hash_out_run(images, rng, scale=True):
     return run
 
 
+def batch_key_run(point, scalar, pair, affine=True, delay=0, fail_first=False, preset=True):
+    """[r] pk of a batch record from P of its pair, back into the same words. preset=False
+    takes the key that an earlier run of the case stored there."""
+    assert scalar >> 63 == 1 and scalar <= SCALAR_MAX
+    run = Run("batch_key", count=1, affine=affine, pair=pair)
+    run.scalar = (scalar, delay, fail_first)
+    run.watchdog = WATCH_BASE + WATCH_BATCH_KEY + delay
+    if preset:
+        run.pair_in = (mont(point[0]), mont(point[1]))
+    result = G1.mul(point, scalar)
+    if result is None:
+        run.status = Status.INFINITY
+    else:
+        run.store = (mont(result[0]), mont(result[1]))
+    return run
+
+
+def scalar_with_residue(rng, modulus, residue):
+    while True:
+        scalar = rng.getrandbits(64) | SCALAR_TOP
+        if scalar % modulus == residue:
+            return scalar
+
+
+def drbg_scalars(rng, count):
+    """Scalars as the block's DRBG gives them, from a seed drawn here."""
+    stream = drbg.HashDrbg()
+    stream.instantiate(rng.randbytes(drbg.ENTROPY_BYTES), rng.randbytes(drbg.NONCE_BYTES))
+    return [stream.generate_scalar() for _ in range(count)]
+
+
+def order_point(order, rng):
+    """A point of E1 of exactly the given prime order."""
+    point, full = corners.g1_torsion_point(order, rng)
+    point = G1.mul(point, full // order)
+    assert point is not None and G1.mul(point, order) is None
+    return point
+
+
 # CASES
 
 def build_cases(rng):
@@ -274,7 +325,8 @@ def build_cases(rng):
     # Cases named here run alone first, for the cycle figures.
     solo = {"screen_one", "check_sign_set", "agg_c_2", "agg_a_64", "agg_a_128", "pair_key_c_1",
             "pair_key_a_2", "screen_a_1", "screen_a_64", "screen_a_128", "hash_out_e1_0",
-            "hash_out_both_infinity"}
+            "hash_out_both_infinity", "batch_key_2_63", "batch_key_max", "batch_key_random_0",
+            "batch_key_random_1", "batch_key_drbg_0"}
 
     def add(name, runs, known=""):
         case = Case(name, known, name in solo)
@@ -429,6 +481,88 @@ def build_cases(rng):
     add("hash_out_sum_order3", [hash_out_run([G1.add(e1[4], order3), G1.neg(e1[4])], rng)])
     add("hash_out_order11", [hash_out_run([torsion11, G1.neg(order3)], rng)])
     add("hash_out_order11_plus_e1", [hash_out_run([e1[5], torsion11], rng)])
+
+    # Scaled keys of batch records. Each window of the scalar is a digit 0 to 3, and the patterns
+    # give runs of every digit, zero windows first and last, and a top window of 2 or 3.
+    windows = {
+        "2_63": SCALAR_TOP,
+        "max": SCALAR_MAX,
+        "top_3_zeros": 0xC000000000000000,
+        "top_2_last_1": SCALAR_TOP | 1,
+        "top_2_last_3": SCALAR_TOP | 3,
+        "zeros_then_ones": SCALAR_TOP | 0xFFFFFFFF,
+        "ones_then_zeros": 0xFFFFFFFF00000000,
+        "digits_1": SCALAR_TOP | 0x5555555555555555,
+        "digits_2": 0xAAAAAAAAAAAAAAAA,
+        "digits_3_0": 0xCCCCCCCCCCCCCCCC,
+        "digits_0_3": SCALAR_TOP | 0x3333333333333333,
+        "digits_mixed": SCALAR_TOP | 0x1B1B1B1B1B1B1B1B,
+    }
+    for k, (name, scalar) in enumerate(windows.items()):
+        # the measured cases have their scalar before the start
+        delay = 0 if k % 2 == 0 or k < 2 else rng.randrange(1, 4_000)
+        add(f"batch_key_{name}", [batch_key_run(subgroup_point(rng), scalar, rng.randrange(1, 128),
+                                                delay=delay, fail_first=k % 3 == 1)])
+    for k in range(4):
+        add(f"batch_key_random_{k}",
+            [batch_key_run(subgroup_point(rng), rng.getrandbits(64) | SCALAR_TOP,
+                           rng.randrange(1, 128), delay=0 if k < 2 else rng.randrange(1, 4_000))])
+    for k, scalar in enumerate(drbg_scalars(rng, 3)):
+        add(f"batch_key_drbg_{k}",
+            [batch_key_run(subgroup_point(rng), scalar, rng.randrange(1, 128), delay=k * 1_500)])
+
+    # Trusted affine keys outside G1 pass the on-curve check alone. (0, 2) has order 3, so its
+    # multiple is infinity exactly when 3 divides r, and so is the table entry 3P.
+    for residue in range(3):
+        add(f"batch_key_order3_r{residue}",
+            [batch_key_run(order3, scalar_with_residue(rng, 3, residue), 1 + 40 * residue)])
+    add("batch_key_order3_2_63", [batch_key_run(order3, SCALAR_TOP, 2)])
+    add("batch_key_order3_max", [batch_key_run(order3, SCALAR_MAX, 3, delay=2_500)])
+    add("batch_key_order3_top_3", [batch_key_run(order3, 0xC000000000000000, 4)])
+    add("batch_key_order3_neg", [batch_key_run(G1.neg(order3), scalar_with_residue(rng, 3, 1), 5)])
+    order11 = order_point(11, rng)
+    for residue in (0, 1, 10):
+        add(f"batch_key_order11_r{residue}",
+            [batch_key_run(order11, scalar_with_residue(rng, 11, residue), 60 + residue)])
+    add("batch_key_order3_plus_g1",
+        [batch_key_run(G1.add(order3, good[4]), scalar_with_residue(rng, 3, 0), 70)])
+    add("batch_key_e1", [batch_key_run(e1[0], rng.getrandbits(64) | SCALAR_TOP, 71)])
+
+    # Checks phase then record: the key checked and stored as P of its pair, then scaled there.
+    record_c = subgroup_point(rng)
+    record_a = subgroup_point(rng)
+    add("batch_record_c_17", [pair_key_run(*compressed_words(record_c), False, 17),
+                              batch_key_run(record_c, rng.getrandbits(64) | SCALAR_TOP, 17,
+                                            affine=False, preset=False)])
+    add("batch_record_a_66", [pair_key_run(*affine_words(record_a), True, 66),
+                              batch_key_run(record_a, rng.getrandbits(64) | SCALAR_TOP, 66,
+                                            delay=1_000, preset=False)])
+    add("batch_record_a_order3_9", [pair_key_run(*affine_words(order3), True, 9),
+                                    batch_key_run(order3, scalar_with_residue(rng, 3, 0), 9,
+                                                  preset=False)])
+    add("batch_record_a_order11_30", [pair_key_run(*affine_words(order11), True, 30),
+                                      batch_key_run(order11, scalar_with_residue(rng, 11, 3), 30,
+                                                    preset=False)])
+    add("batch_check_c_3", [pair_key_run(*compressed_words(subgroup_point(rng)), False, 3)])
+    add("batch_check_c_outside_12",
+        [pair_key_run(*compressed_words(corners.g1_outside_subgroup(rng)), False, 12)])
+    add("batch_check_a_5", [pair_key_run(*affine_words(subgroup_point(rng)), True, 5)])
+    add("batch_check_a_outside_100",
+        [pair_key_run(*affine_words(corners.g1_outside_subgroup(rng)), True, 100)])
+    add("batch_check_a_off_curve_41", [pair_key_run(*off, True, 41)])
+
+    # A flush during the ladder, or while the routine waits for its scalar, clears the register.
+    scaled = batch_key_run(good[5], rng.getrandbits(64) | SCALAR_TOP, 8)
+    scaled.flush_after = 3_000
+    scaled.store = None
+    scaled.status = Status.OK
+    waiting = batch_key_run(good[5], SCALAR_TOP, 8)
+    waiting.scalar = None
+    waiting.flush_after = 2_000
+    waiting.store = None
+    waiting.status = Status.OK
+    add("flush_batch_key", [scaled, batch_key_run(good[1], SCALAR_MAX, 8)])
+    add("flush_batch_key_waiting", [waiting, batch_key_run(good[2], SCALAR_TOP | 5, 8)])
 
     # flush in mid-routine, then a clean run in the same context
     for routine, first, after in (("aggregate", aggregate_runs(comp[:3], False)[0], 2_000),

@@ -31,6 +31,13 @@ module tb_g1;
     logic            check_out;
     fp_t             out_x;
     fp_t             out_y;
+    logic            has_scalar;
+    logic [63:0]     scalar;
+    int unsigned     scalar_delay;  // cycles after the start, 0 for a scalar written before it
+    logic            scalar_fail_first;
+    logic            has_pair_in;
+    fp_t             pair_in_x;
+    fp_t             pair_in_y;
   } run_t;
 
   typedef struct {
@@ -49,6 +56,8 @@ module tb_g1;
   hbv_start_t                      start;
   logic          [MAX_CONTEXTS-1:0] idle;
   hbv_page_map_t                   page_map;
+  logic                            scalar_valid;
+  hbv_scalar_rsp_t                 scalar_rsp;
 
   hbv_g1 u_g1 (
       .clk_i        (clk),
@@ -65,7 +74,9 @@ module tb_g1;
       .flags_i      (flags),
       .flag_busy_i  (flag_busy),
       .lb_valid_i   (lb_valid),
-      .page_map_i   (page_map)
+      .page_map_i   (page_map),
+      .scalar_valid_i(scalar_valid),
+      .scalar_i      (scalar_rsp)
   );
 
   // VECTORS
@@ -157,6 +168,18 @@ module tb_g1;
                         runs[runs.size()-1].store_y));
           runs[runs.size()-1].check_store = 1'b1;
         end
+        "scalar": begin
+          int unsigned fail_first;
+          void'($sscanf(line, "scalar %h %d %d", runs[runs.size()-1].scalar,
+                        runs[runs.size()-1].scalar_delay, fail_first));
+          runs[runs.size()-1].scalar_fail_first = fail_first[0];
+          runs[runs.size()-1].has_scalar = 1'b1;
+        end
+        "pair_in": begin
+          void'($sscanf(line, "pair_in %h %h", runs[runs.size()-1].pair_in_x,
+                        runs[runs.size()-1].pair_in_y));
+          runs[runs.size()-1].has_pair_in = 1'b1;
+        end
         "out": begin
           void'($sscanf(line, "out %h %h", runs[runs.size()-1].out_x, runs[runs.size()-1].out_y));
           runs[runs.size()-1].check_out = 1'b1;
@@ -228,6 +251,34 @@ module tb_g1;
       feeding = 1'b0;
     endtask
 
+    // The scalar port is driven as the DRBG does it: one write per record, into a register that
+    // is not valid. A failure response, which the sequencer ignores, may come first.
+    logic scalar_pending;
+
+    task automatic send_scalar(int unsigned run_index);
+      take_lock();
+      if (runs[run_index].scalar_fail_first) begin
+        scalar_valid = 1'b1;
+        scalar_rsp = '{ctx: CTX_W'(Ctx), gen: '0, fail: 1'b1, scalar: ~runs[run_index].scalar};
+        @(negedge clk);
+      end
+      scalar_valid = 1'b1;
+      scalar_rsp = '{ctx: CTX_W'(Ctx), gen: '0, fail: 1'b0, scalar: runs[run_index].scalar};
+      @(negedge clk);
+      scalar_valid = 1'b0;
+      start_lock = 1'b0;
+      scalar_pending = 1'b0;
+    endtask
+
+    task automatic send_scalar_later(int unsigned run_index);
+      repeat (runs[run_index].scalar_delay) @(posedge clk);
+      send_scalar(run_index);
+    endtask
+
+    function automatic logic scalar_held();
+      return u_g1.u_core.scalar_valid_q[Ctx];
+    endfunction
+
     task automatic stop_feeder();
       stop_feed = 1'b1;
       while (feeding) @(posedge clk);
@@ -264,7 +315,10 @@ module tb_g1;
         if (preset_run[k] == run_index) u_exec.regs[Ctx][preset_register[k]] = preset_value[k];
       end
       slot = pair_slot(Ctx, run.pair);
-      if (run.check_store) begin
+      if (run.has_pair_in) begin
+        u_exec.pair_store[slot][PW_PX] = run.pair_in_x;
+        u_exec.pair_store[slot][PW_PY] = run.pair_in_y;
+      end else if (run.check_store && run.routine != RT_G1_BATCH_KEY) begin
         u_exec.pair_store[slot][PW_PX] = '1;
         u_exec.pair_store[slot][PW_PY] = '1;
       end
@@ -277,17 +331,31 @@ module tb_g1;
       fork
         feed(run_index);
       join_none
+      if (run.has_scalar) begin
+        check(!scalar_held(), $sformatf("%s: scalar register valid before the record", run.name),
+              case_index);
+        if (!case_ok) return;
+        scalar_pending = 1'b1;
+        if (run.scalar_delay == 0) send_scalar(run_index);
+      end
       started = cycles;
       start_routine(run_index);
+      if (run.has_scalar && run.scalar_delay != 0) begin
+        fork
+          send_scalar_later(run_index);
+        join_none
+      end
 
       // flush in mid-routine
       if (run.flush_after != 0) begin
         repeat (run.flush_after) @(posedge clk);
         stop_feeder();
+        while (scalar_pending) @(posedge clk);
         check(u_exec.barriers[Ctx] == barriers, "routine ended before the flush", case_index);
         flush_context();
         check(idle[Ctx] && u_exec.queue[Ctx].size() == 0, "context not idle after the flush",
               case_index);
+        check(!scalar_held(), "scalar register valid after the flush", case_index);
         return;
       end
 
@@ -300,6 +368,7 @@ module tb_g1;
         end
       end
       stop_feeder();
+      while (scalar_pending) @(posedge clk);
       if (timed_out) begin
         check(1'b0, $sformatf("%s: no barrier within %0d cycles", run.name, run.watchdog),
               case_index);
@@ -312,6 +381,15 @@ module tb_g1;
       check(status == run.status, $sformatf(
             "%s: status %s, expected %s", run.name, status.name(), run.status.name()),
             case_index);
+      if (run.has_scalar) begin
+        check(!scalar_held(), $sformatf("%s: scalar register valid after the routine", run.name),
+              case_index);
+      end
+      if (run.has_pair_in && status != ST_OK) begin
+        check(u_exec.pair_store[slot][PW_PX] == run.pair_in_x &&
+                  u_exec.pair_store[slot][PW_PY] == run.pair_in_y, $sformatf(
+              "%s: P of pair %0d written before the rejection", run.name, run.pair), case_index);
+      end
       if (!case_ok) return;
 
       // a completed routine has taken every word given to it
@@ -378,6 +456,7 @@ module tb_g1;
       stop_feed = 1'b0;
       feeding = 1'b0;
       fed = 0;
+      scalar_pending = 1'b0;
       @(vectors_read);
       if (w == 0) begin
         $display("%-24s %-9s %5s %9s %9s %9s %9s", "case", "routine", "keys", "cycles",
@@ -409,6 +488,8 @@ module tb_g1;
     known = 0;
     start_valid = 1'b0;
     start = '0;
+    scalar_valid = 1'b0;
+    scalar_rsp = '0;
     for (int unsigned c = 0; c < MAX_CONTEXTS; c++) begin
       for (int unsigned g = 0; g < POOL_PAGES; g++) page_map[c][g] = PAGE_W'((c + g) % POOL_PAGES);
     end
