@@ -23,6 +23,7 @@ module tb_seq;
   localparam int unsigned L_SUB = 30;
   localparam int unsigned L_LEAF = 40;
   localparam int unsigned L_SECOND = 50;
+  localparam int unsigned L_SCALAR = 60;
 
   function automatic hbv_seq_instr_t test_rom(logic [PC_W-1:0] pc);
     hbv_seq_instr_t i;
@@ -72,6 +73,17 @@ module tb_seq;
       L_SECOND + 0:
       i = offset(mop2(MOP_MOV, reg_opnd(14), reg_opnd(20)), OFS_NONE, OFS_DIGIT_FP, OFS_NONE);
       L_SECOND + 1: i = ret();
+
+      // one marker, then each window of the scalar offsets a move, and a nonzero one adds a negate
+      L_SCALAR + 0: i = mop2(MOP_MOV, reg_opnd(0), reg_opnd(0));
+      L_SCALAR + 1: i = exp_init(0);
+      L_SCALAR + 2: i = wait_scalar();
+      L_SCALAR + 3: i = scalar_step(L_SCALAR + 7);
+      L_SCALAR + 4:
+      i = offset(mop2(MOP_MOV, reg_opnd(1), reg_opnd(2)), OFS_SCALAR, OFS_SCALAR, OFS_NONE);
+      L_SCALAR + 5: i = skip_zero(mop2(MOP_NEG, reg_opnd(3), reg_opnd(3)));
+      L_SCALAR + 6: i = jump(L_SCALAR + 3);
+      L_SCALAR + 7: i = done();
       default: i = fail(ST_INVALID);
     endcase
     return i;
@@ -283,6 +295,344 @@ module tb_seq;
     end
   end
 
+  // SCALAR REGISTER
+  // Two more cores run the scalar program, with windows of 1 and 2 bits and strides of 3 and 8.
+  // The scalar port is driven as the DRBG drives it, and each case has its own cycle limit.
+  localparam int unsigned ScalarCores = 2;
+  localparam int unsigned ScalarLimit = 3000;
+  localparam int unsigned ScalarStall = 100;  // cycles a started context must wait without a scalar
+  localparam int unsigned ScalarContexts[2] = '{2, 5};
+  localparam int unsigned OverwriteContext = 7;
+
+  function automatic int unsigned scalar_width(int unsigned core);
+    return core + 1;
+  endfunction
+
+  function automatic int unsigned scalar_stride(int unsigned core);
+    return (core == 0) ? 3 : 8;
+  endfunction
+
+  function automatic int unsigned scalar_windows(int unsigned core);
+    return SCALAR_W / scalar_width(core);
+  endfunction
+
+  logic                                       sc_start_valid [ScalarCores];
+  logic                                       sc_start_ready [ScalarCores];
+  hbv_start_t                                 sc_start       [ScalarCores];
+  logic                                       sc_flush_valid [ScalarCores];
+  logic          [                 CTX_W-1:0] sc_flush_ctx   [ScalarCores];
+  logic          [          MAX_CONTEXTS-1:0] sc_idle        [ScalarCores];
+  logic          [                  PC_W-1:0] sc_rom_addr    [ScalarCores];
+  logic          [            EXP_ADDR_W-1:0] sc_exp_addr    [ScalarCores];
+  logic                                       sc_mop_valid   [ScalarCores];
+  hbv_mop_push_t                              sc_mop         [ScalarCores];
+  logic                                       sc_scalar_valid[ScalarCores];
+  hbv_scalar_rsp_t                            sc_scalar      [ScalarCores];
+  logic                                       sc_lock        [ScalarCores];
+
+  hbv_seq_core #(
+      .StackDepth   (1),
+      .HasScalar    (1'b1),
+      .ScalarWindowW(1),
+      .ScalarStride (3)
+  ) u_scalar1 (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .start_valid_i (sc_start_valid[0]),
+      .start_ready_o (sc_start_ready[0]),
+      .start_i       (sc_start[0]),
+      .start_pc_i    (PC_W'(L_SCALAR)),
+      .flush_valid_i (sc_flush_valid[0]),
+      .flush_ctx_i   (sc_flush_ctx[0]),
+      .idle_o        (sc_idle[0]),
+      .rom_addr_o    (sc_rom_addr[0]),
+      .rom_data_i    (test_rom(sc_rom_addr[0])),
+      .exp_addr_o    (sc_exp_addr[0]),
+      .exp_entry_i   (hbv_exp_rom(sc_exp_addr[0])),
+      .mop_valid_o   (sc_mop_valid[0]),
+      .mop_o         (sc_mop[0]),
+      .mop_space_i   ('1),
+      .flags_i       ('0),
+      .flag_busy_i   ('0),
+      .lb_valid_i    ('0),
+      .page_map_i    (PageMap),
+      .scalar_valid_i(sc_scalar_valid[0]),
+      .scalar_i      (sc_scalar[0])
+  );
+
+  hbv_seq_core #(
+      .StackDepth   (1),
+      .HasScalar    (1'b1),
+      .ScalarWindowW(2),
+      .ScalarStride (8)
+  ) u_scalar2 (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .start_valid_i (sc_start_valid[1]),
+      .start_ready_o (sc_start_ready[1]),
+      .start_i       (sc_start[1]),
+      .start_pc_i    (PC_W'(L_SCALAR)),
+      .flush_valid_i (sc_flush_valid[1]),
+      .flush_ctx_i   (sc_flush_ctx[1]),
+      .idle_o        (sc_idle[1]),
+      .rom_addr_o    (sc_rom_addr[1]),
+      .rom_data_i    (test_rom(sc_rom_addr[1])),
+      .exp_addr_o    (sc_exp_addr[1]),
+      .exp_entry_i   (hbv_exp_rom(sc_exp_addr[1])),
+      .mop_valid_o   (sc_mop_valid[1]),
+      .mop_o         (sc_mop[1]),
+      .mop_space_i   ('1),
+      .flags_i       ('0),
+      .flag_busy_i   ('0),
+      .lb_valid_i    ('0),
+      .page_map_i    (PageMap),
+      .scalar_valid_i(sc_scalar_valid[1]),
+      .scalar_i      (sc_scalar[1])
+  );
+
+  function automatic logic scalar_held(int unsigned core, int unsigned ctx);
+    return (core == 0) ? u_scalar1.scalar_valid_q[ctx] : u_scalar2.scalar_valid_q[ctx];
+  endfunction
+
+  // Expected pushes of the scalar program for one scalar.
+  function automatic void scalar_model(int unsigned core, logic [SCALAR_W-1:0] value,
+                                       ref hbv_mop_t stream[$]);
+    int unsigned width;
+    int unsigned stride;
+    width  = scalar_width(core);
+    stride = scalar_stride(core);
+    stream.delete();
+    stream.push_back(test_rom(PC_W'(L_SCALAR)).mop);
+    for (int unsigned k = 0; k < scalar_windows(core); k++) begin
+      hbv_mop_t    m;
+      int unsigned digit;
+      digit = int'((value >> (SCALAR_W - width * (k + 1))) & ((64'd1 << width) - 1));
+      m = test_rom(PC_W'(L_SCALAR + 4)).mop;
+      m.dst.index = m.dst.index + OPND_INDEX_W'(digit * stride);
+      m.src_a.index = m.src_a.index + OPND_INDEX_W'(digit * stride);
+      stream.push_back(m);
+      if (digit != 0) stream.push_back(test_rom(PC_W'(L_SCALAR + 5)).mop);
+    end
+    stream.push_back(test_rom(PC_W'(L_SCALAR + 7)).mop);
+  endfunction
+
+  // Pushes of the scalar cores. At the move of window k the valid bit must still be set, except
+  // after the last window, whose step clears it.
+  hbv_mop_t    sc_received[ScalarCores][MAX_CONTEXTS][$];
+  int unsigned sc_window  [ScalarCores][MAX_CONTEXTS];
+
+  always @(posedge clk) begin
+    for (int unsigned core = 0; core < ScalarCores; core++) begin
+      if (rst_n && sc_mop_valid[core]) begin
+        int unsigned c;
+        c = int'(sc_mop[core].ctx);
+        sc_received[core][c].push_back(sc_mop[core].mop);
+        if (sc_mop[core].mop.op == MOP_MOV && sc_mop[core].mop.dst.index != '0) begin
+          if (scalar_held(core, c) != (sc_window[core][c] + 1 < scalar_windows(core))) begin
+            $display("ERROR scalar core %0d context %0d: valid bit %0b at window %0d", core, c,
+                     scalar_held(core, c), sc_window[core][c]);
+            errors++;
+          end
+          sc_window[core][c]++;
+        end
+      end
+    end
+  end
+
+  // Each core's ports are shared by its contexts, so each handshake holds the core's lock.
+  task automatic sc_take(int unsigned core);
+    while (sc_lock[core]) @(posedge clk);
+    sc_lock[core] = 1'b1;
+    @(negedge clk);
+  endtask
+
+  task automatic sc_write(int unsigned core, int unsigned ctx, logic [SCALAR_W-1:0] value,
+                          logic fail);
+    sc_take(core);
+    sc_scalar_valid[core] = 1'b1;
+    sc_scalar[core] = '{ctx: CTX_W'(ctx), gen: '0, fail: fail, scalar: value};
+    @(negedge clk);
+    sc_scalar_valid[core] = 1'b0;
+    sc_lock[core] = 1'b0;
+  endtask
+
+  task automatic sc_run_start(int unsigned core, int unsigned ctx);
+    sc_take(core);
+    sc_received[core][ctx].delete();
+    sc_window[core][ctx] = 0;
+    sc_start_valid[core] = 1'b1;
+    sc_start[core] = '{
+        ctx: CTX_W'(ctx),
+        gen: '0,
+        routine: RT_G1_BATCH_KEY,
+        count: '0,
+        kfmt_affine: 1'b0,
+        pair: '0
+    };
+    do @(posedge clk); while (!sc_start_ready[core]);
+    @(negedge clk);
+    sc_start_valid[core] = 1'b0;
+    sc_lock[core] = 1'b0;
+  endtask
+
+  task automatic sc_run_flush(int unsigned core, int unsigned ctx);
+    sc_take(core);
+    sc_flush_valid[core] = 1'b1;
+    sc_flush_ctx[core] = CTX_W'(ctx);
+    @(negedge clk);
+    sc_flush_valid[core] = 1'b0;
+    sc_lock[core] = 1'b0;
+  endtask
+
+  task automatic sc_wait_idle(int unsigned core, int unsigned ctx, output logic ok);
+    int unsigned waited;
+    waited = 0;
+    while (!sc_idle[core][ctx] && waited < ScalarLimit) begin
+      @(posedge clk);
+      waited++;
+    end
+    ok = sc_idle[core][ctx];
+    repeat (2) @(posedge clk);
+  endtask
+
+  typedef enum int unsigned {
+    SCALAR_FIRST,        // written before the start
+    SCALAR_LATE,         // written while the routine waits for it
+    SCALAR_FAIL_FIRST,   // a failure response, ignored, then the scalar
+    SCALAR_FLUSH_IDLE,   // written, flushed before the start, then written again late
+    SCALAR_FLUSH_LADDER  // flushed in mid-ladder, then a clean run
+  } scalar_mode_e;
+
+  // One case on one context. Every check failure is reported, and the case counts once.
+  task automatic scalar_case(int unsigned core, int unsigned ctx, logic [SCALAR_W-1:0] value,
+                             scalar_mode_e mode);
+    hbv_mop_t expected[$];
+    logic     ok;
+    logic     idle_ok;
+    string    name;
+    name = $sformatf("scalar core %0d context %0d %s %h", core, ctx, mode.name(), value);
+    ok = 1'b1;
+    scalar_model(core, value, expected);
+    if (scalar_held(core, ctx)) begin
+      $display("FAIL %s: valid before the write", name);
+      ok = 1'b0;
+    end
+
+    if (mode == SCALAR_FAIL_FIRST) begin
+      sc_write(core, ctx, ~value, 1'b1);
+      repeat (2) @(posedge clk);
+      if (scalar_held(core, ctx)) begin
+        $display("FAIL %s: a failure response set the valid bit", name);
+        ok = 1'b0;
+      end
+    end
+    if (mode == SCALAR_FLUSH_IDLE) begin
+      sc_write(core, ctx, ~value, 1'b0);
+      repeat (2) @(posedge clk);
+      sc_run_flush(core, ctx);
+      repeat (2) @(posedge clk);
+      if (scalar_held(core, ctx)) begin
+        $display("FAIL %s: valid after a flush", name);
+        ok = 1'b0;
+      end
+    end
+
+    if (mode inside {SCALAR_FIRST, SCALAR_FAIL_FIRST, SCALAR_FLUSH_LADDER}) begin
+      sc_write(core, ctx, value, 1'b0);
+      repeat ($urandom_range(20)) @(posedge clk);
+      if (!scalar_held(core, ctx)) begin
+        $display("FAIL %s: not valid after the write", name);
+        ok = 1'b0;
+      end
+    end
+    sc_run_start(core, ctx);
+
+    if (mode inside {SCALAR_LATE, SCALAR_FLUSH_IDLE}) begin
+      repeat (ScalarStall) @(posedge clk);
+      if (sc_received[core][ctx].size() != 1 || sc_idle[core][ctx]) begin
+        $display("FAIL %s: %0d pushes before the scalar, the marker alone expected", name,
+                 sc_received[core][ctx].size());
+        ok = 1'b0;
+      end
+      sc_write(core, ctx, value, 1'b0);
+    end
+
+    if (mode == SCALAR_FLUSH_LADDER) begin
+      while (sc_window[core][ctx] < scalar_windows(core) / 2) @(posedge clk);
+      sc_run_flush(core, ctx);
+      repeat (4) @(posedge clk);
+      if (!sc_idle[core][ctx] || scalar_held(core, ctx)) begin
+        $display("FAIL %s: idle %0b, valid %0b after a flush in mid-ladder", name,
+                 sc_idle[core][ctx], scalar_held(core, ctx));
+        ok = 1'b0;
+      end
+      sc_write(core, ctx, value, 1'b0);
+      sc_run_start(core, ctx);
+    end
+
+    sc_wait_idle(core, ctx, idle_ok);
+    if (!idle_ok) begin
+      $display("FAIL %s: no end within %0d cycles", name, ScalarLimit);
+      ok = 1'b0;
+      sc_run_flush(core, ctx);
+    end else if (!same_stream(sc_received[core][ctx], expected)) begin
+      $display("FAIL %s: %0d macro-operations, %0d expected", name,
+               sc_received[core][ctx].size(), expected.size());
+      ok = 1'b0;
+    end
+    if (scalar_held(core, ctx)) begin
+      $display("FAIL %s: valid after the routine", name);
+      ok = 1'b0;
+    end
+    if (ok) passed++;
+    else failed++;
+  endtask
+
+  // Two contexts of one core hold different scalars at once.
+  task automatic scalar_pair_case(int unsigned core, logic [SCALAR_W-1:0] first,
+                                  logic [SCALAR_W-1:0] second);
+    hbv_mop_t expected[2][$];
+    logic     ok;
+    logic     idle_ok;
+    ok = 1'b1;
+    scalar_model(core, first, expected[0]);
+    scalar_model(core, second, expected[1]);
+    sc_write(core, ScalarContexts[0], first, 1'b0);
+    sc_write(core, ScalarContexts[1], second, 1'b0);
+    sc_run_start(core, ScalarContexts[1]);
+    sc_run_start(core, ScalarContexts[0]);
+    for (int unsigned k = 0; k < 2; k++) begin
+      sc_wait_idle(core, ScalarContexts[k], idle_ok);
+      if (!idle_ok || !same_stream(sc_received[core][ScalarContexts[k]], expected[k]) ||
+          scalar_held(core, ScalarContexts[k])) begin
+        $display("FAIL scalar core %0d context %0d of a pair: ended %0b, %0d macro-operations",
+                 core, ScalarContexts[k], idle_ok, sc_received[core][ScalarContexts[k]].size());
+        ok = 1'b0;
+      end
+    end
+    if (ok) passed++;
+    else failed++;
+  endtask
+
+  task automatic scalar_cases(int unsigned core);
+    logic [SCALAR_W-1:0] values[$];
+    values = '{
+        64'h0,
+        '1,
+        64'h8000_0000_0000_0000,
+        64'h8000_0000_0000_0001,
+        64'h0123_4567_89ab_cdef,
+        64'haaaa_aaaa_aaaa_aaaa,
+        64'h5555_5555_5555_5555,
+        64'h0000_0000_ffff_ffff
+    };
+    repeat (4) values.push_back({$urandom, $urandom});
+    foreach (values[k]) begin
+      scalar_case(core, ScalarContexts[k%2], values[k], scalar_mode_e'(k % 5));
+    end
+    scalar_pair_case(core, {$urandom, $urandom}, {$urandom, $urandom});
+  endtask
+
   // RUNS
   int unsigned passed;
   int unsigned failed;
@@ -297,7 +647,8 @@ module tb_seq;
   int unsigned runs_seen = 0;
 
   always @(posedge clk) begin
-    if (!rst_n || mop_valid || passed + failed != runs_seen) stall_cycles <= 0;
+    if (!rst_n || mop_valid || sc_mop_valid[0] || sc_mop_valid[1] || passed + failed != runs_seen)
+      stall_cycles <= 0;
     else stall_cycles <= stall_cycles + 1;
     runs_seen <= passed + failed;
     if (stall_cycles > stall_longest) stall_longest <= stall_cycles;
@@ -394,10 +745,29 @@ module tb_seq;
       flag_value[c] = 1'b0;
       lb_ready[c]   = 1'b0;
     end
+    for (int unsigned core = 0; core < ScalarCores; core++) begin
+      sc_start_valid[core] = 1'b0;
+      sc_start[core] = '0;
+      sc_flush_valid[core] = 1'b0;
+      sc_flush_ctx[core] = '0;
+      sc_scalar_valid[core] = 1'b0;
+      sc_scalar[core] = '0;
+      sc_lock[core] = 1'b0;
+    end
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
+
+    // A second write into a valid register must fire the core's assertion and end the run.
+    if ($test$plusargs("scalar_overwrite")) begin
+      sc_write(1, OverwriteContext, 64'h8000_0000_0000_0003, 1'b0);
+      sc_write(1, OverwriteContext, 64'h8000_0000_0000_0005, 1'b0);
+      repeat (4) @(posedge clk);
+      $display("FAIL a scalar written into a valid register went unnoticed");
+      $display("%0d passed, %0d failed", 0, 1);
+      $fatal(1, "sequencer test failed");
+    end
 
     finished = 0;
     for (int unsigned w = 0; w < Contexts; w++) begin
@@ -413,7 +783,16 @@ module tb_seq;
         end
       join_none
     end
-    wait (finished == Contexts);
+    for (int unsigned core = 0; core < ScalarCores; core++) begin
+      fork
+        automatic int unsigned mine = core;
+        begin
+          scalar_cases(mine);
+          finished++;
+        end
+      join_none
+    end
+    wait (finished == Contexts + ScalarCores);
 
     if (errors != 0) begin
       failed += errors;
