@@ -1,2 +1,3 @@
 // g2
+rtl/g2/hbv_g2_microcode_pkg.sv
 rtl/g2/hbv_g2.sv

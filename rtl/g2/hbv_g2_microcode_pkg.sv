@@ -1,0 +1,515 @@
+// Microcode of the G2 unit, read as a table filled at elaboration.
+package hbv_g2_microcode_pkg;
+
+  import hbv_pkg::*;
+  import hbv_seq_pkg::*;
+  import hbv_exp_rom_pkg::*;
+
+  // REGISTERS
+  // addition operands and result, homogeneous projective
+  localparam hbv_opnd_t AX1 = reg_opnd(0);
+  localparam hbv_opnd_t AY1 = reg_opnd(2);
+  localparam hbv_opnd_t AZ1 = reg_opnd(4);
+  localparam hbv_opnd_t AX2 = reg_opnd(6);  // also the ladder base
+  localparam hbv_opnd_t AY2 = reg_opnd(8);
+  localparam hbv_opnd_t AZ2 = reg_opnd(10);
+  localparam hbv_opnd_t AX3 = reg_opnd(12);
+  localparam hbv_opnd_t AY3 = reg_opnd(14);
+  localparam hbv_opnd_t AZ3 = reg_opnd(16);
+  localparam hbv_opnd_t S0 = reg_opnd(18);
+  localparam hbv_opnd_t S1 = reg_opnd(20);
+  localparam hbv_opnd_t S2 = reg_opnd(22);
+  localparam hbv_opnd_t S3 = reg_opnd(24);
+  localparam hbv_opnd_t S4 = reg_opnd(26);
+
+  // ladder accumulator, Jacobian
+  localparam hbv_opnd_t JX = reg_opnd(28);
+  localparam hbv_opnd_t JY = reg_opnd(30);
+  localparam hbv_opnd_t JZ = reg_opnd(32);
+
+  // doubling temporaries, free while the ladder doubles
+  localparam hbv_opnd_t DA = S0;
+  localparam hbv_opnd_t DB = S1;
+  localparam hbv_opnd_t DC = S2;
+  localparam hbv_opnd_t DD = S3;
+  localparam hbv_opnd_t DE = S4;
+  localparam hbv_opnd_t DF = AX3;
+  localparam hbv_opnd_t DT = AY3;
+
+  // saved points, homogeneous projective, with P left by the map unit
+  localparam hbv_opnd_t T1X = reg_opnd(34);
+  localparam hbv_opnd_t T1Y = reg_opnd(36);
+  localparam hbv_opnd_t T1Z = reg_opnd(38);
+  localparam hbv_opnd_t T2X = reg_opnd(40);
+  localparam hbv_opnd_t T2Y = reg_opnd(42);
+  localparam hbv_opnd_t T2Z = reg_opnd(44);
+  localparam hbv_opnd_t PX = reg_opnd(48);
+  localparam hbv_opnd_t PY = reg_opnd(50);
+  localparam hbv_opnd_t PZ = reg_opnd(52);
+  localparam hbv_opnd_t T3X = reg_opnd(54);
+  localparam hbv_opnd_t T3Y = reg_opnd(56);
+  localparam hbv_opnd_t T3Z = reg_opnd(58);
+
+  // inversion of the norm of Z, window table in every other register
+  localparam hbv_opnd_t NORM = reg_opnd(46);
+  localparam hbv_opnd_t NORM1 = reg_opnd(47);
+  localparam hbv_opnd_t E1 = reg_opnd(34);
+  localparam hbv_opnd_t E3 = reg_opnd(36);
+  localparam hbv_opnd_t E5 = reg_opnd(38);
+  localparam hbv_opnd_t E7 = reg_opnd(40);
+  localparam hbv_opnd_t EACC = reg_opnd(35);
+  localparam hbv_opnd_t ESQ = reg_opnd(37);
+
+  // affine result
+  localparam hbv_opnd_t ZI = reg_opnd(0);
+  localparam hbv_opnd_t OX = reg_opnd(2);
+  localparam hbv_opnd_t OY = reg_opnd(4);
+
+  // decompression: window table in even pairs, accumulator in an odd one
+  localparam hbv_opnd_t W1 = reg_opnd(0);
+  localparam hbv_opnd_t ACC2 = reg_opnd(2);
+  localparam hbv_opnd_t W3 = reg_opnd(4);
+  localparam hbv_opnd_t W5 = reg_opnd(8);
+  localparam hbv_opnd_t W7 = reg_opnd(12);
+  localparam hbv_opnd_t RHS = reg_opnd(6);
+  localparam hbv_opnd_t X0 = reg_opnd(10);
+  localparam hbv_opnd_t ALPHA = reg_opnd(14);
+  localparam hbv_opnd_t YR = reg_opnd(16);
+  localparam hbv_opnd_t YI = reg_opnd(18);
+  localparam hbv_opnd_t TMP = reg_opnd(20);
+  localparam hbv_opnd_t SCR = reg_opnd(22);
+
+  // screen
+  localparam hbv_opnd_t SX = reg_opnd(0);
+  localparam hbv_opnd_t SR = reg_opnd(2);
+  localparam hbv_opnd_t SN = reg_opnd(4);
+  localparam hbv_opnd_t SN1 = reg_opnd(5);
+
+  // trusted affine key, x and y in one register pair for the store
+  localparam hbv_opnd_t KX = reg_opnd(0);
+  localparam hbv_opnd_t KY = reg_opnd(1);
+  localparam hbv_opnd_t KRHS = reg_opnd(2);
+  localparam hbv_opnd_t KLHS = reg_opnd(3);
+
+  // signature point, homogeneous projective, in the registers of P
+  localparam hbv_opnd_t QX = PX;
+  localparam hbv_opnd_t QY = PY;
+  localparam hbv_opnd_t QZ = PZ;
+
+  // Compressed signatures arrive with x.c0 in this slot and x.c1 in the next.
+  localparam int unsigned SigSlot = 8;
+
+  // A trusted affine key arrives with x in this slot and y in the next.
+  localparam int unsigned KeySlot = 8;
+
+  // FLAGS
+  localparam logic [FLAG_W-1:0] F_INF = 3'd0;
+  localparam logic [FLAG_W-1:0] F_SIGN = 3'd1;
+  localparam logic [FLAG_W-1:0] F_M1 = 3'd2;  // alpha = -1
+  localparam logic [FLAG_W-1:0] F_OK = 3'd3;  // root squares back
+  localparam logic [FLAG_W-1:0] F_H1 = 3'd4;
+  localparam logic [FLAG_W-1:0] F_Z1 = 3'd5;
+  localparam logic [FLAG_W-1:0] F_H0 = 3'd6;
+  localparam logic [FLAG_W-1:0] F_EQX = 3'd1;
+  localparam logic [FLAG_W-1:0] F_EQY = 3'd2;
+  localparam logic [FLAG_W-1:0] F_ZINF = 3'd3;
+
+  // CONSTANTS
+  localparam hbv_opnd_t K_ZERO = const_opnd(C_ZERO);
+  localparam hbv_opnd_t K_ONE = const_opnd(C_MONT_ONE);
+  localparam hbv_opnd_t K_RAW_ONE = const_opnd(C_RAW_ONE);
+  localparam hbv_opnd_t K_PSI_X = const_opnd(C_PSI_X);
+  localparam hbv_opnd_t K_PSI_Y = const_opnd(C_PSI_Y);
+  localparam hbv_opnd_t K_PSI2_X = const_opnd(C_PSI2_X);
+  localparam hbv_opnd_t K_PSI2_Y = const_opnd(C_PSI2_Y);
+  localparam hbv_opnd_t K_R2 = const_opnd(C_R2);
+  localparam hbv_opnd_t K_B_G2 = const_opnd(C_B_G2);
+  localparam hbv_opnd_t K_B_G1 = const_opnd(C_B_G1);
+  localparam hbv_opnd_t K_G1_X = const_opnd(C_G1_X);
+  localparam hbv_opnd_t K_G1_Y = const_opnd(C_G1_Y);
+
+  // ROUTINE LAYOUT
+  localparam int unsigned L_CLEAR = 0;
+  localparam int unsigned L_INV_LOOP = L_CLEAR + 68;
+  localparam int unsigned L_INV_END = L_CLEAR + 71;
+  localparam int unsigned L_LADDER = L_INV_END + 5;
+  localparam int unsigned L_ADDJ = L_LADDER + 16;
+  localparam int unsigned L_DBL = L_ADDJ + 14;
+  localparam int unsigned L_ADD = L_DBL + 19;
+  localparam int unsigned L_SCREEN = L_ADD + 37;
+  localparam int unsigned L_DECOMP = L_SCREEN + 12;
+  localparam int unsigned L_POW2 = L_DECOMP + 38;
+  localparam int unsigned L_SUBGROUP = L_POW2 + 10;
+  localparam int unsigned L_HASH_OUT = L_SUBGROUP + 24;
+  localparam int unsigned L_HASH_PAIR = L_HASH_OUT + 8;
+  localparam int unsigned L_SIG_CHECK = L_HASH_PAIR + 4;
+  localparam int unsigned L_SIG_PAIR = L_SIG_CHECK + 2;
+  localparam int unsigned L_KEY_PAIR = L_SIG_PAIR + 7;
+
+  // Fp2 STORE to the current pair of the job
+  function automatic hbv_seq_instr_t store_pair(int unsigned word, hbv_opnd_t source);
+    return offset(mop2(MOP_FP2_STORE, pair_opnd(word), source), OFS_PAIR, OFS_NONE, OFS_NONE);
+  endfunction
+
+  // MICROCODE
+  function automatic hbv_seq_instr_t g2_rom(logic [PC_W-1:0] pc);
+    hbv_seq_instr_t i;
+    case (32'(pc))
+      // CLEAR COFACTOR: t1 = [x]P, x negative, then the affine point in OX and OY
+      L_CLEAR + 0: i = mop2(MOP_FP2_MOV, AX2, PX);
+      L_CLEAR + 1: i = mop2(MOP_FP2_MOV, AY2, PY);
+      L_CLEAR + 2: i = mop2(MOP_FP2_MOV, AZ2, PZ);
+      L_CLEAR + 3: i = call(L_LADDER);
+      L_CLEAR + 4: i = mop2(MOP_FP2_SQR, S0, JZ);
+      L_CLEAR + 5: i = mop3(MOP_FP2_MUL, T1X, JX, JZ);
+      L_CLEAR + 6: i = mop3(MOP_FP2_MUL, T1Z, S0, JZ);
+      L_CLEAR + 7: i = mop2(MOP_FP2_NEG, T1Y, JY);
+
+      // t2 = psi(P)
+      L_CLEAR + 8:  i = mop2(MOP_FP2_CONJ, T2X, PX);
+      L_CLEAR + 9:  i = mop3(MOP_FP2_MUL, T2X, T2X, K_PSI_X);
+      L_CLEAR + 10: i = mop2(MOP_FP2_CONJ, T2Y, PY);
+      L_CLEAR + 11: i = mop3(MOP_FP2_MUL, T2Y, T2Y, K_PSI_Y);
+      L_CLEAR + 12: i = mop2(MOP_FP2_CONJ, T2Z, PZ);
+
+      // t3 = psi2(2P), the base still holds P
+      L_CLEAR + 13: i = mop2(MOP_FP2_MOV, AX1, PX);
+      L_CLEAR + 14: i = mop2(MOP_FP2_MOV, AY1, PY);
+      L_CLEAR + 15: i = mop2(MOP_FP2_MOV, AZ1, PZ);
+      L_CLEAR + 16: i = call(L_ADD);
+      L_CLEAR + 17: i = mop3(MOP_FP2_MUL_FP, AX1, AX3, K_PSI2_X);
+      L_CLEAR + 18: i = mop3(MOP_FP2_MUL_FP, AY1, AY3, K_PSI2_Y);
+      L_CLEAR + 19: i = mop2(MOP_FP2_MOV, AZ1, AZ3);
+
+      // t3 = t3 - t2
+      L_CLEAR + 20: i = mop2(MOP_FP2_MOV, AX2, T2X);
+      L_CLEAR + 21: i = mop2(MOP_FP2_NEG, AY2, T2Y);
+      L_CLEAR + 22: i = mop2(MOP_FP2_MOV, AZ2, T2Z);
+      L_CLEAR + 23: i = call(L_ADD);
+      L_CLEAR + 24: i = mop2(MOP_FP2_MOV, T3X, AX3);
+      L_CLEAR + 25: i = mop2(MOP_FP2_MOV, T3Y, AY3);
+      L_CLEAR + 26: i = mop2(MOP_FP2_MOV, T3Z, AZ3);
+
+      // t2 = t1 + t2
+      L_CLEAR + 27: i = mop2(MOP_FP2_MOV, AX1, T1X);
+      L_CLEAR + 28: i = mop2(MOP_FP2_MOV, AY1, T1Y);
+      L_CLEAR + 29: i = mop2(MOP_FP2_MOV, AZ1, T1Z);
+      L_CLEAR + 30: i = mop2(MOP_FP2_MOV, AY2, T2Y);
+      L_CLEAR + 31: i = call(L_ADD);
+
+      // t2 = [x]t2
+      L_CLEAR + 32: i = mop2(MOP_FP2_MOV, AX2, AX3);
+      L_CLEAR + 33: i = mop2(MOP_FP2_MOV, AY2, AY3);
+      L_CLEAR + 34: i = mop2(MOP_FP2_MOV, AZ2, AZ3);
+      L_CLEAR + 35: i = call(L_LADDER);
+      L_CLEAR + 36: i = mop2(MOP_FP2_SQR, S0, JZ);
+      L_CLEAR + 37: i = mop3(MOP_FP2_MUL, AX1, JX, JZ);
+      L_CLEAR + 38: i = mop3(MOP_FP2_MUL, AZ1, S0, JZ);
+      L_CLEAR + 39: i = mop2(MOP_FP2_NEG, AY1, JY);
+
+      // t3 = t3 + t2
+      L_CLEAR + 40: i = mop2(MOP_FP2_MOV, AX2, T3X);
+      L_CLEAR + 41: i = mop2(MOP_FP2_MOV, AY2, T3Y);
+      L_CLEAR + 42: i = mop2(MOP_FP2_MOV, AZ2, T3Z);
+      L_CLEAR + 43: i = call(L_ADD);
+
+      // t3 = t3 - t1
+      L_CLEAR + 44: i = mop2(MOP_FP2_MOV, AX1, AX3);
+      L_CLEAR + 45: i = mop2(MOP_FP2_MOV, AY1, AY3);
+      L_CLEAR + 46: i = mop2(MOP_FP2_MOV, AZ1, AZ3);
+      L_CLEAR + 47: i = mop2(MOP_FP2_MOV, AX2, T1X);
+      L_CLEAR + 48: i = mop2(MOP_FP2_NEG, AY2, T1Y);
+      L_CLEAR + 49: i = mop2(MOP_FP2_MOV, AZ2, T1Z);
+      L_CLEAR + 50: i = call(L_ADD);
+
+      // Q = t3 - P
+      L_CLEAR + 51: i = mop2(MOP_FP2_MOV, AX1, AX3);
+      L_CLEAR + 52: i = mop2(MOP_FP2_MOV, AY1, AY3);
+      L_CLEAR + 53: i = mop2(MOP_FP2_MOV, AZ1, AZ3);
+      L_CLEAR + 54: i = mop2(MOP_FP2_MOV, AX2, PX);
+      L_CLEAR + 55: i = mop2(MOP_FP2_NEG, AY2, PY);
+      L_CLEAR + 56: i = mop2(MOP_FP2_MOV, AZ2, PZ);
+      L_CLEAR + 57: i = call(L_ADD);
+
+      // AFFINE: 1/Z = conj(Z) / (z0^2 + z1^2), squares as (a + 0)(a - 0)
+      L_CLEAR + 58:   i = mop3(MOP_MUL_SD, NORM, AZ3, K_ZERO);
+      L_CLEAR + 59:   i = mop3(MOP_MUL_SD, NORM1, hi(AZ3), K_ZERO);
+      L_CLEAR + 60:   i = mop3(MOP_ADD, E1, NORM, NORM1);
+      L_CLEAR + 61:   i = mop3(MOP_MUL_SD, ESQ, E1, K_ZERO);
+      L_CLEAR + 62:   i = mop3(MOP_MUL, E3, E1, ESQ);
+      L_CLEAR + 63:   i = mop3(MOP_MUL, E5, E3, ESQ);
+      L_CLEAR + 64:   i = mop3(MOP_MUL, E7, E5, ESQ);
+      L_CLEAR + 65:   i = exp_init(EXP_INVERSE);
+      L_CLEAR + 66:   i = exp_step(L_INV_LOOP);
+      L_CLEAR + 67:   i = offset(mop2(MOP_MOV, EACC, E1), OFS_NONE, OFS_DIGIT_FP, OFS_NONE);
+      L_INV_LOOP + 0: i = exp_step(L_INV_END);
+      L_INV_LOOP + 1: i = loop(mop3(MOP_MUL_SD, EACC, EACC, K_ZERO), 1'b0, L_INV_LOOP + 1);
+      L_INV_LOOP + 2: begin
+        i = offset(mop3(MOP_MUL, EACC, EACC, E1), OFS_NONE, OFS_NONE, OFS_DIGIT_FP);
+        i = then_jump(skip_zero(i), L_INV_LOOP);
+      end
+      L_INV_END + 0:  i = mop2(MOP_FP2_CONJ, ZI, AZ3);
+      L_INV_END + 1:  i = mop3(MOP_FP2_MUL_FP, ZI, ZI, EACC);
+      L_INV_END + 2:  i = mop3(MOP_FP2_MUL, OX, AX3, ZI);
+      L_INV_END + 3:  i = mop3(MOP_FP2_MUL, OY, AY3, ZI);
+      L_INV_END + 4:  i = ret();
+
+      // LADDER: Jacobian [|x|] of the base (AX2, AY2, AZ2)
+      L_LADDER + 0:  i = mop2(MOP_FP2_SQR, S0, AZ2);
+      L_LADDER + 1:  i = mop3(MOP_FP2_MUL, JX, AX2, AZ2);
+      L_LADDER + 2:  i = mop3(MOP_FP2_MUL, JY, AY2, S0);
+      L_LADDER + 3:  i = cond(mop2(MOP_FP2_MOV, JZ, AZ2), COND_ZERO, F_INF);
+      L_LADDER + 4:  i = sel(mop3(MOP_SEL, JX, K_ONE, JX), F_INF);
+      L_LADDER + 5:  i = sel(mop3(MOP_SEL, hi(JX), K_ZERO, hi(JX)), F_INF);
+      L_LADDER + 6:  i = sel(mop3(MOP_SEL, JY, K_ONE, JY), F_INF);
+      L_LADDER + 7:  i = sel(mop3(MOP_SEL, hi(JY), K_ZERO, hi(JY)), F_INF);
+      L_LADDER + 8:  i = exp_init(EXP_X_ABS);
+      L_LADDER + 9:  i = exp_step(L_LADDER + 15);
+      L_LADDER + 10: i = exp_step(L_LADDER + 15);
+      L_LADDER + 11: i = call(L_DBL);
+      L_LADDER + 12: i = loop(ctrl(SEQ_NOP, 0, 0), 1'b0, L_LADDER + 11);
+      L_LADDER + 13: i = skip_zero(call(L_ADDJ));
+      L_LADDER + 14: i = jump(L_LADDER + 10);
+      L_LADDER + 15: i = ret();
+
+      // ADD THE BASE TO THE ACCUMULATOR, by way of homogeneous coordinates
+      L_ADDJ + 0: i = mop2(MOP_FP2_SQR, S0, JZ);
+      L_ADDJ + 1: i = mop3(MOP_FP2_MUL, AX1, JX, JZ);
+      L_ADDJ + 2: i = mop3(MOP_FP2_MUL, AZ1, S0, JZ);
+      L_ADDJ + 3: i = mop2(MOP_FP2_MOV, AY1, JY);
+      L_ADDJ + 4: i = call(L_ADD);
+      L_ADDJ + 5: i = mop2(MOP_FP2_SQR, S0, AZ3);
+      L_ADDJ + 6: i = mop3(MOP_FP2_MUL, JX, AX3, AZ3);
+      L_ADDJ + 7: i = mop3(MOP_FP2_MUL, JY, AY3, S0);
+
+      // A zero Z would give (0, 0, 0), so infinity is rewritten as (1, 1, 0).
+      L_ADDJ + 8:  i = cond(mop2(MOP_FP2_MOV, JZ, AZ3), COND_ZERO, F_INF);
+      L_ADDJ + 9:  i = sel(mop3(MOP_SEL, JX, K_ONE, JX), F_INF);
+      L_ADDJ + 10: i = sel(mop3(MOP_SEL, hi(JX), K_ZERO, hi(JX)), F_INF);
+      L_ADDJ + 11: i = sel(mop3(MOP_SEL, JY, K_ONE, JY), F_INF);
+      L_ADDJ + 12: i = sel(mop3(MOP_SEL, hi(JY), K_ZERO, hi(JY)), F_INF);
+      L_ADDJ + 13: i = ret();
+
+      // JACOBIAN DOUBLING IN PLACE, a = 0
+      L_DBL + 0:  i = mop2(MOP_FP2_SQR, DA, JX);
+      L_DBL + 1:  i = mop2(MOP_FP2_SQR, DB, JY);
+      L_DBL + 2:  i = mop2(MOP_FP2_SQR, DC, DB);
+      L_DBL + 3:  i = mop3(MOP_FP2_ADD, DT, JX, DB);
+      L_DBL + 4:  i = mop2(MOP_FP2_SQR, DT, DT);
+      L_DBL + 5:  i = mop3(MOP_FP2_SUB, DT, DT, DA);
+      L_DBL + 6:  i = mop3(MOP_FP2_SUB, DT, DT, DC);
+      L_DBL + 7:  i = mop2(MOP_FP2_X2, DD, DT);
+      L_DBL + 8:  i = mop2(MOP_FP2_X3, DE, DA);
+      L_DBL + 9:  i = mop2(MOP_FP2_SQR, DF, DE);
+      L_DBL + 10: i = mop3(MOP_FP2_MUL, JZ, JY, JZ);
+      L_DBL + 11: i = mop2(MOP_FP2_X2, JZ, JZ);
+      L_DBL + 12: i = mop2(MOP_FP2_X2, DT, DD);
+      L_DBL + 13: i = mop3(MOP_FP2_SUB, JX, DF, DT);
+      L_DBL + 14: i = mop3(MOP_FP2_SUB, DT, DD, JX);
+      L_DBL + 15: i = mop3(MOP_FP2_MUL, JY, DE, DT);
+      L_DBL + 16: i = mop2(MOP_FP2_X8, DC, DC);
+      L_DBL + 17: i = mop3(MOP_FP2_SUB, JY, JY, DC);
+      L_DBL + 18: i = ret();
+
+      // COMPLETE ADDITION ON E2, b3 = 12 (1 + i)
+      L_ADD + 0:  i = mop3(MOP_FP2_MUL, S0, AX1, AX2);
+      L_ADD + 1:  i = mop3(MOP_FP2_MUL, S1, AY1, AY2);
+      L_ADD + 2:  i = mop3(MOP_FP2_MUL, S2, AZ1, AZ2);
+      L_ADD + 3:  i = mop3(MOP_FP2_ADD, S3, AX1, AY1);
+      L_ADD + 4:  i = mop3(MOP_FP2_ADD, S4, AX2, AY2);
+      L_ADD + 5:  i = mop3(MOP_FP2_MUL, S3, S3, S4);
+      L_ADD + 6:  i = mop3(MOP_FP2_ADD, S4, S0, S1);
+      L_ADD + 7:  i = mop3(MOP_FP2_SUB, S3, S3, S4);
+      L_ADD + 8:  i = mop3(MOP_FP2_ADD, S4, AY1, AZ1);
+      L_ADD + 9:  i = mop3(MOP_FP2_ADD, AX3, AY2, AZ2);
+      L_ADD + 10: i = mop3(MOP_FP2_MUL, S4, S4, AX3);
+      L_ADD + 11: i = mop3(MOP_FP2_ADD, AX3, S1, S2);
+      L_ADD + 12: i = mop3(MOP_FP2_SUB, S4, S4, AX3);
+      L_ADD + 13: i = mop3(MOP_FP2_ADD, AX3, AX1, AZ1);
+      L_ADD + 14: i = mop3(MOP_FP2_ADD, AY3, AX2, AZ2);
+      L_ADD + 15: i = mop3(MOP_FP2_MUL, AX3, AX3, AY3);
+      L_ADD + 16: i = mop3(MOP_FP2_ADD, AY3, S0, S2);
+      L_ADD + 17: i = mop3(MOP_FP2_SUB, AY3, AX3, AY3);
+      L_ADD + 18: i = mop2(MOP_FP2_X3, S0, S0);
+      L_ADD + 19: i = mop2(MOP_FP2_MUL_XI, S2, S2);
+      L_ADD + 20: i = mop2(MOP_FP2_X4, S2, S2);
+      L_ADD + 21: i = mop2(MOP_FP2_X3, S2, S2);
+      L_ADD + 22: i = mop3(MOP_FP2_ADD, AZ3, S1, S2);
+      L_ADD + 23: i = mop3(MOP_FP2_SUB, S1, S1, S2);
+      L_ADD + 24: i = mop2(MOP_FP2_MUL_XI, AY3, AY3);
+      L_ADD + 25: i = mop2(MOP_FP2_X4, AY3, AY3);
+      L_ADD + 26: i = mop2(MOP_FP2_X3, AY3, AY3);
+      L_ADD + 27: i = mop3(MOP_FP2_MUL, AX3, S4, AY3);
+      L_ADD + 28: i = mop3(MOP_FP2_MUL, S2, S3, S1);
+      L_ADD + 29: i = mop3(MOP_FP2_SUB, AX3, S2, AX3);
+      L_ADD + 30: i = mop3(MOP_FP2_MUL, AY3, AY3, S0);
+      L_ADD + 31: i = mop3(MOP_FP2_MUL, S1, S1, AZ3);
+      L_ADD + 32: i = mop3(MOP_FP2_ADD, AY3, S1, AY3);
+      L_ADD + 33: i = mop3(MOP_FP2_MUL, S0, S0, S3);
+      L_ADD + 34: i = mop3(MOP_FP2_MUL, AZ3, AZ3, S4);
+      L_ADD + 35: i = mop3(MOP_FP2_ADD, AZ3, AZ3, S0);
+      L_ADD + 36: i = ret();
+
+      // SQUARENESS SCREEN: Legendre symbol of the norm of x^3 + b
+      L_SCREEN + 0:  i = cond(mop2(MOP_FP2_LOAD, SX, lb_opnd(SigSlot)), COND_INF, F_INF);
+      L_SCREEN + 1:  i = branch(F_INF, 1'b1, L_SCREEN + 11);
+      L_SCREEN + 2:  i = mop3(MOP_MUL, SX, SX, K_R2);
+      L_SCREEN + 3:  i = mop3(MOP_MUL, hi(SX), hi(SX), K_R2);
+      L_SCREEN + 4:  i = mop2(MOP_FP2_SQR, SR, SX);
+      L_SCREEN + 5:  i = mop3(MOP_FP2_MUL, SR, SR, SX);
+      L_SCREEN + 6:  i = mop3(MOP_FP2_ADD, SR, SR, K_B_G2);
+      L_SCREEN + 7:  i = mop3(MOP_MUL_SD, SN, SR, K_ZERO);
+      L_SCREEN + 8:  i = mop3(MOP_MUL_SD, SN1, hi(SR), K_ZERO);
+      L_SCREEN + 9:  i = mop3(MOP_ADD, SN, SN, SN1);
+      L_SCREEN + 10: i = mop2(MOP_LEGENDRE, NO_OPND, SN);
+      L_SCREEN + 11: i = done();
+
+      // DECOMPRESSION, y = sqrt(x^3 + b) with the sign of the flag bit
+      L_DECOMP + 0: i = cond(mop2(MOP_LOAD, QX, lb_opnd(SigSlot)), COND_INF, F_INF);
+      L_DECOMP + 1: i = cond(mop2(MOP_LOAD, hi(QX), lb_opnd(SigSlot + 1)), COND_SIGN, F_SIGN);
+      L_DECOMP + 2: i = branch(F_INF, 1'b1, L_DECOMP + 37);
+      L_DECOMP + 3: i = mop3(MOP_MUL, QX, QX, K_R2);
+      L_DECOMP + 4: i = mop3(MOP_MUL, hi(QX), hi(QX), K_R2);
+      L_DECOMP + 5: i = mop2(MOP_FP2_SQR, TMP, QX);
+      L_DECOMP + 6: i = mop3(MOP_FP2_MUL, TMP, TMP, QX);
+      L_DECOMP + 7: i = mop3(MOP_FP2_ADD, RHS, TMP, K_B_G2);
+
+      // a1 = a^((p-3)/4), alpha = a1^2 a, x0 = a1 a
+      L_DECOMP + 8:  i = mop2(MOP_FP2_MOV, W1, RHS);
+      L_DECOMP + 9:  i = exp_init(EXP_SQRT_FP2);
+      L_DECOMP + 10: i = call(L_POW2);
+      L_DECOMP + 11: i = mop3(MOP_FP2_MUL, X0, ACC2, RHS);
+      L_DECOMP + 12: i = mop3(MOP_FP2_MUL, ALPHA, ACC2, X0);
+
+      // root i x0 when alpha = -1, else (1 + alpha)^((p-1)/2) x0
+      L_DECOMP + 13: i = mop3(MOP_ADD, W1, ALPHA, K_ONE);
+      L_DECOMP + 14: i = mop2(MOP_MOV, hi(W1), hi(ALPHA));
+      L_DECOMP + 15: i = cond(mop2(MOP_FP2_MOV, TMP, W1), COND_ZERO, F_M1);
+      L_DECOMP + 16: i = exp_init(EXP_LEGENDRE);
+      L_DECOMP + 17: i = call(L_POW2);
+      L_DECOMP + 18: i = mop3(MOP_FP2_MUL, YR, ACC2, X0);
+      L_DECOMP + 19: i = mop2(MOP_NEG, YI, hi(X0));
+      L_DECOMP + 20: i = mop2(MOP_MOV, hi(YI), X0);
+      L_DECOMP + 21: i = sel(mop3(MOP_FP2_SEL, YR, YI, YR), F_M1);
+
+      // the root must square back to x^3 + b
+      L_DECOMP + 22: i = mop2(MOP_FP2_SQR, TMP, YR);
+      L_DECOMP + 23: i = cond(mop3(MOP_FP2_SUB, TMP, TMP, RHS), COND_ZERO, F_OK);
+
+      // negate unless lexicographic largeness of canonical y matches the sign bit
+      L_DECOMP + 24: i = cond(mop3(MOP_MUL, SCR, hi(YR), K_RAW_ONE), COND_HIGH, F_H1);
+      L_DECOMP + 25: i = cond(mop2(MOP_MOV, hi(SCR), hi(YR)), COND_ZERO, F_Z1);
+      L_DECOMP + 26: i = cond(mop3(MOP_MUL, TMP, YR, K_RAW_ONE), COND_HIGH, F_H0);
+      L_DECOMP + 27: i = flag_op(F_Z1, F_Z1, F_H0, TRUTH_AND);
+      L_DECOMP + 28: i = flag_op(F_H1, F_H1, F_Z1, TRUTH_OR);
+      L_DECOMP + 29: i = flag_op(F_H1, F_H1, F_SIGN, TRUTH_XOR);
+      L_DECOMP + 30: i = mop2(MOP_FP2_NEG, TMP, YR);
+      L_DECOMP + 31: i = sel(mop3(MOP_FP2_SEL, QY, TMP, YR), F_H1);
+      L_DECOMP + 32: i = mop2(MOP_MOV, QZ, K_ONE);
+      L_DECOMP + 33: i = mop2(MOP_MOV, hi(QZ), K_ZERO);
+      L_DECOMP + 34: i = branch(F_OK, 1'b0, L_DECOMP + 36);
+      L_DECOMP + 35: i = done();
+      L_DECOMP + 36: i = fail(ST_NOT_ON_CURVE);
+      L_DECOMP + 37: i = fail(ST_INFINITY);
+
+      // FP2 POWER of W1, exponent position set by the caller, result in ACC2
+      L_POW2 + 0: i = mop2(MOP_FP2_SQR, ACC2, W1);
+      L_POW2 + 1: i = mop3(MOP_FP2_MUL, W3, W1, ACC2);
+      L_POW2 + 2: i = mop3(MOP_FP2_MUL, W5, W3, ACC2);
+      L_POW2 + 3: i = mop3(MOP_FP2_MUL, W7, W5, ACC2);
+      L_POW2 + 4: i = exp_step(L_POW2 + 9);
+      L_POW2 + 5: i = offset(mop2(MOP_FP2_MOV, ACC2, W1), OFS_NONE, OFS_DIGIT_FP2, OFS_NONE);
+      L_POW2 + 6: i = exp_step(L_POW2 + 9);
+      L_POW2 + 7: i = loop(mop2(MOP_FP2_SQR, ACC2, ACC2), 1'b0, L_POW2 + 7);
+      L_POW2 + 8: begin
+        i = offset(mop3(MOP_FP2_MUL, ACC2, ACC2, W1), OFS_NONE, OFS_NONE, OFS_DIGIT_FP2);
+        i = then_jump(skip_zero(i), L_POW2 + 6);
+      end
+      L_POW2 + 9: i = ret();
+
+      // SUBGROUP CHECK psi(Q) = [x]Q, infinity rejected
+      L_SUBGROUP + 0: i = mop2(MOP_FP2_MOV, AX2, QX);
+      L_SUBGROUP + 1: i = mop2(MOP_FP2_MOV, AY2, QY);
+      L_SUBGROUP + 2: i = mop2(MOP_FP2_MOV, AZ2, QZ);
+      L_SUBGROUP + 3: i = call(L_LADDER);
+      L_SUBGROUP + 4: i = mop2(MOP_FP2_NEG, JY, JY);
+      L_SUBGROUP + 5: i = mop2(MOP_FP2_CONJ, T2X, QX);
+      L_SUBGROUP + 6: i = mop3(MOP_FP2_MUL, T2X, T2X, K_PSI_X);
+      L_SUBGROUP + 7: i = mop2(MOP_FP2_CONJ, T2Y, QY);
+      L_SUBGROUP + 8: i = mop3(MOP_FP2_MUL, T2Y, T2Y, K_PSI_Y);
+      L_SUBGROUP + 9: i = mop2(MOP_FP2_CONJ, T2Z, QZ);
+
+      // Jacobian against homogeneous: X1 Z2 = X2 Z1^2 and Y1 Z2 = Y2 Z1^3
+      L_SUBGROUP + 10: i = mop2(MOP_FP2_SQR, S0, JZ);
+      L_SUBGROUP + 11: i = mop3(MOP_FP2_MUL, S1, S0, JZ);
+      L_SUBGROUP + 12: i = mop3(MOP_FP2_MUL, S2, JX, T2Z);
+      L_SUBGROUP + 13: i = mop3(MOP_FP2_MUL, S3, T2X, S0);
+      L_SUBGROUP + 14: i = mop3(MOP_FP2_MUL, S4, JY, T2Z);
+      L_SUBGROUP + 15: i = mop3(MOP_FP2_MUL, S1, T2Y, S1);
+      L_SUBGROUP + 16: i = cond(mop3(MOP_FP2_SUB, S2, S2, S3), COND_ZERO, F_EQX);
+      L_SUBGROUP + 17: i = cond(mop3(MOP_FP2_SUB, S4, S4, S1), COND_ZERO, F_EQY);
+      L_SUBGROUP + 18: i = cond(mop2(MOP_FP2_MOV, S0, JZ), COND_ZERO, F_ZINF);
+      L_SUBGROUP + 19: i = flag_op(F_EQX, F_EQX, F_EQY, TRUTH_AND);
+      L_SUBGROUP + 20: i = flag_op(F_EQX, F_EQX, F_ZINF, TRUTH_AND_NOT);
+      L_SUBGROUP + 21: i = branch(F_EQX, 1'b0, L_SUBGROUP + 23);
+      L_SUBGROUP + 22: i = ret();
+      L_SUBGROUP + 23: i = fail(ST_NOT_IN_SUBGROUP);
+
+      // HASH OUTPUT, canonical x.c1, x.c0, y.c1, y.c0
+      L_HASH_OUT + 0: i = call(L_CLEAR);
+      L_HASH_OUT + 1: i = mop3(MOP_FP2_MUL_FP, OX, OX, K_RAW_ONE);
+      L_HASH_OUT + 2: i = mop3(MOP_FP2_MUL_FP, OY, OY, K_RAW_ONE);
+      L_HASH_OUT + 3: i = mop2(MOP_STORE, out_opnd(0), hi(OX));
+      L_HASH_OUT + 4: i = mop2(MOP_STORE, out_opnd(1), OX);
+      L_HASH_OUT + 5: i = mop2(MOP_STORE, out_opnd(2), hi(OY));
+      L_HASH_OUT + 6: i = mop2(MOP_STORE, out_opnd(3), OY);
+      L_HASH_OUT + 7: i = done();
+
+      // HASH AS Q OF THE PAIR, Montgomery form
+      L_HASH_PAIR + 0: i = call(L_CLEAR);
+      L_HASH_PAIR + 1: i = store_pair(PW_QX, OX);
+      L_HASH_PAIR + 2: i = store_pair(PW_QY, OY);
+      L_HASH_PAIR + 3: i = done();
+
+      // SIGNATURE CHECK
+      L_SIG_CHECK + 0: i = call(L_SUBGROUP);
+      L_SIG_CHECK + 1: i = done();
+
+      // SIGNATURE PAIR: Q = signature (Z is one), P = -g1
+      L_SIG_PAIR + 0: i = call(L_SUBGROUP);
+      L_SIG_PAIR + 1: i = store_pair(PW_QX, QX);
+      L_SIG_PAIR + 2: i = store_pair(PW_QY, QY);
+      L_SIG_PAIR + 3: i = mop2(MOP_MOV, S0, K_G1_X);
+      L_SIG_PAIR + 4: i = mop2(MOP_NEG, hi(S0), K_G1_Y);
+      L_SIG_PAIR + 5: i = store_pair(PW_PX, S0);
+      L_SIG_PAIR + 6: i = done();
+
+      // TRUSTED KEY AS P OF THE PAIR, for builds without the G1 unit
+      L_KEY_PAIR + 0:  i = cond(mop2(MOP_LOAD, KX, lb_opnd(KeySlot)), COND_INF, F_INF);
+      L_KEY_PAIR + 1:  i = mop2(MOP_LOAD, KY, lb_opnd(KeySlot + 1));
+      L_KEY_PAIR + 2:  i = branch(F_INF, 1'b1, L_KEY_PAIR + 13);
+      L_KEY_PAIR + 3:  i = mop3(MOP_MUL, KX, KX, K_R2);
+      L_KEY_PAIR + 4:  i = mop3(MOP_MUL, KY, KY, K_R2);
+      L_KEY_PAIR + 5:  i = mop3(MOP_MUL_SD, KRHS, KX, K_ZERO);
+      L_KEY_PAIR + 6:  i = mop3(MOP_MUL, KRHS, KRHS, KX);
+      L_KEY_PAIR + 7:  i = mop3(MOP_ADD, KRHS, KRHS, K_B_G1);
+      L_KEY_PAIR + 8:  i = mop3(MOP_MUL_SD, KLHS, KY, K_ZERO);
+      L_KEY_PAIR + 9:  i = cond(mop3(MOP_SUB, KLHS, KLHS, KRHS), COND_ZERO, F_OK);
+      L_KEY_PAIR + 10: i = branch(F_OK, 1'b0, L_KEY_PAIR + 14);
+      L_KEY_PAIR + 11: i = store_pair(PW_PX, KX);
+      L_KEY_PAIR + 12: i = done();
+      L_KEY_PAIR + 13: i = fail(ST_INFINITY);
+      L_KEY_PAIR + 14: i = fail(ST_NOT_ON_CURVE);
+
+      default: i = fail(ST_INVALID);
+    endcase
+    return i;
+  endfunction
+
+  function automatic hbv_seq_rom_t g2_rom_table();
+    hbv_seq_rom_t words;
+    for (int unsigned a = 0; a < ROM_WORDS; a++) words[a] = g2_rom(PC_W'(a));
+    return words;
+  endfunction
+
+endpackage
