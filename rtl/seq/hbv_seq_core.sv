@@ -422,6 +422,13 @@ module hbv_seq_core
   assign scalar_last = pos_q[ctx] == EXP_ADDR_W'(ScalarWindows - 1);
 
   if (HasScalar) begin : g_scalar
+    // The DRBG drops results of stale generations, so the core does not read the generation.
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-but-set-variable"
+    logic unused_gen;
+`pragma diagnostic pop
+    assign unused_gen = ^scalar_i.gen;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         scalar_valid_q <= '0;
