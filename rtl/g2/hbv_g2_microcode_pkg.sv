@@ -96,6 +96,36 @@ package hbv_g2_microcode_pkg;
   localparam hbv_opnd_t QY = PY;
   localparam hbv_opnd_t QZ = PZ;
 
+  // Batch ladder: the accumulator in A1, the table of small multiples from TX up with one entry
+  // of (X, Y, Z) every TableStride registers. Entry 0 holds the signature while the table is
+  // built, and entries 1 to 3 hold [1], [2] and [3] times it.
+  localparam int unsigned ScalarWindow = 2;
+  localparam int unsigned TableStride = 8;
+  localparam int unsigned TableBase = 30;
+  localparam hbv_opnd_t TX = reg_opnd(TableBase);
+  localparam hbv_opnd_t TY = reg_opnd(TableBase + 2);
+  localparam hbv_opnd_t TZ = reg_opnd(TableBase + 4);
+
+  // Every table X and Z sits in bank 2 and every Y in bank 0, opposite the accumulator, so
+  // that the products of the table addition read without a port conflict.
+  function automatic hbv_opnd_t table_entry(int unsigned entry, int unsigned coordinate);
+    return reg_opnd(TableBase + TableStride * entry + 2 * coordinate);
+  endfunction
+
+  // in-place doubling of A1
+  localparam hbv_opnd_t HT0 = S1;  // Y^2
+  localparam hbv_opnd_t HT1 = S0;  // Y Z
+  localparam hbv_opnd_t HT2 = S2;  // b3 Z^2
+  localparam hbv_opnd_t HXY = S4;
+  localparam hbv_opnd_t HX3 = AX3;
+  localparam hbv_opnd_t HY3 = AY3;
+  localparam hbv_opnd_t HXO = S3;
+
+  // Screen of several signatures: signature k of a block of four has its own registers
+  // and load-buffer slots.
+  localparam int unsigned ScreenWords = 13;
+  localparam int unsigned ScreenStride = 8;
+
   // Compressed signatures arrive with x.c0 in this slot and x.c1 in the next.
   localparam int unsigned SigSlot = 8;
 
@@ -130,8 +160,9 @@ package hbv_g2_microcode_pkg;
 
   // ROUTINE LAYOUT
   localparam int unsigned L_CLEAR = 0;
-  localparam int unsigned L_INV_LOOP = L_CLEAR + 68;
-  localparam int unsigned L_INV_END = L_CLEAR + 71;
+  localparam int unsigned L_AFFINE = L_CLEAR + 58;
+  localparam int unsigned L_INV_LOOP = L_AFFINE + 10;
+  localparam int unsigned L_INV_END = L_AFFINE + 13;
   localparam int unsigned L_LADDER = L_INV_END + 5;
   localparam int unsigned L_ADDJ = L_LADDER + 16;
   localparam int unsigned L_DBL = L_ADDJ + 14;
@@ -145,10 +176,113 @@ package hbv_g2_microcode_pkg;
   localparam int unsigned L_SIG_CHECK = L_HASH_PAIR + 4;
   localparam int unsigned L_SIG_PAIR = L_SIG_CHECK + 2;
   localparam int unsigned L_KEY_PAIR = L_SIG_PAIR + 7;
+  localparam int unsigned L_DECOMP_JOB = L_KEY_PAIR + 15;
+  localparam int unsigned L_SCREEN_N = L_DECOMP_JOB + 2;
+  localparam int unsigned L_HDBL = L_SCREEN_N + 1 + 4 * ScreenWords;
+  localparam int unsigned L_TADD = L_HDBL + 18;
+  localparam int unsigned L_BATCH_CHECK = L_TADD + 37;
+  localparam int unsigned L_BATCH_INIT = L_BATCH_CHECK + 5;
+  localparam int unsigned L_BATCH_SIG = L_BATCH_INIT + 9;
+  localparam int unsigned L_SIG_LOOP = L_BATCH_SIG + 24;
+  localparam int unsigned L_SIG_SUM = L_BATCH_SIG + 29;
+  localparam int unsigned L_BATCH_SUM = L_SIG_SUM + 9;
+  localparam int unsigned L_END = L_BATCH_SUM + 14;
 
   // Fp2 STORE to the current pair of the job
   function automatic hbv_seq_instr_t store_pair(int unsigned word, hbv_opnd_t source);
     return offset(mop2(MOP_FP2_STORE, pair_opnd(word), source), OFS_PAIR, OFS_NONE, OFS_NONE);
+  endfunction
+
+  // COMPLETE ADDITION ON E2, b3 = 12 (1 + i)
+  // A3 = A1 + A2, or in place A1 = A1 + T[digit] for the ladder. A1 is last read at step 13,
+  // so the in-place form writes its results there.
+  function automatic hbv_seq_instr_t complete_add(int unsigned step, logic in_place);
+    hbv_seq_instr_t i;
+    hbv_seq_ofs_e   t;
+    hbv_opnd_t      x2;
+    hbv_opnd_t      y2;
+    hbv_opnd_t      z2;
+    hbv_opnd_t      x3;
+    hbv_opnd_t      y3;
+    hbv_opnd_t      z3;
+    t  = in_place ? OFS_SCALAR : OFS_NONE;
+    x2 = in_place ? TX : AX2;
+    y2 = in_place ? TY : AY2;
+    z2 = in_place ? TZ : AZ2;
+    x3 = in_place ? AX1 : AX3;
+    y3 = in_place ? AY1 : AY3;
+    z3 = in_place ? AZ1 : AZ3;
+    case (step)
+      0: i = offset(mop3(MOP_FP2_MUL, S0, AX1, x2), OFS_NONE, OFS_NONE, t);
+      1: i = offset(mop3(MOP_FP2_MUL, S1, AY1, y2), OFS_NONE, OFS_NONE, t);
+      2: i = offset(mop3(MOP_FP2_MUL, S2, AZ1, z2), OFS_NONE, OFS_NONE, t);
+      3: i = mop3(MOP_FP2_ADD, S3, AX1, AY1);
+      4: i = offset(mop3(MOP_FP2_ADD, S4, x2, y2), OFS_NONE, t, t);
+      5: i = mop3(MOP_FP2_MUL, S3, S3, S4);
+      6: i = mop3(MOP_FP2_ADD, S4, S0, S1);
+      7: i = mop3(MOP_FP2_SUB, S3, S3, S4);
+      8: i = mop3(MOP_FP2_ADD, S4, AY1, AZ1);
+      9: i = offset(mop3(MOP_FP2_ADD, AX3, y2, z2), OFS_NONE, t, t);
+      10: i = mop3(MOP_FP2_MUL, S4, S4, AX3);
+      11: i = mop3(MOP_FP2_ADD, AX3, S1, S2);
+      12: i = mop3(MOP_FP2_SUB, S4, S4, AX3);
+      13: i = mop3(MOP_FP2_ADD, AX3, AX1, AZ1);
+      14: i = offset(mop3(MOP_FP2_ADD, AY3, x2, z2), OFS_NONE, t, t);
+      15: i = mop3(MOP_FP2_MUL, AX3, AX3, AY3);
+      16: i = mop3(MOP_FP2_ADD, AY3, S0, S2);
+      17: i = mop3(MOP_FP2_SUB, AY3, AX3, AY3);
+      18: i = mop2(MOP_FP2_X3, S0, S0);
+      19: i = mop2(MOP_FP2_MUL_XI, S2, S2);
+      20: i = mop2(MOP_FP2_X4, S2, S2);
+      21: i = mop2(MOP_FP2_X3, S2, S2);
+      22: i = mop3(MOP_FP2_ADD, AZ3, S1, S2);
+      23: i = mop3(MOP_FP2_SUB, S1, S1, S2);
+      24: i = mop2(MOP_FP2_MUL_XI, AY3, AY3);
+      25: i = mop2(MOP_FP2_X4, AY3, AY3);
+      26: i = mop2(MOP_FP2_X3, AY3, AY3);
+      27: i = mop3(MOP_FP2_MUL, AX3, S4, AY3);
+      28: i = mop3(MOP_FP2_MUL, S2, S3, S1);
+      29: i = mop3(MOP_FP2_SUB, x3, S2, AX3);
+      30: i = mop3(MOP_FP2_MUL, AY3, AY3, S0);
+      31: i = mop3(MOP_FP2_MUL, S1, S1, AZ3);
+      32: i = mop3(MOP_FP2_ADD, y3, S1, AY3);
+      33: i = mop3(MOP_FP2_MUL, S0, S0, S3);
+      34: i = mop3(MOP_FP2_MUL, AZ3, AZ3, S4);
+      35: i = mop3(MOP_FP2_ADD, z3, AZ3, S0);
+      default: i = ret();
+    endcase
+    return i;
+  endfunction
+
+  // SCREEN OF ONE SIGNATURE OF A BATCH
+  // Signature k of each block of four, from slots 8 + 2k and 9 + 2k. The guard word at the top
+  // counts the signature off, or ends the routine when none is left. Infinity takes no symbol.
+  function automatic hbv_seq_instr_t screen_signature(int unsigned k, int unsigned step);
+    hbv_seq_instr_t i;
+    hbv_opnd_t      x;
+    hbv_opnd_t      r;
+    hbv_opnd_t      n;
+    int unsigned    next;
+    x = reg_opnd(ScreenStride * k);
+    r = reg_opnd(ScreenStride * k + 2);
+    n = reg_opnd(ScreenStride * k + 4);
+    next = L_SCREEN_N + 1 + ScreenWords * ((k + 1) % 4);
+    case (step)
+      0: i = loop(ctrl(SEQ_NOP, 0, 0), 1'b0, L_SCREEN_N + 1 + ScreenWords * k + 2);
+      1: i = done();
+      2: i = cond(mop2(MOP_FP2_LOAD, x, lb_opnd(SigSlot + 2 * k)), COND_INF, F_INF);
+      3: i = branch(F_INF, 1'b1, next);
+      4: i = mop3(MOP_MUL, x, x, K_R2);
+      5: i = mop3(MOP_MUL, hi(x), hi(x), K_R2);
+      6: i = mop2(MOP_FP2_SQR, r, x);
+      7: i = mop3(MOP_FP2_MUL, r, r, x);
+      8: i = mop3(MOP_FP2_ADD, r, r, K_B_G2);
+      9: i = mop3(MOP_MUL_SD, n, r, K_ZERO);
+      10: i = mop3(MOP_MUL_SD, hi(n), hi(r), K_ZERO);
+      11: i = mop3(MOP_ADD, n, n, hi(n));
+      default: i = then_jump(mop2(MOP_LEGENDRE, NO_OPND, n), next);
+    endcase
+    return i;
   endfunction
 
   // MICROCODE
@@ -231,17 +365,17 @@ package hbv_g2_microcode_pkg;
       L_CLEAR + 56: i = mop2(MOP_FP2_MOV, AZ2, PZ);
       L_CLEAR + 57: i = call(L_ADD);
 
-      // AFFINE: 1/Z = conj(Z) / (z0^2 + z1^2), squares as (a + 0)(a - 0)
-      L_CLEAR + 58:   i = mop3(MOP_MUL_SD, NORM, AZ3, K_ZERO);
-      L_CLEAR + 59:   i = mop3(MOP_MUL_SD, NORM1, hi(AZ3), K_ZERO);
-      L_CLEAR + 60:   i = mop3(MOP_ADD, E1, NORM, NORM1);
-      L_CLEAR + 61:   i = mop3(MOP_MUL_SD, ESQ, E1, K_ZERO);
-      L_CLEAR + 62:   i = mop3(MOP_MUL, E3, E1, ESQ);
-      L_CLEAR + 63:   i = mop3(MOP_MUL, E5, E3, ESQ);
-      L_CLEAR + 64:   i = mop3(MOP_MUL, E7, E5, ESQ);
-      L_CLEAR + 65:   i = exp_init(EXP_INVERSE);
-      L_CLEAR + 66:   i = exp_step(L_INV_LOOP);
-      L_CLEAR + 67:   i = offset(mop2(MOP_MOV, EACC, E1), OFS_NONE, OFS_DIGIT_FP, OFS_NONE);
+      // AFFINE OF A3: 1/Z = conj(Z) / (z0^2 + z1^2), squares as (a + 0)(a - 0)
+      L_AFFINE + 0:   i = mop3(MOP_MUL_SD, NORM, AZ3, K_ZERO);
+      L_AFFINE + 1:   i = mop3(MOP_MUL_SD, NORM1, hi(AZ3), K_ZERO);
+      L_AFFINE + 2:   i = mop3(MOP_ADD, E1, NORM, NORM1);
+      L_AFFINE + 3:   i = mop3(MOP_MUL_SD, ESQ, E1, K_ZERO);
+      L_AFFINE + 4:   i = mop3(MOP_MUL, E3, E1, ESQ);
+      L_AFFINE + 5:   i = mop3(MOP_MUL, E5, E3, ESQ);
+      L_AFFINE + 6:   i = mop3(MOP_MUL, E7, E5, ESQ);
+      L_AFFINE + 7:   i = exp_init(EXP_INVERSE);
+      L_AFFINE + 8:   i = exp_step(L_INV_LOOP);
+      L_AFFINE + 9:   i = offset(mop2(MOP_MOV, EACC, E1), OFS_NONE, OFS_DIGIT_FP, OFS_NONE);
       L_INV_LOOP + 0: i = exp_step(L_INV_END);
       L_INV_LOOP + 1: i = loop(mop3(MOP_MUL_SD, EACC, EACC, K_ZERO), 1'b0, L_INV_LOOP + 1);
       L_INV_LOOP + 2: begin
@@ -311,45 +445,6 @@ package hbv_g2_microcode_pkg;
       L_DBL + 17: i = mop3(MOP_FP2_SUB, JY, JY, DC);
       L_DBL + 18: i = ret();
 
-      // COMPLETE ADDITION ON E2, b3 = 12 (1 + i)
-      L_ADD + 0:  i = mop3(MOP_FP2_MUL, S0, AX1, AX2);
-      L_ADD + 1:  i = mop3(MOP_FP2_MUL, S1, AY1, AY2);
-      L_ADD + 2:  i = mop3(MOP_FP2_MUL, S2, AZ1, AZ2);
-      L_ADD + 3:  i = mop3(MOP_FP2_ADD, S3, AX1, AY1);
-      L_ADD + 4:  i = mop3(MOP_FP2_ADD, S4, AX2, AY2);
-      L_ADD + 5:  i = mop3(MOP_FP2_MUL, S3, S3, S4);
-      L_ADD + 6:  i = mop3(MOP_FP2_ADD, S4, S0, S1);
-      L_ADD + 7:  i = mop3(MOP_FP2_SUB, S3, S3, S4);
-      L_ADD + 8:  i = mop3(MOP_FP2_ADD, S4, AY1, AZ1);
-      L_ADD + 9:  i = mop3(MOP_FP2_ADD, AX3, AY2, AZ2);
-      L_ADD + 10: i = mop3(MOP_FP2_MUL, S4, S4, AX3);
-      L_ADD + 11: i = mop3(MOP_FP2_ADD, AX3, S1, S2);
-      L_ADD + 12: i = mop3(MOP_FP2_SUB, S4, S4, AX3);
-      L_ADD + 13: i = mop3(MOP_FP2_ADD, AX3, AX1, AZ1);
-      L_ADD + 14: i = mop3(MOP_FP2_ADD, AY3, AX2, AZ2);
-      L_ADD + 15: i = mop3(MOP_FP2_MUL, AX3, AX3, AY3);
-      L_ADD + 16: i = mop3(MOP_FP2_ADD, AY3, S0, S2);
-      L_ADD + 17: i = mop3(MOP_FP2_SUB, AY3, AX3, AY3);
-      L_ADD + 18: i = mop2(MOP_FP2_X3, S0, S0);
-      L_ADD + 19: i = mop2(MOP_FP2_MUL_XI, S2, S2);
-      L_ADD + 20: i = mop2(MOP_FP2_X4, S2, S2);
-      L_ADD + 21: i = mop2(MOP_FP2_X3, S2, S2);
-      L_ADD + 22: i = mop3(MOP_FP2_ADD, AZ3, S1, S2);
-      L_ADD + 23: i = mop3(MOP_FP2_SUB, S1, S1, S2);
-      L_ADD + 24: i = mop2(MOP_FP2_MUL_XI, AY3, AY3);
-      L_ADD + 25: i = mop2(MOP_FP2_X4, AY3, AY3);
-      L_ADD + 26: i = mop2(MOP_FP2_X3, AY3, AY3);
-      L_ADD + 27: i = mop3(MOP_FP2_MUL, AX3, S4, AY3);
-      L_ADD + 28: i = mop3(MOP_FP2_MUL, S2, S3, S1);
-      L_ADD + 29: i = mop3(MOP_FP2_SUB, AX3, S2, AX3);
-      L_ADD + 30: i = mop3(MOP_FP2_MUL, AY3, AY3, S0);
-      L_ADD + 31: i = mop3(MOP_FP2_MUL, S1, S1, AZ3);
-      L_ADD + 32: i = mop3(MOP_FP2_ADD, AY3, S1, AY3);
-      L_ADD + 33: i = mop3(MOP_FP2_MUL, S0, S0, S3);
-      L_ADD + 34: i = mop3(MOP_FP2_MUL, AZ3, AZ3, S4);
-      L_ADD + 35: i = mop3(MOP_FP2_ADD, AZ3, AZ3, S0);
-      L_ADD + 36: i = ret();
-
       // SQUARENESS SCREEN: Legendre symbol of the norm of x^3 + b
       L_SCREEN + 0:  i = cond(mop2(MOP_FP2_LOAD, SX, lb_opnd(SigSlot)), COND_INF, F_INF);
       L_SCREEN + 1:  i = branch(F_INF, 1'b1, L_SCREEN + 11);
@@ -364,7 +459,7 @@ package hbv_g2_microcode_pkg;
       L_SCREEN + 10: i = mop2(MOP_LEGENDRE, NO_OPND, SN);
       L_SCREEN + 11: i = done();
 
-      // DECOMPRESSION, y = sqrt(x^3 + b) with the sign of the flag bit
+      // DECOMPRESSION, y = sqrt(x^3 + b) with the sign of the flag bit, (x, y, 1) left in Q
       L_DECOMP + 0: i = cond(mop2(MOP_LOAD, QX, lb_opnd(SigSlot)), COND_INF, F_INF);
       L_DECOMP + 1: i = cond(mop2(MOP_LOAD, hi(QX), lb_opnd(SigSlot + 1)), COND_SIGN, F_SIGN);
       L_DECOMP + 2: i = branch(F_INF, 1'b1, L_DECOMP + 37);
@@ -408,7 +503,7 @@ package hbv_g2_microcode_pkg;
       L_DECOMP + 32: i = mop2(MOP_MOV, QZ, K_ONE);
       L_DECOMP + 33: i = mop2(MOP_MOV, hi(QZ), K_ZERO);
       L_DECOMP + 34: i = branch(F_OK, 1'b0, L_DECOMP + 36);
-      L_DECOMP + 35: i = done();
+      L_DECOMP + 35: i = ret();
       L_DECOMP + 36: i = fail(ST_NOT_ON_CURVE);
       L_DECOMP + 37: i = fail(ST_INFINITY);
 
@@ -501,7 +596,136 @@ package hbv_g2_microcode_pkg;
       L_KEY_PAIR + 13: i = fail(ST_INFINITY);
       L_KEY_PAIR + 14: i = fail(ST_NOT_ON_CURVE);
 
-      default: i = fail(ST_INVALID);
+      // DECOMPRESSION AS A ROUTINE
+      L_DECOMP_JOB + 0: i = call(L_DECOMP);
+      L_DECOMP_JOB + 1: i = done();
+
+      // SCREEN OF COUNT SIGNATURES
+      L_SCREEN_N + 0: i = set_loop_count(1'b0);
+
+      // IN-PLACE DOUBLING OF A1, a = 0
+      L_HDBL + 0:  i = mop2(MOP_FP2_SQR, HT0, AY1);
+      L_HDBL + 1:  i = mop3(MOP_FP2_MUL, HT1, AY1, AZ1);
+      L_HDBL + 2:  i = mop3(MOP_FP2_MUL, HXY, AX1, AY1);
+      L_HDBL + 3:  i = mop2(MOP_FP2_SQR, HT2, AZ1);
+      L_HDBL + 4:  i = mop2(MOP_FP2_X8, AZ1, HT0);
+      L_HDBL + 5:  i = mop2(MOP_FP2_MUL_XI, HT2, HT2);
+      L_HDBL + 6:  i = mop2(MOP_FP2_X4, HT2, HT2);
+      L_HDBL + 7:  i = mop2(MOP_FP2_X3, HT2, HT2);
+      L_HDBL + 8:  i = mop3(MOP_FP2_MUL, HX3, HT2, AZ1);
+      L_HDBL + 9:  i = mop3(MOP_FP2_ADD, HY3, HT0, HT2);
+      L_HDBL + 10: i = mop3(MOP_FP2_MUL, AZ1, HT1, AZ1);
+      L_HDBL + 11: i = mop2(MOP_FP2_X3, HT2, HT2);
+      L_HDBL + 12: i = mop3(MOP_FP2_SUB, HT0, HT0, HT2);
+      L_HDBL + 13: i = mop3(MOP_FP2_MUL, HY3, HT0, HY3);
+      L_HDBL + 14: i = mop3(MOP_FP2_ADD, AY1, HX3, HY3);
+      L_HDBL + 15: i = mop3(MOP_FP2_MUL, HXO, HT0, HXY);
+      L_HDBL + 16: i = mop2(MOP_FP2_X2, AX1, HXO);
+      L_HDBL + 17: i = ret();
+
+      // BATCH SIGNATURE CHECK: affine sigma as Q of the pair
+      L_BATCH_CHECK + 0: i = call(L_DECOMP);
+      L_BATCH_CHECK + 1: i = call(L_SUBGROUP);
+      L_BATCH_CHECK + 2: i = store_pair(PW_QX, QX);
+      L_BATCH_CHECK + 3: i = store_pair(PW_QY, QY);
+      L_BATCH_CHECK + 4: i = done();
+
+      // SIGNATURE SUM (0 : 1 : 0) IN THE T WORDS OF PAIR 0
+      L_BATCH_INIT + 0: i = set_pair(PAIR_SIG);
+      L_BATCH_INIT + 1: i = mop2(MOP_MOV, S0, K_ZERO);
+      L_BATCH_INIT + 2: i = mop2(MOP_MOV, hi(S0), K_ZERO);
+      L_BATCH_INIT + 3: i = mop2(MOP_MOV, S1, K_ONE);
+      L_BATCH_INIT + 4: i = mop2(MOP_MOV, hi(S1), K_ZERO);
+      L_BATCH_INIT + 5: i = store_pair(PW_TX, S0);
+      L_BATCH_INIT + 6: i = store_pair(PW_TY, S1);
+      L_BATCH_INIT + 7: i = store_pair(PW_TZ, S0);
+      L_BATCH_INIT + 8: i = done();
+
+      // [r] SIGMA INTO THE SIGNATURE SUM: sigma from Q of the pair, table of [0..3] sigma
+      L_BATCH_SIG + 0: i = wait_scalar();
+      L_BATCH_SIG + 1: i = exp_init(0);
+      L_BATCH_SIG + 2:
+      i = offset(mop2(MOP_FP2_LOAD, TX, pair_opnd(PW_QX)), OFS_NONE, OFS_PAIR, OFS_NONE);
+      L_BATCH_SIG + 3:
+      i = offset(mop2(MOP_FP2_LOAD, TY, pair_opnd(PW_QY)), OFS_NONE, OFS_PAIR, OFS_NONE);
+      L_BATCH_SIG + 4: i = mop2(MOP_MOV, TZ, K_ONE);
+      L_BATCH_SIG + 5: i = mop2(MOP_MOV, hi(TZ), K_ZERO);
+      L_BATCH_SIG + 6: i = mop2(MOP_FP2_MOV, AX1, TX);
+      L_BATCH_SIG + 7: i = mop2(MOP_FP2_MOV, AY1, TY);
+      L_BATCH_SIG + 8: i = mop2(MOP_FP2_MOV, AZ1, TZ);
+      L_BATCH_SIG + 9: i = mop2(MOP_FP2_MOV, table_entry(1, 0), TX);
+      L_BATCH_SIG + 10: i = mop2(MOP_FP2_MOV, table_entry(1, 1), TY);
+      L_BATCH_SIG + 11: i = mop2(MOP_FP2_MOV, table_entry(1, 2), TZ);
+      L_BATCH_SIG + 12: i = call(L_HDBL);
+      L_BATCH_SIG + 13: i = mop2(MOP_FP2_MOV, table_entry(2, 0), AX1);
+      L_BATCH_SIG + 14: i = mop2(MOP_FP2_MOV, table_entry(2, 1), AY1);
+      L_BATCH_SIG + 15: i = mop2(MOP_FP2_MOV, table_entry(2, 2), AZ1);
+
+      // The digit is still zero from the start, so this adds entry 0.
+      L_BATCH_SIG + 16: i = call(L_TADD);
+      L_BATCH_SIG + 17: i = mop2(MOP_FP2_MOV, table_entry(3, 0), AX1);
+      L_BATCH_SIG + 18: i = mop2(MOP_FP2_MOV, table_entry(3, 1), AY1);
+      L_BATCH_SIG + 19: i = mop2(MOP_FP2_MOV, table_entry(3, 2), AZ1);
+
+      // top window, never zero because bit 63 is set
+      L_BATCH_SIG + 20: i = scalar_step(L_SIG_SUM);
+      L_BATCH_SIG + 21: i = offset(mop2(MOP_FP2_MOV, AX1, TX), OFS_NONE, OFS_SCALAR, OFS_NONE);
+      L_BATCH_SIG + 22: i = offset(mop2(MOP_FP2_MOV, AY1, TY), OFS_NONE, OFS_SCALAR, OFS_NONE);
+      L_BATCH_SIG + 23: i = offset(mop2(MOP_FP2_MOV, AZ1, TZ), OFS_NONE, OFS_SCALAR, OFS_NONE);
+
+      // windows 1 to 31
+      L_SIG_LOOP + 0: i = scalar_step(L_SIG_SUM);
+      L_SIG_LOOP + 1: i = call(L_HDBL);
+      L_SIG_LOOP + 2: i = call(L_HDBL);
+      L_SIG_LOOP + 3: i = skip_zero(call(L_TADD));
+      L_SIG_LOOP + 4: i = jump(L_SIG_LOOP);
+
+      // sum of pair 0 += [r] sigma
+      L_SIG_SUM + 0: i = set_pair(PAIR_SIG);
+      L_SIG_SUM + 1:
+      i = offset(mop2(MOP_FP2_LOAD, AX2, pair_opnd(PW_TX)), OFS_NONE, OFS_PAIR, OFS_NONE);
+      L_SIG_SUM + 2:
+      i = offset(mop2(MOP_FP2_LOAD, AY2, pair_opnd(PW_TY)), OFS_NONE, OFS_PAIR, OFS_NONE);
+      L_SIG_SUM + 3:
+      i = offset(mop2(MOP_FP2_LOAD, AZ2, pair_opnd(PW_TZ)), OFS_NONE, OFS_PAIR, OFS_NONE);
+      L_SIG_SUM + 4: i = call(L_ADD);
+      L_SIG_SUM + 5: i = store_pair(PW_TX, AX3);
+      L_SIG_SUM + 6: i = store_pair(PW_TY, AY3);
+      L_SIG_SUM + 7: i = store_pair(PW_TZ, AZ3);
+      L_SIG_SUM + 8: i = done();
+
+      // SIGNATURE PAIR OF A BATCH: Q = affine sum, P = -g1, INVALID at infinity
+      L_BATCH_SUM + 0: i = set_pair(PAIR_SIG);
+      L_BATCH_SUM + 1:
+      i = offset(mop2(MOP_FP2_LOAD, AX3, pair_opnd(PW_TX)), OFS_NONE, OFS_PAIR, OFS_NONE);
+      L_BATCH_SUM + 2:
+      i = offset(mop2(MOP_FP2_LOAD, AY3, pair_opnd(PW_TY)), OFS_NONE, OFS_PAIR, OFS_NONE);
+      L_BATCH_SUM + 3:
+      i = offset(mop2(MOP_FP2_LOAD, AZ3, pair_opnd(PW_TZ)), OFS_NONE, OFS_PAIR, OFS_NONE);
+      L_BATCH_SUM + 4: i = cond(mop2(MOP_FP2_MOV, S0, AZ3), COND_ZERO, F_ZINF);
+      L_BATCH_SUM + 5: i = branch(F_ZINF, 1'b1, L_BATCH_SUM + 13);
+      L_BATCH_SUM + 6: i = call(L_AFFINE);
+      L_BATCH_SUM + 7: i = store_pair(PW_QX, OX);
+      L_BATCH_SUM + 8: i = store_pair(PW_QY, OY);
+      L_BATCH_SUM + 9: i = mop2(MOP_MOV, S0, K_G1_X);
+      L_BATCH_SUM + 10: i = mop2(MOP_NEG, hi(S0), K_G1_Y);
+      L_BATCH_SUM + 11: i = store_pair(PW_PX, S0);
+      L_BATCH_SUM + 12: i = done();
+      L_BATCH_SUM + 13: i = fail(ST_INVALID);
+
+      // generated routines
+      default: begin
+        i = fail(ST_INVALID);
+        for (int unsigned step = 0; step < 37; step++) begin
+          if (32'(pc) == L_ADD + step) i = complete_add(step, 1'b0);
+          if (32'(pc) == L_TADD + step) i = complete_add(step, 1'b1);
+        end
+        for (int unsigned k = 0; k < 4; k++) begin
+          for (int unsigned step = 0; step < ScreenWords; step++) begin
+            if (32'(pc) == L_SCREEN_N + 1 + ScreenWords * k + step) i = screen_signature(k, step);
+          end
+        end
+      end
     endcase
     return i;
   endfunction
