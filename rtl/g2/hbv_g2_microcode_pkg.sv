@@ -642,30 +642,32 @@ package hbv_g2_microcode_pkg;
       L_BATCH_INIT + 8: i = done();
 
       // [r] SIGMA INTO THE SIGNATURE SUM: sigma from Q of the pair, table of [0..3] sigma
-      L_BATCH_SIG + 0: i = wait_scalar();
-      L_BATCH_SIG + 1: i = exp_init(0);
-      L_BATCH_SIG + 2:
+      L_BATCH_SIG + 0: i = exp_init(0);
+      L_BATCH_SIG + 1:
       i = offset(mop2(MOP_FP2_LOAD, TX, pair_opnd(PW_QX)), OFS_NONE, OFS_PAIR, OFS_NONE);
-      L_BATCH_SIG + 3:
+      L_BATCH_SIG + 2:
       i = offset(mop2(MOP_FP2_LOAD, TY, pair_opnd(PW_QY)), OFS_NONE, OFS_PAIR, OFS_NONE);
-      L_BATCH_SIG + 4: i = mop2(MOP_MOV, TZ, K_ONE);
-      L_BATCH_SIG + 5: i = mop2(MOP_MOV, hi(TZ), K_ZERO);
-      L_BATCH_SIG + 6: i = mop2(MOP_FP2_MOV, AX1, TX);
-      L_BATCH_SIG + 7: i = mop2(MOP_FP2_MOV, AY1, TY);
-      L_BATCH_SIG + 8: i = mop2(MOP_FP2_MOV, AZ1, TZ);
-      L_BATCH_SIG + 9: i = mop2(MOP_FP2_MOV, table_entry(1, 0), TX);
-      L_BATCH_SIG + 10: i = mop2(MOP_FP2_MOV, table_entry(1, 1), TY);
-      L_BATCH_SIG + 11: i = mop2(MOP_FP2_MOV, table_entry(1, 2), TZ);
-      L_BATCH_SIG + 12: i = call(L_HDBL);
-      L_BATCH_SIG + 13: i = mop2(MOP_FP2_MOV, table_entry(2, 0), AX1);
-      L_BATCH_SIG + 14: i = mop2(MOP_FP2_MOV, table_entry(2, 1), AY1);
-      L_BATCH_SIG + 15: i = mop2(MOP_FP2_MOV, table_entry(2, 2), AZ1);
+      L_BATCH_SIG + 3: i = mop2(MOP_MOV, TZ, K_ONE);
+      L_BATCH_SIG + 4: i = mop2(MOP_MOV, hi(TZ), K_ZERO);
+      L_BATCH_SIG + 5: i = mop2(MOP_FP2_MOV, AX1, TX);
+      L_BATCH_SIG + 6: i = mop2(MOP_FP2_MOV, AY1, TY);
+      L_BATCH_SIG + 7: i = mop2(MOP_FP2_MOV, AZ1, TZ);
+      L_BATCH_SIG + 8: i = mop2(MOP_FP2_MOV, table_entry(1, 0), TX);
+      L_BATCH_SIG + 9: i = mop2(MOP_FP2_MOV, table_entry(1, 1), TY);
+      L_BATCH_SIG + 10: i = mop2(MOP_FP2_MOV, table_entry(1, 2), TZ);
+      L_BATCH_SIG + 11: i = call(L_HDBL);
+      L_BATCH_SIG + 12: i = mop2(MOP_FP2_MOV, table_entry(2, 0), AX1);
+      L_BATCH_SIG + 13: i = mop2(MOP_FP2_MOV, table_entry(2, 1), AY1);
+      L_BATCH_SIG + 14: i = mop2(MOP_FP2_MOV, table_entry(2, 2), AZ1);
 
       // The digit is still zero from the start, so this adds entry 0.
-      L_BATCH_SIG + 16: i = call(L_TADD);
-      L_BATCH_SIG + 17: i = mop2(MOP_FP2_MOV, table_entry(3, 0), AX1);
-      L_BATCH_SIG + 18: i = mop2(MOP_FP2_MOV, table_entry(3, 1), AY1);
-      L_BATCH_SIG + 19: i = mop2(MOP_FP2_MOV, table_entry(3, 2), AZ1);
+      L_BATCH_SIG + 15: i = call(L_TADD);
+      L_BATCH_SIG + 16: i = mop2(MOP_FP2_MOV, table_entry(3, 0), AX1);
+      L_BATCH_SIG + 17: i = mop2(MOP_FP2_MOV, table_entry(3, 1), AY1);
+      L_BATCH_SIG + 18: i = mop2(MOP_FP2_MOV, table_entry(3, 2), AZ1);
+
+      // The table is built while the DRBG may still be working on the scalar.
+      L_BATCH_SIG + 19: i = wait_scalar();
 
       // top window, never zero because bit 63 is set
       L_BATCH_SIG + 20: i = scalar_step(L_SIG_SUM);
