@@ -385,8 +385,10 @@ module tb_g2;
       join_none
 
       // The scalar comes before the start, or while the routine waits for it. A run that is
-      // flushed gets it first, because the DRBG withdraws the request of a flushed context.
-      early = run.has_scalar && (run.flush_after != 0 || $urandom % 2 == 0);
+      // flushed gets it first, because the DRBG withdraws the request of a flushed context, and
+      // so does a measured run, so that its cycles do not count the wait.
+      early = run.has_scalar && (run.flush_after != 0 || cases[case_index].solo ||
+                                 $urandom % 2 == 0);
       if (early) begin
         sending = 1'b1;
         send_scalar(run.scalar, 0);
@@ -509,7 +511,7 @@ module tb_g2;
       @(vectors_read);
       if (w == 0) begin
         $display("%-24s %-12s %5s %9s %9s %9s %9s %9s", "case", "routine", "count", "cycles",
-                 "products", "linear", "mops", "idle");
+                 "products", "linear", "mops", "mul idle");
         foreach (cases[k]) begin
           if (cases[k].solo) run_case(k);
         end
