@@ -237,6 +237,9 @@ def build_cases(rng):
     sigs[6] = non_residue[0]
     sigs[13] = infinity
     add("screen_n_20_mixed", [screen_n_run(sigs)])
+    sigs = [good_sigs[k % len(good_sigs)] for k in range(127)]
+    sigs[126] = non_residue[1]
+    add("screen_n_127_non_residue_last", [screen_n_run(sigs)])
 
     # SIGNATURE CHECK OF A BATCH RECORD
     low = next(p for p in good if not fd.f2_lex_largest(p[1]))
@@ -261,6 +264,7 @@ def build_cases(rng):
         add(f"batch_random_{k}", batch_runs([(good[6 + k], random_scalar(rng))]))
     add("batch_generator", batch_runs([(G2_GEN, random_scalar(rng))]))
     add("batch_records_5", batch_runs([(good[k], random_scalar(rng)) for k in range(5)]))
+    add("batch_records_8", batch_runs([(good[k + 4], random_scalar(rng)) for k in range(8)]))
     add("batch_records_3_checked", batch_runs([(good[k + 5], random_scalar(rng))
                                                for k in range(3)], checked=True))
 
