@@ -16,7 +16,7 @@ bind hbv_map hbv_cov_rom #(
 );
 
 bind hbv_g2 hbv_cov_rom #(
-    .Words(L_KEY_PAIR + 15),
+    .Words(L_END),
     .PcW  (PC_W),
     .Unit (1)
 ) cov_g2_rom (
