@@ -15,7 +15,9 @@ module hbv_jobs
     parameter type out_req_t = hbv_out_req_t,
     parameter type out_done_t = hbv_out_done_t,
     parameter type page_req_t = hbv_page_req_t,
-    parameter type record_msg_t = hbv_record_t
+    parameter type record_msg_t = hbv_record_t,
+    parameter type scalar_req_t = hbv_scalar_req_t,
+    parameter type scalar_rsp_t = hbv_scalar_rsp_t
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -95,6 +97,14 @@ module hbv_jobs
     input  logic      page_grant_valid_i,
     input  done_t     page_grant_i,
 
+    // Scalars of batch verification
+    output logic        scalar_req_valid_o,
+    input  logic        scalar_req_ready_i,
+    output scalar_req_t scalar_req_o,
+    input  logic        scalar_rsp_valid_i,
+    input  scalar_rsp_t scalar_rsp_i,
+    input  logic        drbg_instantiated_i,
+
     // Read budget
     output logic             budget_valid_o,
     output logic [CTX_W-1:0] budget_ctx_o,
@@ -157,6 +167,7 @@ module hbv_jobs
   for (genvar c = 0; c < MAX_CONTEXTS; c++) begin : g_context
     assign phase[c] = hbv_job_phase(job_q[c], row_q[c], Cfg.has_g1);
     assign commands[c] = {
+      phase[c].scalar,
       phase[c].pages && hbv_pages_for(count_q[c]) != '0,
       phase[c].out,
       phase[c].parse,
@@ -186,30 +197,31 @@ module hbv_jobs
       .Cfg   (Cfg),
       .desc_t(desc_t)
   ) u_admit (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .desc_valid_i    (desc_valid_i),
-      .desc_ready_o    (desc_ready_o),
-      .desc_i          (desc_i),
-      .desc_index_i    (desc_index_i),
-      .abort_valid_i   (abort_valid_i),
-      .abort_tag_i     (abort_tag_i),
-      .const_locked_i  (const_locked_i),
-      .const_complete_i(const_complete_i),
-      .dst_valid_i     (dst_valid_i),
-      .free_i          (free),
-      .closed_i        (stage_closed),
-      .stage_valid_o   (stage_valid_q),
-      .stage_o         (stage_q),
-      .stage_params_o  (stage_params_q),
-      .stage_status_o  (stage_status_q),
-      .stage_abort_o   (stage_abort),
-      .admit_o         (admit),
-      .admit_ctx_o     (admit_ctx),
-      .reject_o        (reject),
-      .budget_valid_o  (budget_valid_o),
-      .budget_ctx_o    (budget_ctx_o),
-      .budget_bytes_o  (budget_bytes_o)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .desc_valid_i       (desc_valid_i),
+      .desc_ready_o       (desc_ready_o),
+      .desc_i             (desc_i),
+      .desc_index_i       (desc_index_i),
+      .abort_valid_i      (abort_valid_i),
+      .abort_tag_i        (abort_tag_i),
+      .const_locked_i     (const_locked_i),
+      .const_complete_i   (const_complete_i),
+      .dst_valid_i        (dst_valid_i),
+      .drbg_instantiated_i(drbg_instantiated_i),
+      .free_i             (free),
+      .closed_i           (stage_closed),
+      .stage_valid_o      (stage_valid_q),
+      .stage_o            (stage_q),
+      .stage_params_o     (stage_params_q),
+      .stage_status_o     (stage_status_q),
+      .stage_abort_o      (stage_abort),
+      .admit_o            (admit),
+      .admit_ctx_o        (admit_ctx),
+      .reject_o           (reject),
+      .budget_valid_o     (budget_valid_o),
+      .budget_ctx_o       (budget_ctx_o),
+      .budget_bytes_o     (budget_bytes_o)
   );
 
   // COMMAND ISSUE
@@ -238,6 +250,7 @@ module hbv_jobs
 
   for (genvar c = 0; c < MAX_CONTEXTS; c++) begin : g_issuable
     assign issuable[c] = pending_q[c] & {
+      port_free[JOB_PORT_SCALAR],
       port_free[JOB_PORT_PAGES],
       port_free[JOB_PORT_OUT],
       port_free[JOB_PORT_PARSE],
@@ -270,6 +283,7 @@ module hbv_jobs
       issue_command[CMD_PARSE]: issue_port = JOB_PORT_W'(JOB_PORT_PARSE);
       issue_command[CMD_OUT]: issue_port = JOB_PORT_W'(JOB_PORT_OUT);
       issue_command[CMD_PAGES]: issue_port = JOB_PORT_W'(JOB_PORT_PAGES);
+      issue_command[CMD_SCALAR]: issue_port = JOB_PORT_W'(JOB_PORT_SCALAR);
       default: issue_port = JOB_PORT_W'(phase[issue_ctx].unit);
     endcase
   end
@@ -290,12 +304,13 @@ module hbv_jobs
 
   // OUTPUT REGISTERS
   hbv_jobs_output #(
-      .Cfg        (Cfg),
-      .start_t    (start_t),
-      .xmd_start_t(xmd_start_t),
-      .parse_cmd_t(parse_cmd_t),
-      .out_req_t  (out_req_t),
-      .page_req_t (page_req_t)
+      .Cfg         (Cfg),
+      .start_t     (start_t),
+      .xmd_start_t (xmd_start_t),
+      .parse_cmd_t (parse_cmd_t),
+      .out_req_t   (out_req_t),
+      .page_req_t  (page_req_t),
+      .scalar_req_t(scalar_req_t)
   ) u_output (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -340,7 +355,10 @@ module hbv_jobs
       .out_o             (out_o),
       .page_req_valid_o  (page_req_valid_o),
       .page_req_ready_i  (page_req_ready_i),
-      .page_req_o        (page_req_o)
+      .page_req_o        (page_req_o),
+      .scalar_req_valid_o(scalar_req_valid_o),
+      .scalar_req_ready_i(scalar_req_ready_i),
+      .scalar_req_o      (scalar_req_o)
   );
 
   assign load = issue_valid_q && running_q[issue_ctx_q];
@@ -358,7 +376,11 @@ module hbv_jobs
   end
 
   // EVENTS
+  // A scalar command is complete once the DRBG has taken its request.
+  logic scalar_taken;
+
   assign barrier_ready_o = 1'b1;
+  assign scalar_taken = scalar_req_valid_o && scalar_req_ready_i;
 
   logic        [MAX_CONTEXTS-1:0]               end_now;
   hbv_status_e [MAX_CONTEXTS-1:0]               end_status;
@@ -367,10 +389,12 @@ module hbv_jobs
   logic        [MAX_CONTEXTS-1:0][NUM_CMDS-1:0] wait_left;
 
   hbv_jobs_events #(
-      .barrier_t (barrier_t),
-      .fail_t    (fail_t),
-      .done_t    (done_t),
-      .out_done_t(out_done_t)
+      .barrier_t   (barrier_t),
+      .fail_t      (fail_t),
+      .done_t      (done_t),
+      .out_done_t  (out_done_t),
+      .scalar_req_t(scalar_req_t),
+      .scalar_rsp_t(scalar_rsp_t)
   ) u_events (
       .barrier_valid_i   (barrier_valid_i),
       .barrier_i         (barrier_i),
@@ -388,6 +412,10 @@ module hbv_jobs
       .parse_fail_i      (parse_fail_i),
       .leg_fail_valid_i  (leg_fail_valid_i),
       .leg_fail_i        (leg_fail_i),
+      .scalar_taken_i    (scalar_taken),
+      .scalar_taken_req_i(scalar_req_o),
+      .scalar_rsp_valid_i(scalar_rsp_valid_i),
+      .scalar_rsp_i      (scalar_rsp_i),
       .abort_valid_i     (abort_valid_i),
       .abort_tag_i       (abort_tag_i),
       .running_i         (running_q),
@@ -666,7 +694,52 @@ module hbv_jobs
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       load |-> (Cfg.has_g1 || issue_port_q != JOB_PORT_W'(JOB_PORT_G1)) &&
                (Cfg.has_pairing ||
-                !(issue_port_q inside {JOB_PORT_W'(JOB_PORT_PAIR), JOB_PORT_W'(JOB_PORT_PAGES)})));
+                !(issue_port_q inside {JOB_PORT_W'(JOB_PORT_PAIR), JOB_PORT_W'(JOB_PORT_PAGES)})) &&
+               (hbv_has_batch(
+      Cfg
+  ) || issue_port_q != JOB_PORT_W'(JOB_PORT_SCALAR)));
+
+  // SCALAR REQUESTS
+  // A request is outstanding from the DRBG's take until its answer or the flush of its context.
+  logic [MAX_CONTEXTS-1:0] scalar_out_q;
+  logic [MAX_CONTEXTS-1:0][GEN_W-1:0] scalar_gen_q;
+  logic scalar_answer_live;
+
+  assign scalar_answer_live = scalar_rsp_valid_i && scalar_out_q[scalar_rsp_i.ctx] &&
+      scalar_gen_q[scalar_rsp_i.ctx] == scalar_rsp_i.gen;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scalar_out_q <= '0;
+      scalar_gen_q <= '0;
+    end else begin
+      if (scalar_answer_live) scalar_out_q[scalar_rsp_i.ctx] <= 1'b0;
+      if (flush_valid_o) scalar_out_q[flush_ctx_o] <= 1'b0;
+      if (scalar_taken) begin
+        scalar_out_q[scalar_req_o.ctx] <= 1'b1;
+        scalar_gen_q[scalar_req_o.ctx] <= scalar_req_o.gen;
+      end
+    end
+  end
+
+  a_scalar_one_outstanding :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      scalar_taken |-> !scalar_out_q[scalar_req_o.ctx]);
+  a_scalar_batch_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      scalar_req_valid_o |-> busy_q[scalar_req_o.ctx] && job_q[scalar_req_o.ctx] == JOB_VERIFY_BATCH &&
+                             scalar_req_o.gen == gen_q[scalar_req_o.ctx]);
+  a_scalar_issue_row :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load && issue_command_q[CMD_SCALAR] |->
+      running_q[issue_ctx_q] && job_q[issue_ctx_q] == JOB_VERIFY_BATCH && issue_phase_q.scalar);
+  a_scalar_answer_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      scalar_rsp_valid_i && running_q[scalar_rsp_i.ctx] &&
+      scalar_rsp_i.gen == gen_q[scalar_rsp_i.ctx] |-> scalar_answer_live);
+  a_scalar_flushed_after_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_valid_o |-> !(scalar_req_valid_o && scalar_req_o.ctx == flush_ctx_o));
 
   a_flush_not_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -21,6 +21,7 @@ module hbv_jobs_admit
     input  logic                    const_locked_i,
     input  logic  [CONST_PARTS-1:0] const_complete_i,
     input  logic  [  DST_SLOTS-1:0] dst_valid_i,
+    input  logic                    drbg_instantiated_i,
 
     // Context table
     input logic [MAX_CONTEXTS-1:0] free_i,
@@ -42,6 +43,7 @@ module hbv_jobs_admit
 
   localparam int unsigned FastMaxCount = 128;
   localparam int unsigned AggMaxCount = Cfg.num_pairs - 1;  // the signature takes one pair
+  localparam bit HasBatch = hbv_has_batch(Cfg);
 
   // VALIDATION
   logic            stage_valid_q;
@@ -56,15 +58,19 @@ module hbv_jobs_admit
   logic            hashes;
   logic            constants_ready;
   logic            count_bad;
+  logic            seeded;
+  logic            pair_limit;
 
   always_comb begin
-    uses_keys = stage_q.job inside {JOB_VERIFY_FAST, JOB_VERIFY_AGG};
-    uses_count = stage_q.job inside {JOB_VERIFY_FAST, JOB_VERIFY_AGG};
+    uses_keys = stage_q.job inside {JOB_VERIFY_FAST, JOB_VERIFY_AGG, JOB_VERIFY_BATCH};
+    uses_count = stage_q.job inside {JOB_VERIFY_FAST, JOB_VERIFY_AGG, JOB_VERIFY_BATCH};
     uses_message = stage_q.job inside {JOB_HASH_G2, JOB_HASH_G1, JOB_VERIFY_FAST};
     hashes = hbv_job_uses_constants(stage_q.job);
+    seeded = stage_q.job == JOB_VERIFY_BATCH;
     constants_ready = const_locked_i && hbv_job_part_complete(stage_q.job, const_complete_i);
+    pair_limit = stage_q.job inside {JOB_VERIFY_AGG, JOB_VERIFY_BATCH};
     count_bad = (stage_q.count == '0) ||
-        (stage_q.count > ((stage_q.job == JOB_VERIFY_AGG) ? 16'(AggMaxCount) : 16'(FastMaxCount)));
+        (stage_q.count > (pair_limit ? 16'(AggMaxCount) : 16'(FastMaxCount)));
 
     if (!stage_q.known) check_status = ST_INVALID;
     else if (uses_keys && stage_q.kfmt_bad) check_status = ST_INVALID;
@@ -75,6 +81,7 @@ module hbv_jobs_admit
                         !dst_valid_i[stage_q.dst_slot[DST_SLOT_W-1:0]]))
       check_status = ST_BAD_DST;
     else if (hashes && !constants_ready) check_status = ST_NO_CONSTANTS;
+    else if (seeded && !drbg_instantiated_i) check_status = ST_NO_SEED;
     else check_status = ST_OK;
   end
 
@@ -123,7 +130,8 @@ module hbv_jobs_admit
       stage_q.tag <= desc_i.tag;
       // CHECK_G1 always reads a compressed key, so only VERIFY jobs take the key format.
       stage_q.kfmt_affine <= (desc_i.kfmt == KFMT_AFFINE_TRUSTED) &&
-          (hbv_job_e'(opcode_decoded[JOB_W-1:0]) inside {JOB_VERIFY_FAST, JOB_VERIFY_AGG});
+          (hbv_job_e'(opcode_decoded[JOB_W-1:0]) inside
+           {JOB_VERIFY_FAST, JOB_VERIFY_AGG, JOB_VERIFY_BATCH});
       stage_q.kfmt_bad <= (desc_i.kfmt > KFMT_AFFINE_TRUSTED);
       stage_q.count <= desc_i.count;
       stage_q.dst_slot <= desc_i.dst_slot;
@@ -142,8 +150,10 @@ module hbv_jobs_admit
   // READ BUDGET
   // Pass 1 and pass 2 each read every encoding and record once. A VERIFY_AGG reads each record
   // and its key a third time to check every key before it takes pages, and its message length
-  // comes from the record, so the budget allows the longest message for each pair.
-  localparam int unsigned BudgetW = 20;  // 192 + 127 * 4480 at most
+  // comes from the record, so the budget allows the longest message for each pair. A
+  // VERIFY_BATCH reads each key and signature twice and each record five times: with its key
+  // and with its signature in pass 1 and again in the checks, then alone for its message.
+  localparam int unsigned BudgetW = 20;  // 127 * (192 + 160 + 192 + 4096) at most
 
   logic [BudgetW-1:0] budget_bytes;
   logic [BudgetW-1:0] key_bytes;
@@ -159,6 +169,9 @@ module hbv_jobs_admit
       JOB_CHECK_G1: budget_bytes = BudgetW'(32'd96);
       JOB_CHECK_G2: budget_bytes = BudgetW'(32'd192);
       JOB_VERIFY_FAST: budget_bytes = BudgetW'(32'd192) + key_bytes + BudgetW'(stage_q.msg_len);
+      JOB_VERIFY_BATCH:
+      budget_bytes = key_bytes + (count_wide << 12) + (count_wide << 8) + (count_wide << 6) +
+          (count_wide << 5);
       default:
       budget_bytes = BudgetW'(32'd192) + key_bytes + (key_bytes >> 1) + (count_wide << 12) +
           (count_wide << 6) + (count_wide << 5);
@@ -196,6 +209,12 @@ module hbv_jobs_admit
   a_admit_built :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       admit |-> Cfg.has_g1 || !(stage_q.job inside {JOB_HASH_G1, JOB_CHECK_G1, JOB_VERIFY_FAST}));
+  a_admit_batch_built :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      admit |-> HasBatch || stage_q.job != JOB_VERIFY_BATCH);
+  a_admit_seeded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      admit && stage_q.job == JOB_VERIFY_BATCH |-> drbg_instantiated_i);
 `endif
 
 endmodule

@@ -6,27 +6,35 @@ module hbv_jobs_events
     parameter type barrier_t = hbv_barrier_t,
     parameter type fail_t = hbv_fail_t,
     parameter type done_t = hbv_done_t,
-    parameter type out_done_t = hbv_out_done_t
+    parameter type out_done_t = hbv_out_done_t,
+    parameter type scalar_req_t = hbv_scalar_req_t,
+    parameter type scalar_rsp_t = hbv_scalar_rsp_t
 ) (
     // Reports of the units
-    input logic                  barrier_valid_i,
-    input barrier_t              barrier_i,
-    input logic                  xmd_done_valid_i,
-    input done_t                 xmd_done_i,
-    input logic                  parse_done_valid_i,
-    input done_t                 parse_done_i,
-    input logic                  out_done_valid_i,
-    input out_done_t             out_done_i,
-    input logic                  page_grant_valid_i,
-    input done_t                 page_grant_i,
-    input logic                  dma_fail_valid_i,
-    input fail_t                 dma_fail_i,
-    input logic                  parse_fail_valid_i,
-    input fail_t                 parse_fail_i,
-    input logic                  leg_fail_valid_i,
-    input fail_t                 leg_fail_i,
-    input logic                  abort_valid_i,
-    input logic      [TAG_W-1:0] abort_tag_i,
+    input logic                    barrier_valid_i,
+    input barrier_t                barrier_i,
+    input logic                    xmd_done_valid_i,
+    input done_t                   xmd_done_i,
+    input logic                    parse_done_valid_i,
+    input done_t                   parse_done_i,
+    input logic                    out_done_valid_i,
+    input out_done_t               out_done_i,
+    input logic                    page_grant_valid_i,
+    input done_t                   page_grant_i,
+    input logic                    dma_fail_valid_i,
+    input fail_t                   dma_fail_i,
+    input logic                    parse_fail_valid_i,
+    input fail_t                   parse_fail_i,
+    input logic                    leg_fail_valid_i,
+    input fail_t                   leg_fail_i,
+    input logic                    scalar_taken_i,
+    input scalar_req_t             scalar_taken_req_i,
+    input logic                    scalar_rsp_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // the scalar itself goes to the sequencers
+    input scalar_rsp_t             scalar_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                    abort_valid_i,
+    input logic        [TAG_W-1:0] abort_tag_i,
 
     // Context state
     input logic       [MAX_CONTEXTS-1:0]               running_i,
@@ -60,6 +68,8 @@ module hbv_jobs_events
       logic dma_fail_hit;
       logic parse_fail_hit;
       logic leg_fail_hit;
+      logic scalar_hit;
+      logic seed_fail_hit;
 
       barrier_hit = barrier_valid_i && barrier_i.ctx == CTX_W'(c) && running_i[c] &&
           wait_i[c][CMD_ROUTINE];
@@ -73,8 +83,13 @@ module hbv_jobs_events
       parse_fail_hit = parse_fail_valid_i && parse_fail_i.ctx == CTX_W'(c) &&
           parse_fail_i.gen == gen_i[c];
       leg_fail_hit = leg_fail_valid_i && leg_fail_i.ctx == CTX_W'(c) && leg_fail_i.gen == gen_i[c];
+      scalar_hit = scalar_taken_i && scalar_taken_req_i.ctx == CTX_W'(c) &&
+          scalar_taken_req_i.gen == gen_i[c];
+      seed_fail_hit = scalar_rsp_valid_i && scalar_rsp_i.fail && scalar_rsp_i.ctx == CTX_W'(c) &&
+          scalar_rsp_i.gen == gen_i[c];
 
-      wait_left_o[c] = wait_i[c] & ~{page_hit, out_hit, parse_hit, xmd_hit, barrier_hit};
+      wait_left_o[c] = wait_i[c] &
+          ~{scalar_hit, page_hit, out_hit, parse_hit, xmd_hit, barrier_hit};
       row_done = running_i[c] && !fresh_i[c] && pending_i[c] == '0 && wait_left_o[c] == '0;
       abort_match_o[c] = abort_valid_i && running_i[c] && !no_return_i[c] &&
           tag_i[c] == abort_tag_i && !(row_done && phase_i[c].no_return);
@@ -89,6 +104,8 @@ module hbv_jobs_events
         end_status_o[c] = parse_fail_i.status;
       end else if (leg_fail_hit) begin
         end_status_o[c] = leg_fail_i.status;
+      end else if (seed_fail_hit) begin
+        end_status_o[c] = ST_NO_SEED;
       end else if (out_hit && wait_i[c][CMD_OUT] && out_done_i.err) begin
         end_status_o[c] = ST_BUS_ERROR;
       end else if (row_done && phase_i[c].last) begin

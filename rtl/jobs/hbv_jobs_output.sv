@@ -8,7 +8,8 @@ module hbv_jobs_output
     parameter type xmd_start_t = hbv_xmd_start_t,
     parameter type parse_cmd_t = hbv_parse_cmd_t,
     parameter type out_req_t = hbv_out_req_t,
-    parameter type page_req_t = hbv_page_req_t
+    parameter type page_req_t = hbv_page_req_t,
+    parameter type scalar_req_t = hbv_scalar_req_t
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -40,43 +41,48 @@ module hbv_jobs_output
     output logic [JOB_PORTS-1:0][CTX_W-1:0] port_ctx_o,
 
     // Command ports
-    output logic       map_start_valid_o,
-    input  logic       map_start_ready_i,
-    output start_t     map_start_o,
-    output logic       g2_start_valid_o,
-    input  logic       g2_start_ready_i,
-    output start_t     g2_start_o,
-    output logic       g1_start_valid_o,
-    input  logic       g1_start_ready_i,
-    output start_t     g1_start_o,
-    output logic       pair_start_valid_o,
-    input  logic       pair_start_ready_i,
-    output start_t     pair_start_o,
-    output logic       xmd_start_valid_o,
-    input  logic       xmd_start_ready_i,
-    output xmd_start_t xmd_start_o,
-    output logic       parse_cmd_valid_o,
-    input  logic       parse_cmd_ready_i,
-    output parse_cmd_t parse_cmd_o,
-    output logic       out_valid_o,
-    input  logic       out_ready_i,
-    output out_req_t   out_o,
-    output logic       page_req_valid_o,
-    input  logic       page_req_ready_i,
-    output page_req_t  page_req_o
+    output logic        map_start_valid_o,
+    input  logic        map_start_ready_i,
+    output start_t      map_start_o,
+    output logic        g2_start_valid_o,
+    input  logic        g2_start_ready_i,
+    output start_t      g2_start_o,
+    output logic        g1_start_valid_o,
+    input  logic        g1_start_ready_i,
+    output start_t      g1_start_o,
+    output logic        pair_start_valid_o,
+    input  logic        pair_start_ready_i,
+    output start_t      pair_start_o,
+    output logic        xmd_start_valid_o,
+    input  logic        xmd_start_ready_i,
+    output xmd_start_t  xmd_start_o,
+    output logic        parse_cmd_valid_o,
+    input  logic        parse_cmd_ready_i,
+    output parse_cmd_t  parse_cmd_o,
+    output logic        out_valid_o,
+    input  logic        out_ready_i,
+    output out_req_t    out_o,
+    output logic        page_req_valid_o,
+    input  logic        page_req_ready_i,
+    output page_req_t   page_req_o,
+    output logic        scalar_req_valid_o,
+    input  logic        scalar_req_ready_i,
+    output scalar_req_t scalar_req_o
 );
 
   localparam logic [LB_SLOT_W-1:0] FirstPointSlot = LB_SLOT_W'(8);
 
-  logic       [JOB_PORTS-1:0] port_valid_q;
-  logic       [JOB_PORTS-1:0] port_ready;
-  start_t     [          3:0] start_q;
-  xmd_start_t                 xmd_q;
-  parse_cmd_t                 parse_q;
-  out_req_t                   out_q;
-  page_req_t                  page_q;
+  logic        [JOB_PORTS-1:0] port_valid_q;
+  logic        [JOB_PORTS-1:0] port_ready;
+  start_t      [          3:0] start_q;
+  xmd_start_t                  xmd_q;
+  parse_cmd_t                  parse_q;
+  out_req_t                    out_q;
+  page_req_t                   page_q;
+  scalar_req_t                 scalar_q;
 
   assign port_ready = {
+    scalar_req_ready_i,
     page_req_ready_i,
     out_ready_i,
     parse_cmd_ready_i,
@@ -112,8 +118,11 @@ module hbv_jobs_output
   logic [COUNT_W-1:0] parse_count;
 
   logic [AXI_ADDR_W-1:0] record_offset;
+  logic [AXI_ADDR_W-1:0] record_table_addr;
 
   assign record_offset = AXI_ADDR_W'(record_i) << 5;
+  assign record_table_addr = load_phase_i.per_record ? params.key_addr + record_offset :
+                                                       params.key_addr;
 
   logic [PAIR_SLOT_W-1:0] start_pair;
 
@@ -168,13 +177,13 @@ module hbv_jobs_output
         };
       end
       if (load_port_i == JOB_PORT_W'(JOB_PORT_PARSE)) begin
-        parse_q.ctx   <= load_ctx_i;
-        parse_q.gen   <= gen_i;
+        parse_q.ctx <= load_ctx_i;
+        parse_q.gen <= gen_i;
         // A screen reads the first pass from the load buffer, so that pass writes it too.
         parse_q.pass2 <= load_phase_i.parse_pass2 || (load_phase_i.routine &&
             !(load_phase_i.screen && affine_i && !Cfg.has_g1));
         parse_q.count <= load_phase_i.per_record ? COUNT_W'(1'b1) : parse_count;
-        parse_q.slot  <= FirstPointSlot;
+        parse_q.slot <= FirstPointSlot;
         parse_q.key_affine <= affine_i;
         case (load_phase_i.parse_source)
           SOURCE_SIG: begin
@@ -185,10 +194,21 @@ module hbv_jobs_output
             parse_q.enc  <= affine_i ? ENC_G1_AFFINE : ENC_G1_COMPRESSED;
             parse_q.addr <= params.key_addr;
           end
+          SOURCE_BATCH_KEY: begin
+            parse_q.enc  <= ENC_BATCH_KEY;
+            parse_q.addr <= record_table_addr;
+          end
+          SOURCE_BATCH_SIG: begin
+            parse_q.enc  <= ENC_BATCH_SIG;
+            parse_q.addr <= record_table_addr;
+          end
+          SOURCE_BATCH_RECORD: begin
+            parse_q.enc  <= ENC_BATCH_RECORD;
+            parse_q.addr <= record_table_addr;
+          end
           default: begin
             parse_q.enc  <= ENC_PAIR_RECORD;
-            parse_q.addr <= load_phase_i.per_record ? params.key_addr + record_offset :
-                                                        params.key_addr;
+            parse_q.addr <= record_table_addr;
           end
         endcase
       end
@@ -202,6 +222,9 @@ module hbv_jobs_output
       end
       if (load_port_i == JOB_PORT_W'(JOB_PORT_PAGES)) begin
         page_q <= '{ctx: load_ctx_i, gen: gen_i, pages: hbv_pages_for(count_i)};
+      end
+      if (load_port_i == JOB_PORT_W'(JOB_PORT_SCALAR)) begin
+        scalar_q <= '{ctx: load_ctx_i, gen: gen_i};
       end
     end
   end
@@ -222,15 +245,18 @@ module hbv_jobs_output
   assign out_o              = out_q;
   assign page_req_valid_o   = port_valid_q[JOB_PORT_PAGES];
   assign page_req_o         = page_q;
+  assign scalar_req_valid_o = port_valid_q[JOB_PORT_SCALAR];
+  assign scalar_req_o       = scalar_q;
 
   assign port_valid_o       = port_valid_q;
   for (genvar u = 0; u < 4; u++) begin : g_start_ctx
     assign port_ctx_o[u] = start_q[u].ctx;
   end
-  assign port_ctx_o[JOB_PORT_XMD]   = xmd_q.ctx;
+  assign port_ctx_o[JOB_PORT_XMD] = xmd_q.ctx;
   assign port_ctx_o[JOB_PORT_PARSE] = parse_q.ctx;
-  assign port_ctx_o[JOB_PORT_OUT]   = out_q.ctx;
+  assign port_ctx_o[JOB_PORT_OUT] = out_q.ctx;
   assign port_ctx_o[JOB_PORT_PAGES] = page_q.ctx;
+  assign port_ctx_o[JOB_PORT_SCALAR] = scalar_q.ctx;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -257,6 +283,8 @@ module hbv_jobs_output
   assert property (p_stable(out_valid_o, out_ready_i, out_o));
   a_page_stable :
   assert property (p_stable(page_req_valid_o, page_req_ready_i, page_req_o));
+  a_scalar_stable :
+  assert property (p_stable(scalar_req_valid_o, scalar_req_ready_i, scalar_req_o));
 `endif
 
 endmodule

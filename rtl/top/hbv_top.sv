@@ -361,6 +361,26 @@ module hbv_top
   );
 
   // JOB TABLE
+  logic             scalar_req_valid;
+  logic             scalar_req_ready;
+  hbv_scalar_req_t  scalar_req;
+  logic             scalar_rsp_valid;
+  hbv_scalar_rsp_t  scalar_rsp;
+  hbv_drbg_status_t drbg_status;
+
+  // No DRBG yet: requests are never taken and no job passes the NO_SEED check.
+  /* verilator lint_off UNUSEDSIGNAL */
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-but-set-variable"
+  logic unused_scalar;
+`pragma diagnostic pop
+  assign unused_scalar = ^{scalar_req_valid, scalar_req, drbg_status};
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign scalar_req_ready = 1'b0;
+  assign scalar_rsp_valid = 1'b0;
+  assign scalar_rsp       = '0;
+  assign drbg_status      = '0;
+
   hbv_jobs #(
       .Cfg(Cfg)
   ) u_jobs (
@@ -425,7 +445,13 @@ module hbv_top
       .page_req_o        (page_req),
       .page_grant_valid_i(page_grant_valid),
       .page_grant_i      (page_grant),
-      .budget_valid_o    (budget_valid),
+      .scalar_req_valid_o(scalar_req_valid),
+      .scalar_req_ready_i(scalar_req_ready),
+      .scalar_req_o      (scalar_req),
+      .scalar_rsp_valid_i(scalar_rsp_valid),
+      .scalar_rsp_i      (scalar_rsp),
+      .drbg_instantiated_i(drbg_status.instantiated),
+      .budget_valid_o     (budget_valid),
       .budget_ctx_o      (budget_ctx),
       .budget_bytes_o    (budget_bytes),
       .flush_valid_o     (flush_valid),

@@ -71,6 +71,11 @@ module tb_hbv_jobs;
   logic [31:0] budget_bytes;
   logic flush_valid;
   logic [CTX_W-1:0] flush_ctx;
+  logic scalar_req_valid, scalar_req_ready;
+  hbv_scalar_req_t scalar_req;
+  logic scalar_rsp_valid;
+  hbv_scalar_rsp_t scalar_rsp;
+  logic drbg_instantiated;
   logic [IdleVectors-1:0][MAX_CONTEXTS-1:0] idle;
   logic [MAX_CONTEXTS*GEN_W-1:0] ctx_gen;
 
@@ -138,6 +143,12 @@ module tb_hbv_jobs;
       .page_req_o(page_req),
       .page_grant_valid_i(page_grant_valid),
       .page_grant_i(page_grant),
+      .scalar_req_valid_o(scalar_req_valid),
+      .scalar_req_ready_i(scalar_req_ready),
+      .scalar_req_o(scalar_req),
+      .scalar_rsp_valid_i(scalar_rsp_valid),
+      .scalar_rsp_i(scalar_rsp),
+      .drbg_instantiated_i(drbg_instantiated),
       .budget_valid_o(budget_valid),
       .budget_ctx_o(budget_ctx),
       .budget_bytes_o(budget_bytes),
@@ -163,7 +174,8 @@ module tb_hbv_jobs;
   localparam int KindParse = 2;
   localparam int KindOut = 3;
   localparam int KindPages = 4;
-  localparam int NumKinds = 5;
+  localparam int KindScalar = 5;
+  localparam int NumKinds = 6;
 
   typedef struct {
     int           unit;           // NoUnit when the phase starts no routine
@@ -178,6 +190,7 @@ module tb_hbv_jobs;
     bit           parse_sig;      // address is sig_addr, else key_addr
     bit           out;
     int           pages;          // pool pages requested, 0 for none
+    bit           scalar;         // DRBG request of the phase's record
     int           record;         // pair record of the parse and xmd commands, -1 for none
     bit           no_return;
     bit           last;
@@ -197,6 +210,7 @@ module tb_hbv_jobs;
     phase.parse_sig = 0;
     phase.out = 0;
     phase.pages = 0;
+    phase.scalar = 0;
     phase.record = -1;
     phase.no_return = 0;
     phase.last = 0;
@@ -214,7 +228,8 @@ module tb_hbv_jobs;
 
   // Only the VERIFY opcodes take kfmt.
   function automatic bit affine_keys(hbv_desc_t d);
-    return d.opcode inside {OPC_VERIFY_FAST, OPC_VERIFY_AGG} && d.kfmt == KFMT_AFFINE_TRUSTED;
+    return d.opcode inside {OPC_VERIFY_FAST, OPC_VERIFY_AGG, OPC_VERIFY_BATCH} &&
+        d.kfmt == KFMT_AFFINE_TRUSTED;
   endfunction
 
   // Phases of one job, from the phase table of the architecture.
@@ -327,6 +342,55 @@ module tb_hbv_jobs;
         end
         list.push_back(make_phase(3, RT_PAIR_FINAL, 1));
       end
+      // The records are the parser's input throughout, at key_addr.
+      OPC_VERIFY_BATCH: begin
+        phase = make_phase(2, RT_G1_SCREEN, n);
+        add_parse(phase, ENC_BATCH_KEY, 0, n, 0);
+        list.push_back(phase);
+        phase = make_phase(1, RT_G2_SCREEN_N, n);
+        add_parse(phase, ENC_BATCH_SIG, 0, n, 0);
+        list.push_back(phase);
+        phase = make_phase(1, RT_G2_BATCH_INIT, 1);
+        phase.pair = PAIR_SIG;
+        phase.pages = (n - 1 + 7) / 8;
+        list.push_back(phase);
+        for (int i = 0; i < n; i++) begin
+          phase = make_phase(1, RT_G2_BATCH_CHECK, 1);
+          phase.pair = i + 1;
+          add_parse(phase, ENC_BATCH_SIG, 1, 1, 0);
+          phase.record = i;
+          list.push_back(phase);
+          phase = make_phase(2, RT_G1_PAIR_KEY, 1);
+          phase.pair = i + 1;
+          add_parse(phase, ENC_BATCH_KEY, 1, 1, 0);
+          phase.record = i;
+          list.push_back(phase);
+        end
+        for (int i = 0; i < n; i++) begin
+          phase = make_phase(1, RT_G2_BATCH_SIG, 1);
+          phase.pair = i + 1;
+          phase.scalar = 1;
+          add_parse(phase, ENC_BATCH_RECORD, 1, 1, 0);
+          phase.record = i;
+          list.push_back(phase);
+          phase = make_phase(2, RT_G1_BATCH_KEY, 1);
+          phase.pair = i + 1;
+          phase.record = i;
+          list.push_back(phase);
+          phase = make_phase(0, RT_HASH_MAP, 1);
+          phase.xmd = 1;
+          phase.record = i;
+          list.push_back(phase);
+          phase = make_phase(1, RT_G2_CLEAR_PAIR, 1);
+          phase.pair = i + 1;
+          list.push_back(phase);
+        end
+        phase = make_phase(1, RT_G2_BATCH_SUM, 1);
+        phase.pair = PAIR_SIG;
+        list.push_back(phase);
+        list.push_back(make_phase(3, RT_PAIR_MILLER, n + 1));
+        list.push_back(make_phase(3, RT_PAIR_FINAL, 1));
+      end
       default: ;
     endcase
     if (list.size() != 0) list[list.size()-1].last = 1;
@@ -339,12 +403,15 @@ module tb_hbv_jobs;
     kinds[KindParse] = phase.parse;
     kinds[KindOut] = phase.out;
     kinds[KindPages] = (phase.pages != 0);
+    kinds[KindScalar] = phase.scalar;
     return kinds;
   endfunction
 
 
   // Bytes a job may read: each encoding and record in both passes, and its messages. VERIFY_AGG
-  // reads its records and keys a third time, to check every key before it takes pages.
+  // reads its records and keys a third time, to check every key before it takes pages. A
+  // VERIFY_BATCH reads each record with its key and with its signature in pass 1 and in the
+  // checks, and alone for its message.
   function automatic longint budget_of(hbv_desc_t d);
     longint key = (d.kfmt == KFMT_AFFINE_TRUSTED) ? 96 : 48;
     longint n = longint'(d.count);
@@ -353,6 +420,7 @@ module tb_hbv_jobs;
       OPC_CHECK_G1: return 2 * 48;
       OPC_CHECK_G2: return 2 * 96;
       OPC_VERIFY_FAST: return 2 * (96 + n * key) + longint'(d.msg_len);
+      OPC_VERIFY_BATCH: return n * (2 * key + 2 * 96 + 5 * 32 + MSG_MAX_BYTES);
       default: return 2 * 96 + 3 * n * (32 + key) + n * MSG_MAX_BYTES;
     endcase
   endfunction
@@ -368,21 +436,23 @@ module tb_hbv_jobs;
 
   // JOB RECORDS
   typedef struct {
-    hbv_desc_t   desc;
-    hbv_status_e check;         // validation status
-    bit          admitted;
-    int          ctx;
-    int          gen;
-    int          phase;
+    hbv_desc_t         desc;
+    hbv_status_e       check;         // validation status
+    bit                admitted;
+    int                ctx;
+    int                gen;
+    int                phase;
     bit [NumKinds-1:0] accepted;
     bit [NumKinds-1:0] waiting;
-    bit          committed;
-    hbv_status_e status;
-    longint      commit_cycle;
-    bit          no_return;
-    int          completions;
-    int          flushes;
-    bit          budget_seen;
+    bit                committed;
+    hbv_status_e       status;
+    longint            commit_cycle;
+    bit                no_return;
+    int                completions;
+    int                flushes;
+    bit                budget_seen;
+    int                scalars;       // scalar requests taken
+    int                scaled_keys;   // RT_G1_BATCH_KEY routines done
   } job_t;
 
   job_t jobs[MaxJobs];
@@ -410,6 +480,17 @@ module tb_hbv_jobs;
   int report_failures = 0;
   int collisions = 0;
   int aborts_waiting = 0;
+
+  // outcomes of VERIFY_BATCH jobs
+  int batch_ok = 0;
+  int batch_seed_refused = 0;  // NO_SEED at admission
+  int batch_seed_failed = 0;  // NO_SEED from a scalar answer
+  int batch_aborted = 0;
+  int scalar_requests = 0;
+  int scalar_collisions[2] = '{0, 0};  // abort in the cycle of a scalar, a failure
+  int scalar_held_aborts = 0;  // aborts while the request waited for the DRBG
+  int scalar_pending_aborts = 0;  // aborts while the DRBG held the request
+  int batch_page_releases = 0;
 
   // outcomes of HASH_G1 jobs
   int g1_ok = 0;
@@ -440,8 +521,16 @@ module tb_hbv_jobs;
   int abort_phase_target = -1;  // abort each job once in this phase
   bit collide = 0;  // answers go out when due, with same-cycle aborts
   int p_collide = 0;
+  int p_scalar_collide = 0;
   bit hold_completions = 0;
   int idle_lag_max = 20;
+  int p_scalar_ready = 70;  // percent
+  bit hold_scalar = 0;
+  int scalar_delay_min = 5;
+  int scalar_delay_max = 60;
+  bit drbg_seeded = 1;  // DRBG_STATUS.INSTANTIATED as the job table sees it
+  bit drbg_failing = 0;  // every scalar request is answered with a failure
+  int p_seed_fail = 0;  // per mille of scalar answers that fail
 
   // SCHEDULED EVENTS
   typedef enum int {
@@ -454,9 +543,10 @@ module tb_hbv_jobs;
     EV_RECORD,
     EV_DMA_FAIL,
     EV_LEG_FAIL,
+    EV_SCALAR,
     EV_ABORT
   } event_kind_e;
-  localparam int NumEventKinds = 10;
+  localparam int NumEventKinds = 11;
 
   typedef struct {
     longint      due;
@@ -466,9 +556,10 @@ module tb_hbv_jobs;
     hbv_status_e status;
     bit          err;
     logic [7:0]  tag;
-    bit          unit_owned;  // dropped by a flush of its context
-    int          record;      // EV_RECORD only
+    bit          unit_owned;    // dropped by a flush of its context
+    int          record;        // EV_RECORD only
     int          job;
+    bit          needs_scalar;  // a barrier that waits for the scalar of its context
   } event_t;
 
   event_t queue[NumEventKinds][$];
@@ -484,16 +575,20 @@ module tb_hbv_jobs;
     e.err = err;
     e.tag = tag;
     e.unit_owned = (kind != EV_ABORT);
+    e.record = 0;
+    e.job = -1;
+    e.needs_scalar = 0;
     queue[kind].push_back(e);
 
     // An abort of the same job in the same cycle as this answer.
     if (kind != EV_ABORT && collide && ctx_job[ctx] >= 0 && jobs[ctx_job[ctx]].gen == gen && chance(
-            p_collide
+            kind == EV_SCALAR ? p_scalar_collide : p_collide
         )) begin
       e.unit_owned = 0;
       e.tag = jobs[ctx_job[ctx]].desc.tag;
       queue[EV_ABORT].push_back(e);
       collisions++;
+      if (kind == EV_SCALAR) scalar_collisions[fail]++;
     end
   endfunction
 
@@ -545,6 +640,8 @@ module tb_hbv_jobs;
     hbv_status_e parse_status;
     bit          leg_fail;
     hbv_status_e leg_status;
+    bit          scalar;
+    bit          seed_fail;
     bit          abort;
   } job_events_t;
 
@@ -564,6 +661,8 @@ module tb_hbv_jobs;
     ev.parse_status = ST_OK;
     ev.leg_fail = 0;
     ev.leg_status = ST_OK;
+    ev.scalar = 0;
+    ev.seed_fail = 0;
     ev.abort = 0;
     return ev;
   endfunction
@@ -575,15 +674,18 @@ module tb_hbv_jobs;
     ref_phase_t phase;
     bit matched;
     bit hash_g1;
+    bit batch;
     if (!jobs[id].admitted || jobs[id].committed) return 0;
     hash_g1 = (jobs[id].desc.opcode == OPC_HASH_G1);
+    batch = (jobs[id].desc.opcode == OPC_VERIFY_BATCH);
     phase = job_phases[id][jobs[id].phase];
-    left  = jobs[id].waiting;
+    left = jobs[id].waiting;
     if (ev.barrier) left[KindRoutine] = 0;
     if (ev.xmd) left[KindXmd] = 0;
     if (ev.parse) left[KindParse] = 0;
     if (ev.out) left[KindOut] = 0;
     if (ev.pages) left[KindPages] = 0;
+    if (ev.scalar) left[KindScalar] = 0;
     done = (jobs[id].accepted == kinds_of(phase)) && left == 0;
     matched = ev.abort && !jobs[id].no_return && !(done && phase.no_return);
 
@@ -591,17 +693,27 @@ module tb_hbv_jobs;
     else if (ev.dma_fail) commit(id, ev.dma_status);
     else if (ev.parse_fail) commit(id, ev.parse_status);
     else if (ev.leg_fail) commit(id, ev.leg_status);
-    else if (ev.out && ev.out_err) begin
+    else if (ev.seed_fail) begin
+      commit(id, ST_NO_SEED);
+      batch_seed_failed++;
+    end else if (ev.out && ev.out_err) begin
       commit(id, ST_BUS_ERROR);
       if (hash_g1) g1_result_errors++;
     end else if (done && phase.last) begin
       commit(id, ST_OK);
       if (hash_g1) g1_ok++;
+      if (batch) begin
+        batch_ok++;
+        if (jobs[id].scalars != int'(jobs[id].desc.count))
+          error($sformatf("job %0d ended OK after %0d scalars", id, jobs[id].scalars));
+      end
     end else if (matched) begin
       commit(id, ST_ABORTED);
       aborts_effective++;
       if (hash_g1) g1_aborted[jobs[id].phase]++;
+      if (batch) batch_aborted++;
     end else begin
+      if (ev.barrier && phase.routine == RT_G1_BATCH_KEY && batch) jobs[id].scaled_keys++;
       jobs[id].waiting = left;
       if (done) begin
         if (phase.no_return) jobs[id].no_return = 1;
@@ -625,15 +737,17 @@ module tb_hbv_jobs;
     hbv_desc_t d;
     int pick = $urandom_range(99, 0);
     d = '0;
-    if (pick < 30) d.opcode = OPC_HASH_G2;
-    else if (pick < 45) d.opcode = OPC_HASH_G1;
-    else if (pick < 58) d.opcode = OPC_CHECK_G1;
-    else if (pick < 71) d.opcode = OPC_CHECK_G2;
-    else if (pick < 86) d.opcode = OPC_VERIFY_FAST;
-    else d.opcode = OPC_VERIFY_AGG;
+    if (pick < 28) d.opcode = OPC_HASH_G2;
+    else if (pick < 40) d.opcode = OPC_HASH_G1;
+    else if (pick < 50) d.opcode = OPC_CHECK_G1;
+    else if (pick < 60) d.opcode = OPC_CHECK_G2;
+    else if (pick < 74) d.opcode = OPC_VERIFY_FAST;
+    else if (pick < 87) d.opcode = OPC_VERIFY_AGG;
+    else d.opcode = OPC_VERIFY_BATCH;
     d.tag = 8'($urandom_range(255, 0));
     d.kfmt = 8'($urandom_range(1, 0));
-    d.count = 16'($urandom_range((d.opcode == OPC_VERIFY_AGG) ? 127 : 128, 1));
+    d.count =
+        16'($urandom_range((d.opcode inside {OPC_VERIFY_AGG, OPC_VERIFY_BATCH}) ? 127 : 128, 1));
     d.msg_len = 16'($urandom_range(4096, 0));
     d.dst_slot = 8'($urandom_range(7, 0));
     if (!dst_committed[d.dst_slot[2:0]]) d.dst_slot = 8'd1;
@@ -641,7 +755,7 @@ module tb_hbv_jobs;
       case ($urandom_range(
           5, 0
       ))
-        0: d.opcode = 8'($urandom_range(255, 7));
+        0: d.opcode = 8'($urandom_range(255, 8));
         1: d.kfmt = 8'($urandom_range(255, 2));
         2: d.count = $urandom_range(1, 0) ? 16'd0 : 16'($urandom_range(65535, 129));
         3: d.msg_len = 16'($urandom_range(65535, 4097));
@@ -675,6 +789,8 @@ module tb_hbv_jobs;
     job.completions = 0;
     job.flushes = 0;
     job.budget_seen = 0;
+    job.scalars = 0;
+    job.scaled_keys = 0;
     jobs[id] = job;
     phases_of(d, job_phases[id]);
     submit_queue.push_back(d);
@@ -766,7 +882,9 @@ module tb_hbv_jobs;
           bit fail = chance(p_routine_fail);
           if (phase.unit != u || start[u].routine != phase.routine ||
               int'(start[u].count) != phase.routine_count || int'(start[u].pair) != phase.pair ||
-              start[u].kfmt_affine != affine_keys(jobs[id].desc))
+              start[u].kfmt_affine != affine_keys(
+                  jobs[id].desc
+              ))
             error($sformatf(
                   "job %0d start %s to unit %0d, expected %s",
                   id,
@@ -777,8 +895,12 @@ module tb_hbv_jobs;
           hold(IdleMap + u, int'(start[u].ctx));
           schedule(EV_BARRIER, int'(start[u].ctx), int'(start[u].gen), fail,
                    routine_fails[$urandom_range(routine_fails.size()-1, 0)], 0, 0, random_delay());
+          // the scaled signature waits for its scalar, as the G2 sequencer does
+          if (phase.routine == RT_G2_BATCH_SIG) queue[EV_BARRIER][$].needs_scalar = 1;
           if (fail) routine_failures++;
-          if (phase.routine inside {RT_G1_SCREEN, RT_G2_SCREEN} && chance(p_leg_fail))
+          if (phase.routine inside {RT_G1_SCREEN, RT_G2_SCREEN, RT_G2_SCREEN_N} && chance(
+                  p_leg_fail
+              ))
             schedule(EV_LEG_FAIL, int'(start[u].ctx), int'(start[u].gen), 1, ST_NOT_ON_CURVE, 0, 0,
                      random_delay());
         end
@@ -838,7 +960,8 @@ module tb_hbv_jobs;
               tag: 0,
               unit_owned: 1,
               record: phase.record,
-              job: id
+              job: id,
+              needs_scalar: 0
           };
           queue[EV_RECORD].push_back(e);
         end
@@ -880,12 +1003,40 @@ module tb_hbv_jobs;
       if (id >= 0) begin
         ref_phase_t phase = job_phases[id][jobs[id].phase];
         if (int'(page_req.pages) != phase.pages)
-          error($sformatf("job %0d requests %0d pages, expected %0d", id, page_req.pages,
-                          phase.pages));
+          error($sformatf(
+                "job %0d requests %0d pages, expected %0d", id, page_req.pages, phase.pages));
         hold(IdleMap + 3, int'(page_req.ctx));
         pages_held[page_req.ctx] = 1;
         schedule(EV_PAGE_GRANT, int'(page_req.ctx), int'(page_req.gen), 0, ST_OK, 0, 0,
                  random_delay());
+      end
+    end
+
+    // Scalar requests: one per record, the first after the checks and each later one after the
+    // scaled key of the record before it.
+    scalar_taken_now = 0;
+    if (scalar_req_valid && scalar_req_ready) begin
+      int c = int'(scalar_req.ctx);
+      int id = take_command(c, int'(scalar_req.gen), KindScalar, "scalar request");
+      if (scalar_outstanding[c]) error($sformatf("second scalar request of context %0d", c));
+      if (id >= 0) begin
+        ref_phase_t phase = job_phases[id][jobs[id].phase];
+        bit fail = drbg_failing || chance(p_seed_fail);
+        if (phase.record != jobs[id].scalars || jobs[id].scaled_keys != phase.record)
+          error($sformatf(
+                "job %0d scalar request of record %0d after %0d scalars, %0d scaled keys",
+                id,
+                phase.record,
+                jobs[id].scalars,
+                jobs[id].scaled_keys
+                ));
+        jobs[id].scalars++;
+        scalar_requests++;
+        scalar_outstanding[c] = 1;
+        scalar_taken_now = 1;
+        scalar_taken_ctx = c;
+        schedule(EV_SCALAR, c, int'(scalar_req.gen), fail, ST_NO_SEED, 0, 0, $urandom_range(
+                 scalar_delay_max, scalar_delay_min));
       end
     end
 
@@ -905,6 +1056,10 @@ module tb_hbv_jobs;
   // Pick this cycle's event of each kind, drive it, and apply the reference rules.
   event_t driven[NumEventKinds];
   bit driven_valid[NumEventKinds];
+  bit scalar_outstanding[MAX_CONTEXTS];  // taken by the DRBG model, not yet answered
+  bit scalar_delivered[MAX_CONTEXTS];  // answered and not yet used by the G2 model
+  bit scalar_taken_now;
+  int scalar_taken_ctx;
 
   // A parse command reports the message of its record before it completes.
   function automatic bit record_pending(event_t e);
@@ -920,6 +1075,8 @@ module tb_hbv_jobs;
       driven_valid[k] = 0;
       for (int i = 0; i < queue[k].size(); i++) begin
         if (k == EV_PARSE_DONE && record_pending(queue[k][i])) continue;
+        if (k == EV_BARRIER && queue[k][i].needs_scalar && !scalar_delivered[queue[k][i].ctx])
+          continue;
         if (queue[k][i].due <= cycle && (best < 0 || queue[k][i].due < queue[k][best].due))
           best = i;
       end
@@ -979,6 +1136,13 @@ module tb_hbv_jobs;
         ctx: CTX_W'(driven[EV_PAGE_GRANT].ctx),
         gen: GEN_W'(driven[EV_PAGE_GRANT].gen)
     };
+    scalar_rsp_valid = driven_valid[EV_SCALAR];
+    scalar_rsp = '{
+        ctx: CTX_W'(driven[EV_SCALAR].ctx),
+        gen: GEN_W'(driven[EV_SCALAR].gen),
+        fail: driven[EV_SCALAR].fail,
+        scalar: {1'b1, 63'($urandom) << 31 ^ 63'($urandom)}
+    };
     abort_valid = driven_valid[EV_ABORT];
     abort_tag = driven[EV_ABORT].tag;
   endtask
@@ -998,6 +1162,16 @@ module tb_hbv_jobs;
         if (active[IdleMap+u][c] && !(u == 3 && pages_held[c])) release_after(IdleMap + u, c, 0);
       end
     end
+    if (driven_valid[EV_BARRIER] && driven[EV_BARRIER].needs_scalar)
+      scalar_delivered[driven[EV_BARRIER].ctx] = 0;
+    if (driven_valid[EV_SCALAR]) begin
+      int c = driven[EV_SCALAR].ctx;
+      if (driven[EV_SCALAR].unit_owned) begin
+        scalar_outstanding[c] = 0;
+        if (!driven[EV_SCALAR].fail) scalar_delivered[c] = 1;
+      end
+    end
+    if (scalar_taken_now) ev[scalar_taken_ctx].scalar = 1;
     if (driven_valid[EV_XMD_DONE]) release_after(IdleXmd, driven[EV_XMD_DONE].ctx, 0);
     if (driven_valid[EV_PARSE_DONE]) release_after(IdleParse, driven[EV_PARSE_DONE].ctx, 0);
     if (driven_valid[EV_OUT_DONE]) release_after(IdleParse, driven[EV_OUT_DONE].ctx, 0);
@@ -1035,7 +1209,18 @@ module tb_hbv_jobs;
         ev[c].leg_fail   = 1;
         ev[c].leg_status = driven[EV_LEG_FAIL].status;
       end
-      if (driven_valid[EV_ABORT] && jobs[id].desc.tag == driven[EV_ABORT].tag) ev[c].abort = 1;
+      if (driven_valid[EV_SCALAR] && driven[EV_SCALAR].ctx == c &&
+          driven[EV_SCALAR].gen == jobs[id].gen && driven[EV_SCALAR].fail)
+        ev[c].seed_fail = 1;
+      if (driven_valid[EV_ABORT] && jobs[id].desc.tag == driven[EV_ABORT].tag) begin
+        ev[c].abort = 1;
+        if (!jobs[id].committed && jobs[id].admitted &&
+            jobs[id].phase < job_phases[id].size() &&
+            job_phases[id][jobs[id].phase].scalar && jobs[id].accepted[KindScalar] == 0 &&
+            scalar_req_valid && int'(scalar_req.ctx) == c)
+          scalar_held_aborts++;
+        if (!jobs[id].committed && scalar_outstanding[c]) scalar_pending_aborts++;
+      end
     end
 
     for (int c = 0; c < MAX_CONTEXTS; c++) begin
@@ -1078,7 +1263,13 @@ module tb_hbv_jobs;
           if (queue[k][i].unit_owned && queue[k][i].ctx == c) queue[k].delete(i);
         end
       end
+      if (scalar_req_valid && int'(scalar_req.ctx) == c)
+        error($sformatf("flush of context %0d while its scalar request waits", c));
+      if (pages_held[c] && id >= 0 && jobs[id].desc.opcode == OPC_VERIFY_BATCH)
+        batch_page_releases++;
       pages_held[c] = 0;
+      scalar_outstanding[c] = 0;
+      scalar_delivered[c] = 0;
       for (int v = 0; v < IdleVectors; v++) release_after(v, c, $urandom_range(idle_lag_max, 0));
     end
   endtask
@@ -1152,8 +1343,10 @@ module tb_hbv_jobs;
     if (chance(p_stale)) begin
       int c = $urandom_range(int'(Cfg.num_contexts) - 1, 0);
       int g = (gen_of(c) + $urandom_range(15, 1)) % 16;
-      schedule(event_kind_e'($urandom_range(EV_LEG_FAIL, EV_DMA_FAIL)), c, g, 1, ST_INFINITY, 0, 0,
-               0);
+      event_kind_e kind = event_kind_e'($urandom_range(EV_SCALAR, EV_DMA_FAIL));
+      schedule(kind, c, g, 1, ST_INFINITY, 0, 0, 0);
+      // a stale scalar failure takes no request of the DRBG model
+      if (kind == EV_SCALAR) queue[EV_SCALAR][queue[EV_SCALAR].size()-1].unit_owned = 0;
       stale_reports++;
     end
     if (chance(p_after_commit)) begin
@@ -1171,7 +1364,8 @@ module tb_hbv_jobs;
             tag: 0,
             unit_owned: 0,
             record: 0,
-            job: id
+            job: id,
+            needs_scalar: 0
         };
         queue[EV_DMA_FAIL].push_back(e);
         late_reports++;
@@ -1191,7 +1385,9 @@ module tb_hbv_jobs;
   task automatic drive_descriptor();
     if (desc_valid && desc_ready) begin
       int id = accepted_desc;
-      jobs[id].check = validate(Cfg, submit_queue[0], const_locked, const_complete, dst_valid);
+      jobs[id].check =
+          validate(Cfg, submit_queue[0], const_locked, const_complete, dst_valid, drbg_seeded);
+      if (jobs[id].check == ST_NO_SEED) batch_seed_refused++;
       if (jobs[id].check == ST_NO_CONSTANTS && submit_queue[0].opcode == OPC_HASH_G1)
         g1_no_constants++;
       accepted_desc++;
@@ -1226,6 +1422,8 @@ module tb_hbv_jobs;
       parse_cmd_ready = ($urandom_range(99, 0) < p_start_ready);
       out_ready = ($urandom_range(99, 0) < p_start_ready);
       page_req_ready = ($urandom_range(99, 0) < p_start_ready);
+      scalar_req_ready = !hold_scalar && ($urandom_range(99, 0) < p_scalar_ready);
+      drbg_instantiated = drbg_seeded;
       cpl_ready = !hold_completions && ($urandom_range(99, 0) < p_cpl_ready);
       offer_descriptor();
       #1;
@@ -1297,8 +1495,16 @@ module tb_hbv_jobs;
     abort_phase_target = -1;
     collide = 0;
     p_collide = 0;
+    p_scalar_collide = 0;
     hold_completions = 0;
     idle_lag_max = 20;
+    p_scalar_ready = 70;
+    hold_scalar = 0;
+    scalar_delay_min = 5;
+    scalar_delay_max = 60;
+    drbg_seeded = 1;
+    drbg_failing = 0;
+    p_seed_fail = 0;
   endfunction
 
   function automatic hbv_desc_t good_desc(logic [7:0] opcode);
@@ -1315,13 +1521,14 @@ module tb_hbv_jobs;
   // TESTS
   task automatic test_validation();
     hbv_desc_t d;
-    logic [7:0] opcodes[6] = '{
+    logic [7:0] opcodes[7] = '{
         OPC_HASH_G2,
         OPC_VERIFY_FAST,
         OPC_VERIFY_AGG,
         OPC_CHECK_G1,
         OPC_CHECK_G2,
-        OPC_HASH_G1
+        OPC_HASH_G1,
+        OPC_VERIFY_BATCH
     };
     int counts[8] = '{0, 1, 126, 127, 128, 129, 256, 65535};
     int lengths[6] = '{0, 1, 4095, 4096, 4097, 65535};
@@ -1384,13 +1591,14 @@ module tb_hbv_jobs;
   // fails an earlier check keeps that status.
   task automatic test_constant_parts();
     logic [CONST_PARTS-1:0] parts[3] = '{2'b01, 2'b10, 2'b00};
-    logic [7:0] opcodes[6] = '{
+    logic [7:0] opcodes[7] = '{
         OPC_HASH_G2,
         OPC_VERIFY_FAST,
         OPC_VERIFY_AGG,
         OPC_CHECK_G1,
         OPC_CHECK_G2,
-        OPC_HASH_G1
+        OPC_HASH_G1,
+        OPC_VERIFY_BATCH
     };
     defaults();
     foreach (parts[k]) begin
@@ -1410,12 +1618,17 @@ module tb_hbv_jobs;
       for (int j = first; j < submitted; j++) begin
         hbv_desc_t d = jobs[j].desc;
         bit g1_part = (d.opcode == OPC_HASH_G1);
-        bit uses = d.opcode inside {OPC_HASH_G2, OPC_HASH_G1, OPC_VERIFY_FAST, OPC_VERIFY_AGG};
-        bit early = d.dst_slot == 8'd3 || (d.msg_len > 16'd4096 && d.opcode != OPC_VERIFY_AGG);
-        bit missing = uses && !parts[k][g1_part ? CONST_PART_G1 : CONST_PART_G2];
+        bit uses = d.opcode inside {
+          OPC_HASH_G2, OPC_HASH_G1, OPC_VERIFY_FAST, OPC_VERIFY_AGG, OPC_VERIFY_BATCH
+        };
+        bit early = d.dst_slot == 8'd3 ||
+            (d.msg_len > 16'd4096 && !(d.opcode inside {OPC_VERIFY_AGG, OPC_VERIFY_BATCH}));
+        bit missing = uses && !parts[k][g1_part?CONST_PART_G1 : CONST_PART_G2];
         if ((jobs[j].status == ST_NO_CONSTANTS) != (missing && !early))
-          error($sformatf("job %0d (opcode %0d) with parts %b: %s", j, d.opcode, parts[k],
-                          jobs[j].status.name()));
+          error(
+              $sformatf(
+              "job %0d (opcode %0d) with parts %b: %s", j, d.opcode, parts[k], jobs[j].status.name()
+              ));
       end
     end
     const_complete = '1;
@@ -1437,13 +1650,14 @@ module tb_hbv_jobs;
   endtask
 
   task automatic test_abort_phases();
-    logic [7:0] opcodes[6] = '{
+    logic [7:0] opcodes[7] = '{
         OPC_HASH_G2,
         OPC_HASH_G1,
         OPC_CHECK_G1,
         OPC_CHECK_G2,
         OPC_VERIFY_FAST,
-        OPC_VERIFY_AGG
+        OPC_VERIFY_AGG,
+        OPC_VERIFY_BATCH
     };
     int late_before = aborts_late;
     int effect_before = aborts_effective;
@@ -1486,8 +1700,7 @@ module tb_hbv_jobs;
     if (g1_result_errors == errors_before) error("no HASH_G1 result write ended in BUS_ERROR");
     if (g1_aborted[0] == aborted_before[0] || g1_aborted[1] == aborted_before[1])
       error("no HASH_G1 aborted before its point of no return");
-    if (g1_aborted[2] != aborted_before[2])
-      error("a HASH_G1 aborted after its point of no return");
+    if (g1_aborted[2] != aborted_before[2]) error("a HASH_G1 aborted after its point of no return");
     if (g1_aborts_late == late_before) error("no abort met a HASH_G1 during its result write");
     finish_test("hash to G1");
   endtask
@@ -1577,6 +1790,230 @@ module tb_hbv_jobs;
     finish_test("full completion ring");
   endtask
 
+
+  // VERIFY_BATCH
+  function automatic hbv_desc_t batch_desc(int records, int kfmt);
+    hbv_desc_t d = good_desc(OPC_VERIFY_BATCH);
+    d.count = 16'(records);
+    d.kfmt  = 8'(kfmt);
+    return d;
+  endfunction
+
+  function automatic int count_status(int first, logic [7:0] opcode, hbv_status_e status);
+    int total = 0;
+    for (int j = first; j < submitted; j++) begin
+      if (jobs[j].desc.opcode == opcode && jobs[j].committed && jobs[j].status == status) total++;
+    end
+    return total;
+  endfunction
+
+  // NO_SEED comes after every other descriptor check and touches no other opcode.
+  task automatic test_batch_validation();
+    int first = submitted;
+    int refused_before = batch_seed_refused;
+    hbv_desc_t d;
+    logic [7:0] others[6] = '{
+        OPC_HASH_G2,
+        OPC_VERIFY_FAST,
+        OPC_VERIFY_AGG,
+        OPC_CHECK_G1,
+        OPC_CHECK_G2,
+        OPC_HASH_G1
+    };
+    int counts[5] = '{0, 1, 127, 128, 65535};
+    defaults();
+    drbg_seeded = 0;
+    repeat (3) step();
+    for (int kfmt = 0; kfmt < 4; kfmt++) add_desc(batch_desc(3, kfmt));
+    foreach (counts[k]) add_desc(batch_desc(counts[k], 0));
+    for (int slot = 0; slot < 10; slot++) begin
+      d = batch_desc(2, 1);
+      d.dst_slot = 8'(slot);
+      add_desc(d);
+    end
+    d = batch_desc(2, 0);
+    d.msg_len = 16'd5000;  // not a field of VERIFY_BATCH
+    add_desc(d);
+    foreach (others[i]) add_desc(good_desc(others[i]));
+    wait_all(100000);
+    // slots 3 and 6 are not committed, and 8 and 9 do not exist
+    if (count_status(first, OPC_VERIFY_BATCH, ST_NO_SEED) != 11)
+      error($sformatf(
+            "%0d VERIFY_BATCH jobs ended NO_SEED, expected 11",
+            count_status(
+                first, OPC_VERIFY_BATCH, ST_NO_SEED
+            )
+            ));
+    if (count_status(first, OPC_VERIFY_BATCH, ST_INVALID) != 5)
+      error("kfmt and count refusals of VERIFY_BATCH");
+    if (count_status(first, OPC_VERIFY_BATCH, ST_BAD_DST) != 4)
+      error("DST refusals of VERIFY_BATCH");
+    if (batch_seed_refused - refused_before != 11)
+      error("NO_SEED refusals counted by the reference");
+
+    // the constants check comes first
+    const_locked = 1'b0;
+    repeat (3) step();
+    add_desc(batch_desc(2, 0));
+    wait_all(10000);
+    const_locked = 1'b1;
+    drbg_seeded  = 1;
+    repeat (3) step();
+    if (jobs[submitted-1].status != ST_NO_CONSTANTS) error("NO_SEED ahead of NO_CONSTANTS");
+
+    // seeded again: the same descriptors run
+    first = submitted;
+    for (int kfmt = 0; kfmt < 2; kfmt++) add_desc(batch_desc(3, kfmt));
+    wait_all(100000);
+    if (count_status(first, OPC_VERIFY_BATCH, ST_OK) != 2) error("VERIFY_BATCH after the seed");
+    finish_test("VERIFY_BATCH validation and NO_SEED");
+  endtask
+
+  // Phase sequence of 1, 2, 9 and 127 records with both key formats, one scalar per record,
+  // and the pages of every batch of two records or more released by its flush.
+  task automatic test_batch_phases();
+    int first = submitted;
+    int ok_before = batch_ok;
+    int requests_before = scalar_requests;
+    int releases_before = batch_page_releases;
+    int records[3] = '{1, 2, 9};
+    int jobs_with_pages = 0;
+    int scalars_expected = 0;
+    defaults();
+    foreach (records[k]) begin
+      for (int kfmt = 0; kfmt < 2; kfmt++) begin
+        for (int i = 0; i < 3; i++) begin
+          add_desc(batch_desc(records[k], kfmt));
+          scalars_expected += records[k];
+          if (records[k] > 1) jobs_with_pages++;
+        end
+      end
+    end
+    add_desc(batch_desc(127, 1));
+    scalars_expected += 127;
+    jobs_with_pages++;
+    wait_all(200000);
+    if (batch_ok - ok_before != 19) error($sformatf("%0d of 19 batches OK", batch_ok - ok_before));
+    if (scalar_requests - requests_before != scalars_expected)
+      error($sformatf(
+            "%0d scalar requests, expected %0d", scalar_requests - requests_before, scalars_expected
+            ));
+    if (batch_page_releases - releases_before != jobs_with_pages)
+      error($sformatf(
+            "%0d batches released pages, expected %0d",
+            batch_page_releases - releases_before,
+            jobs_with_pages
+            ));
+    for (int j = first; j < submitted; j++) begin
+      if (jobs[j].scalars != int'(jobs[j].desc.count))
+        error($sformatf(
+              "job %0d took %0d scalars for %0d records", j, jobs[j].scalars, jobs[j].desc.count));
+    end
+    finish_test("VERIFY_BATCH phases");
+  endtask
+
+  // While the DRBG is not instantiated every answer is a failure. Each batch ends NO_SEED at its
+  // first scalar, is drained and gives back its pages, and a VERIFY_AGG behind it completes.
+  task automatic test_batch_seed_fail();
+    int first = submitted;
+    int failed_before = batch_seed_failed;
+    int releases_before = batch_page_releases;
+    int records[4] = '{1, 2, 9, 127};
+    int batches = 0;
+    int jobs_with_pages = 0;
+    defaults();
+    drbg_failing = 1;
+    foreach (records[k]) begin
+      for (int kfmt = 0; kfmt < 2; kfmt++) begin
+        add_desc(batch_desc(records[k], kfmt));
+        batches++;
+        if (records[k] > 1) jobs_with_pages++;
+      end
+    end
+    for (int i = 0; i < 4; i++) begin
+      hbv_desc_t d = good_desc(OPC_VERIFY_AGG);
+      d.count = 16'd17;
+      add_desc(d);
+    end
+    wait_all(100000);
+    if (batch_seed_failed - failed_before != batches)
+      error($sformatf("%0d of %0d batches ended NO_SEED", batch_seed_failed - failed_before, batches
+            ));
+    if (count_status(first, OPC_VERIFY_BATCH, ST_NO_SEED) != batches)
+      error("completions of NO_SEED batches");
+    if (count_status(first, OPC_VERIFY_AGG, ST_OK) != 4) error("VERIFY_AGG behind the batches");
+    if (batch_page_releases - releases_before != jobs_with_pages)
+      error("pages of a NO_SEED batch not released by its flush");
+    for (int j = first; j < submitted; j++) begin
+      if (jobs[j].desc.opcode == OPC_VERIFY_BATCH && jobs[j].scalars != 1)
+        error($sformatf("job %0d took %0d scalars before NO_SEED", j, jobs[j].scalars));
+    end
+
+    // failures now and then among good scalars
+    defaults();
+    p_seed_fail = 150;
+    for (int i = 0; i < 24; i++) add_desc(batch_desc($urandom_range(12, 1), i % 2));
+    wait_all(200000);
+    finish_test("VERIFY_BATCH scalar failure");
+  endtask
+
+  // Abort while the request waits for the DRBG to take it (the job commits at once, and its
+  // flush follows the take), while the DRBG holds it, and in the cycle of its answer.
+  task automatic test_batch_abort();
+    int held_before = scalar_held_aborts;
+    int pending_before = scalar_pending_aborts;
+    int id;
+    longint limit;
+    defaults();
+    hold_scalar = 1;
+    for (int i = 0; i < 4; i++) begin
+      hbv_desc_t d = batch_desc(2, i % 2);
+      d.tag = 8'(8'h60 + i);
+      add_desc(d);
+    end
+    limit = cycle + 20000;
+    while (!scalar_req_valid && cycle < limit) step();
+    if (!scalar_req_valid) error("no scalar request waits");
+    id = ctx_job[scalar_req.ctx];
+    schedule(EV_ABORT, 0, 0, 0, ST_OK, 0, jobs[id].desc.tag, 0);
+    repeat (200) step();
+    if (scalar_held_aborts != held_before + 1) error("abort did not meet a waiting request");
+    if (!jobs[id].committed || jobs[id].status != ST_ABORTED || jobs[id].completions != 1)
+      error($sformatf("job %0d not completed ABORTED while its request waits", id));
+    if (jobs[id].flushes != 0) error($sformatf("job %0d flushed before its request was taken", id));
+    hold_scalar = 0;
+    wait_all(100000);
+
+    scalar_delay_min = 800;
+    scalar_delay_max = 900;
+    for (int i = 0; i < 4; i++) begin
+      hbv_desc_t d = batch_desc(3, i % 2);
+      d.tag = 8'(8'h70 + i);
+      add_desc(d);
+    end
+    limit = cycle + 20000;
+    id = -1;
+    while (id < 0 && cycle < limit) begin
+      step();
+      for (int c = 0; c < MAX_CONTEXTS; c++) if (scalar_outstanding[c]) id = ctx_job[c];
+    end
+    if (id < 0) error("no scalar request held by the DRBG");
+    else schedule(EV_ABORT, 0, 0, 0, ST_OK, 0, jobs[id].desc.tag, 0);
+    wait_all(100000);
+    if (scalar_pending_aborts == pending_before) error("abort did not meet a held request");
+    if (id >= 0 && jobs[id].status != ST_ABORTED) error("held request's job not ABORTED");
+
+    defaults();
+    collide = 1;
+    p_scalar_collide = 300;
+    p_seed_fail = 500;
+    for (int i = 0; i < 60; i++) add_desc(batch_desc($urandom_range(4, 1), i % 2));
+    wait_all(200000);
+    if (scalar_collisions[0] == 0 || scalar_collisions[1] == 0)
+      error("no abort in the cycle of a scalar and of a failure");
+    finish_test("VERIFY_BATCH abort at the scalar request");
+  endtask
+
   int oldest = 0;
 
   function automatic int oldest_open();
@@ -1598,6 +2035,8 @@ module tb_hbv_jobs;
     p_unknown_abort = 2;
     p_stale = 10;
     p_after_commit = 30;
+    p_scalar_ready = 60;
+    p_seed_fail = 20;
     for (int i = 0; i < count; i++) begin
       add_desc(random_desc(100));
       if (i % 500 == 250) begin
@@ -1615,7 +2054,7 @@ module tb_hbv_jobs;
 
   initial begin
     for (int c = 0; c < MAX_CONTEXTS; c++) begin
-      ctx_job[c]  = -1;
+      ctx_job[c] = -1;
       gen_seen[c] = '0;
       pages_held[c] = 0;
     end
@@ -1650,6 +2089,14 @@ module tb_hbv_jobs;
     record_msg = '0;
     page_grant_valid = 0;
     page_grant = '0;
+    scalar_req_ready = 0;
+    scalar_rsp_valid = 0;
+    scalar_rsp = '0;
+    drbg_instantiated = 1;
+    for (int c = 0; c < MAX_CONTEXTS; c++) begin
+      scalar_outstanding[c] = 0;
+      scalar_delivered[c]   = 0;
+    end
     const_locked = 1;
     const_complete = '1;
     dst_committed = 8'b1011_0111;
@@ -1670,6 +2117,10 @@ module tb_hbv_jobs;
     test_waiting_abort();
     test_stale_reports();
     test_backpressure();
+    test_batch_validation();
+    test_batch_phases();
+    test_batch_seed_fail();
+    test_batch_abort();
     test_random(RandomJobs);
 
     // reduced builds
@@ -1693,6 +2144,12 @@ module tb_hbv_jobs;
              g1_ok, g1_result_errors, g1_aborted[0], g1_aborted[1], g1_aborted[2],
              "aborts after the point of no return", g1_aborts_late);
     $display("HASH_G1 refused for missing constants %0d", g1_no_constants);
+    $display("VERIFY_BATCH: OK %0d, NO_SEED at admission %0d and from a scalar %0d, aborted %0d",
+             batch_ok, batch_seed_refused, batch_seed_failed, batch_aborted);
+    $display("scalar requests %0d, aborts meeting a scalar %0d and a failure %0d", scalar_requests,
+             scalar_collisions[0], scalar_collisions[1]);
+    $display("aborts of a waiting request %0d, of a request held by the DRBG %0d",
+             scalar_held_aborts, scalar_pending_aborts);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0 || errors != 0) $fatal(1, "job table tests failed");
     $finish;
@@ -1724,7 +2181,7 @@ module tb_hbv_jobs;
   );
 
   // WATCHDOG
-  // The whole run takes about 110,000 cycles, and a hang stops at 500,000.
+  // The whole run takes about 245,000 cycles, and a hang stops at 500,000.
   initial begin
     repeat (500_000) @(posedge clk);
     $display("ERROR watchdog");

@@ -32,8 +32,8 @@ module tb_jobs_build #(
   logic xmd_start_valid, parse_cmd_valid, out_valid, page_req_valid;
   hbv_xmd_start_t xmd_start;
   hbv_parse_cmd_t parse_cmd;
-  hbv_out_req_t out_req;
-  hbv_page_req_t page_req;
+  hbv_out_req_t   out_req;
+  hbv_page_req_t  page_req;
   logic dma_fail_valid, parse_fail_valid;
   hbv_fail_t dma_fail, parse_fail;
   logic xmd_done_valid, parse_done_valid, page_grant_valid, record_msg_valid, out_done_valid;
@@ -42,6 +42,8 @@ module tb_jobs_build #(
   hbv_out_done_t out_done;
   logic [MAX_CONTEXTS*GEN_W-1:0] ctx_gen;
   logic [DST_SLOTS-1:0] dst_valid = 8'b0111_1111;
+  logic scalar_req_valid;
+  hbv_scalar_req_t scalar_req;
 
   hbv_jobs #(
       .Cfg(Cfg)
@@ -107,6 +109,12 @@ module tb_jobs_build #(
       .page_req_o(page_req),
       .page_grant_valid_i(page_grant_valid),
       .page_grant_i(page_grant),
+      .scalar_req_valid_o(scalar_req_valid),
+      .scalar_req_ready_i(1'b1),
+      .scalar_req_o(scalar_req),
+      .scalar_rsp_valid_i(1'b0),
+      .scalar_rsp_i('0),
+      .drbg_instantiated_i(1'b1),
       .budget_valid_o(),
       .budget_ctx_o(),
       .budget_bytes_o(),
@@ -136,6 +144,7 @@ module tb_jobs_build #(
   int finished_ok = 0;
   int hash_g1_ok = 0;
   int hash_g1_refused = 0;
+  int batch_refused = 0;
   logic [7:0] opcode_of[int];
 
   function automatic void error(string text);
@@ -180,8 +189,8 @@ module tb_jobs_build #(
         if (start_valid[u]) begin
           barrier <= '{ctx: start[u].ctx, fail: fails(int'(start[u].ctx)), status: FailStatus};
           if ((u == UnitG1 && !Cfg.has_g1) || (u == UnitPair && !Cfg.has_pairing))
-            error($sformatf("%s started on unit %0d, which the build lacks",
-                            start[u].routine.name(), u));
+            error($sformatf(
+                  "%s started on unit %0d, which the build lacks", start[u].routine.name(), u));
           if (start[u].routine == RT_G1_PAIR_KEY && !Cfg.has_g1) begin
             if (u != UnitG2 || !start[u].kfmt_affine)
               error($sformatf("key routine on unit %0d without G1", u));
@@ -224,6 +233,9 @@ module tb_jobs_build #(
       page_grant_valid <= page_req_valid;
       page_grant <= '{ctx: page_req.ctx, gen: page_req.gen};
       if (page_req_valid && !Cfg.has_pairing) error("page request in a build without pairing");
+      if (scalar_req_valid)
+        error($sformatf("scalar request of context %0d in a build without the DRBG", scalar_req.ctx
+              ));
     end
   end
 
@@ -234,7 +246,7 @@ module tb_jobs_build #(
 
   function automatic hbv_desc_t random_desc();
     hbv_desc_t d = '0;
-    d.opcode = 8'($urandom_range(6, 0));
+    d.opcode = 8'($urandom_range(7, 0));
     d.tag = 8'($urandom);
     d.kfmt = 8'($urandom_range(2, 0));
     d.count = $urandom_range(3, 0) == 0 ? 16'($urandom_range(130, 0)) : 16'($urandom_range(4, 1));
@@ -270,12 +282,14 @@ module tb_jobs_build #(
       if (desc_valid && desc_ready) begin
         int index;
         index = sent % RING_ENTRIES;
-        expected[index] = validate(Cfg, desc, 1'b1, ConstComplete, dst_valid);
+        expected[index] = validate(Cfg, desc, 1'b1, ConstComplete, dst_valid, 1'b1);
         failed[index] = 0;
         opcode_of[index] = desc.opcode;
         // Without G1 the opcode is refused ahead of the DST and constant checks.
         if (desc.opcode == OPC_HASH_G1 && !Cfg.has_g1 && expected[index] != ST_INVALID)
           error($sformatf("reference gives %s for HASH_G1 without G1", expected[index].name()));
+        if (desc.opcode == OPC_VERIFY_BATCH && expected[index] != ST_INVALID)
+          error($sformatf("reference gives %s for VERIFY_BATCH", expected[index].name()));
         if (expected[index] == ST_OK) admit_queue.push_back(index);
         sent++;
         taken = 1;
@@ -289,10 +303,13 @@ module tb_jobs_build #(
     if (finished_ok == 0) error("no job finished OK");
     if (Cfg.has_g1 && hash_g1_ok == 0) error("no HASH_G1 finished OK");
     if (!Cfg.has_g1 && hash_g1_refused == 0) error("no HASH_G1 refused");
+    if (batch_refused == 0) error("no VERIFY_BATCH refused");
     $display("build check: %0d jobs finished OK, %0d trusted keys on the G2 unit", finished_ok,
              trusted_keys_on_g2);
     $display("build check: HASH_G1 %0d finished OK, %0d refused as INVALID", hash_g1_ok,
              hash_g1_refused);
+    $display("build check: VERIFY_BATCH %0d refused as INVALID with the DRBG reported seeded",
+             batch_refused);
     done_o = 1;
   end
 
@@ -311,8 +328,10 @@ module tb_jobs_build #(
           if (want == ST_OK) hash_g1_ok++;
           if (cpl.status == 8'(ST_INVALID)) hash_g1_refused++;
         end
+        if (opcode_of[index] == OPC_VERIFY_BATCH && cpl.status == 8'(ST_INVALID)) batch_refused++;
         if (cpl.status != 8'(want))
-          error($sformatf("ring index %0d status %0d, expected %s", index, cpl.status, want.name()));
+          error($sformatf("ring index %0d status %0d, expected %s", index, cpl.status, want.name()
+                ));
         expected.delete(index);
       end
       received++;
