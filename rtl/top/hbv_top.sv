@@ -225,72 +225,130 @@ module hbv_top
   logic                                perf_mul_issue;
   logic                                perf_lin_issue;
 
+  // SCALARS OF BATCH VERIFICATION
+  logic             drbg_cmd_valid;
+  hbv_drbg_cmd_t    drbg_cmd;
+  logic      [31:0] drbg_interval;
+  hbv_drbg_status_t drbg_status;
+  logic             drbg_event_valid;
+  hbv_drbg_event_e  drbg_event;
+  logic             scalar_req_valid;
+  logic             scalar_req_ready;
+  hbv_scalar_req_t  scalar_req;
+  logic             scalar_rsp_valid;
+  hbv_scalar_rsp_t  scalar_rsp;
+
   // REGISTERS AND RINGS
   hbv_csr #(
       .Cfg(Cfg)
   ) u_csr (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .s_axil_awaddr   (s_axil_awaddr),
-      .s_axil_awvalid  (s_axil_awvalid),
-      .s_axil_awready  (s_axil_awready),
-      .s_axil_wdata    (s_axil_wdata),
-      .s_axil_wstrb    (s_axil_wstrb),
-      .s_axil_wvalid   (s_axil_wvalid),
-      .s_axil_wready   (s_axil_wready),
-      .s_axil_bresp    (s_axil_bresp),
-      .s_axil_bvalid   (s_axil_bvalid),
-      .s_axil_bready   (s_axil_bready),
-      .s_axil_araddr   (s_axil_araddr),
-      .s_axil_arvalid  (s_axil_arvalid),
-      .s_axil_arready  (s_axil_arready),
-      .s_axil_rdata    (s_axil_rdata),
-      .s_axil_rresp    (s_axil_rresp),
-      .s_axil_rvalid   (s_axil_rvalid),
-      .s_axil_rready   (s_axil_rready),
-      .rd_req_valid_o  (rd_req_valid[ClientRing]),
-      .rd_req_ready_i  (rd_req_ready[ClientRing]),
-      .rd_req_o        (rd_req[ClientRing]),
-      .rd_beat_valid_i (rd_beat_valid[ClientRing]),
-      .rd_beat_i       (rd_beat[ClientRing]),
-      .rd_credit_o     (rd_credit[ClientRing]),
-      .wr_req_valid_o  (wr_req_valid[ClientRing]),
-      .wr_req_ready_i  (wr_req_ready[ClientRing]),
-      .wr_req_o        (wr_req[ClientRing]),
-      .wr_beat_valid_o (wr_beat_valid[ClientRing]),
-      .wr_beat_ready_i (wr_beat_ready[ClientRing]),
-      .wr_beat_o       (wr_beat[ClientRing]),
-      .wr_rsp_valid_i  (wr_rsp_valid[ClientRing]),
-      .wr_rsp_i        (wr_rsp),
-      .drain_o         (drain),
-      .bus_idle_i      (bus_idle),
-      .desc_valid_o    (desc_valid),
-      .desc_ready_i    (desc_ready),
-      .desc_o          (desc),
-      .desc_index_o    (desc_index),
-      .cpl_valid_i     (cpl_valid),
-      .cpl_ready_o     (cpl_ready),
-      .cpl_i           (cpl),
-      .abort_valid_o   (abort_valid),
-      .abort_tag_o     (abort_tag),
-      .jobs_busy_i     (jobs_busy),
-      .const_locked_o  (const_locked),
-      .const_complete_o(const_complete),
-      .dst_valid_o     (dst_valid),
-      .log_valid_i     (log_valid),
-      .log_code_i      (log_code),
-      .log_info_i      (log_info),
-      .const_wr_valid_o(const_wr_valid),
-      .const_wr_o      (const_wr),
-      .dst_len_o       (dst_len),
-      .dst_rd_en_i     (dst_rd_en),
-      .dst_rd_slot_i   (dst_rd_slot),
-      .dst_rd_word_i   (dst_rd_word),
-      .dst_rd_data_o   (dst_rd_data),
-      .perf_mul_issue_i(perf_mul_issue),
-      .perf_lin_issue_i(perf_lin_issue),
-      .irq_o           (irq_o)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .s_axil_awaddr     (s_axil_awaddr),
+      .s_axil_awvalid    (s_axil_awvalid),
+      .s_axil_awready    (s_axil_awready),
+      .s_axil_wdata      (s_axil_wdata),
+      .s_axil_wstrb      (s_axil_wstrb),
+      .s_axil_wvalid     (s_axil_wvalid),
+      .s_axil_wready     (s_axil_wready),
+      .s_axil_bresp      (s_axil_bresp),
+      .s_axil_bvalid     (s_axil_bvalid),
+      .s_axil_bready     (s_axil_bready),
+      .s_axil_araddr     (s_axil_araddr),
+      .s_axil_arvalid    (s_axil_arvalid),
+      .s_axil_arready    (s_axil_arready),
+      .s_axil_rdata      (s_axil_rdata),
+      .s_axil_rresp      (s_axil_rresp),
+      .s_axil_rvalid     (s_axil_rvalid),
+      .s_axil_rready     (s_axil_rready),
+      .rd_req_valid_o    (rd_req_valid[ClientRing]),
+      .rd_req_ready_i    (rd_req_ready[ClientRing]),
+      .rd_req_o          (rd_req[ClientRing]),
+      .rd_beat_valid_i   (rd_beat_valid[ClientRing]),
+      .rd_beat_i         (rd_beat[ClientRing]),
+      .rd_credit_o       (rd_credit[ClientRing]),
+      .wr_req_valid_o    (wr_req_valid[ClientRing]),
+      .wr_req_ready_i    (wr_req_ready[ClientRing]),
+      .wr_req_o          (wr_req[ClientRing]),
+      .wr_beat_valid_o   (wr_beat_valid[ClientRing]),
+      .wr_beat_ready_i   (wr_beat_ready[ClientRing]),
+      .wr_beat_o         (wr_beat[ClientRing]),
+      .wr_rsp_valid_i    (wr_rsp_valid[ClientRing]),
+      .wr_rsp_i          (wr_rsp),
+      .drain_o           (drain),
+      .bus_idle_i        (bus_idle),
+      .desc_valid_o      (desc_valid),
+      .desc_ready_i      (desc_ready),
+      .desc_o            (desc),
+      .desc_index_o      (desc_index),
+      .cpl_valid_i       (cpl_valid),
+      .cpl_ready_o       (cpl_ready),
+      .cpl_i             (cpl),
+      .abort_valid_o     (abort_valid),
+      .abort_tag_o       (abort_tag),
+      .jobs_busy_i       (jobs_busy),
+      .const_locked_o    (const_locked),
+      .const_complete_o  (const_complete),
+      .dst_valid_o       (dst_valid),
+      .log_valid_i       (log_valid),
+      .log_code_i        (log_code),
+      .log_info_i        (log_info),
+      .const_wr_valid_o  (const_wr_valid),
+      .const_wr_o        (const_wr),
+      .dst_len_o         (dst_len),
+      .dst_rd_en_i       (dst_rd_en),
+      .dst_rd_slot_i     (dst_rd_slot),
+      .dst_rd_word_i     (dst_rd_word),
+      .dst_rd_data_o     (dst_rd_data),
+      .perf_mul_issue_i  (perf_mul_issue),
+      .perf_lin_issue_i  (perf_lin_issue),
+      .drbg_cmd_valid_o  (drbg_cmd_valid),
+      .drbg_cmd_o        (drbg_cmd),
+      .drbg_interval_o   (drbg_interval),
+      .drbg_status_i     (drbg_status),
+      .drbg_event_valid_i(drbg_event_valid),
+      .drbg_event_i      (drbg_event),
+      .irq_o             (irq_o)
   );
+
+  // The DRBG takes the job table's context flush, which withdraws a waiting request and drops
+  // the result of one being generated.
+  if (hbv_has_batch(Cfg)) begin : g_drbg
+    hbv_drbg #(
+        .Cfg(Cfg)
+    ) u_drbg (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_n),
+        .cmd_valid_i  (drbg_cmd_valid),
+        .cmd_i        (drbg_cmd),
+        .interval_i   (drbg_interval),
+        .status_o     (drbg_status),
+        .event_valid_o(drbg_event_valid),
+        .event_o      (drbg_event),
+        .req_valid_i  (scalar_req_valid),
+        .req_ready_o  (scalar_req_ready),
+        .req_i        (scalar_req),
+        .flush_valid_i(flush_valid),
+        .flush_ctx_i  (flush_ctx),
+        .rsp_valid_o  (scalar_rsp_valid),
+        .rsp_o        (scalar_rsp)
+    );
+  end else begin : g_no_drbg
+    // No job of this build asks for a scalar, and the DRBG registers read 0.
+    /* verilator lint_off UNUSEDSIGNAL */
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-but-set-variable"
+    logic unused_drbg;
+`pragma diagnostic pop
+    assign unused_drbg = ^{drbg_cmd_valid, drbg_cmd, drbg_interval, scalar_req_valid, scalar_req};
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign drbg_status      = '0;
+    assign drbg_event_valid = 1'b0;
+    assign drbg_event       = DRBG_EVENT_RESEED_REQUIRED;
+    assign scalar_req_ready = 1'b0;
+    assign scalar_rsp_valid = 1'b0;
+    assign scalar_rsp       = '0;
+  end
 
   // MEMORY MASTER
   // The ring client never writes results and xmd never writes, so their unused
@@ -361,112 +419,93 @@ module hbv_top
   );
 
   // JOB TABLE
-  logic             scalar_req_valid;
-  logic             scalar_req_ready;
-  hbv_scalar_req_t  scalar_req;
-  logic             scalar_rsp_valid;
-  hbv_scalar_rsp_t  scalar_rsp;
-  hbv_drbg_status_t drbg_status;
-
-  // No DRBG yet: requests are never taken and no job passes the NO_SEED check.
-  /* verilator lint_off UNUSEDSIGNAL */
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-variable"
-  logic unused_scalar;
-`pragma diagnostic pop
-  assign unused_scalar = ^{scalar_req_valid, scalar_req, drbg_status};
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign scalar_req_ready = 1'b0;
-  assign scalar_rsp_valid = 1'b0;
-  assign scalar_rsp       = '0;
-  assign drbg_status      = '0;
 
   hbv_jobs #(
       .Cfg(Cfg)
   ) u_jobs (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_n),
-      .desc_valid_i      (desc_valid),
-      .desc_ready_o      (desc_ready),
-      .desc_i            (desc),
-      .desc_index_i      (desc_index),
-      .cpl_valid_o       (cpl_valid),
-      .cpl_ready_i       (cpl_ready),
-      .cpl_o             (cpl),
-      .abort_valid_i     (abort_valid),
-      .abort_tag_i       (abort_tag),
-      .jobs_busy_o       (jobs_busy),
-      .const_locked_i    (const_locked),
-      .const_complete_i  (const_complete),
-      .dst_valid_i       (dst_valid),
-      .log_valid_o       (log_valid),
-      .log_code_o        (log_code),
-      .log_info_o        (log_info),
-      .map_start_valid_o (map_start_valid),
-      .map_start_ready_i (map_start_ready),
-      .map_start_o       (map_start),
-      .g2_start_valid_o  (g2_start_valid),
-      .g2_start_ready_i  (g2_start_ready),
-      .g2_start_o        (g2_start),
-      .g1_start_valid_o  (g1_start_valid),
-      .g1_start_ready_i  (g1_start_ready),
-      .g1_start_o        (g1_start),
-      .pair_start_valid_o(pair_start_valid),
-      .pair_start_ready_i(pair_start_ready),
-      .pair_start_o      (pair_start),
-      .barrier_valid_i   (barrier_valid),
-      .barrier_ready_o   (barrier_ready),
-      .barrier_i         (barrier),
-      .dma_fail_valid_i  (dma_fail_valid),
-      .dma_fail_i        (dma_fail),
-      .parse_fail_valid_i(parse_fail_valid),
-      .parse_fail_i      (parse_fail),
-      .leg_fail_valid_i  (leg_fail_valid),
-      .leg_fail_i        (leg_fail),
-      .xmd_start_valid_o (xmd_start_valid),
-      .xmd_start_ready_i (xmd_start_ready),
-      .xmd_start_o       (xmd_start),
-      .xmd_done_valid_i  (xmd_done_valid),
-      .xmd_done_i        (xmd_done),
-      .parse_cmd_valid_o (parse_cmd_valid),
-      .parse_cmd_ready_i (parse_cmd_ready),
-      .parse_cmd_o       (parse_cmd),
-      .parse_done_valid_i(parse_done_valid),
-      .parse_done_i      (parse_done),
-      .record_msg_valid_i(rec_valid),
-      .record_msg_i      (rec),
-      .out_valid_o       (out_valid),
-      .out_ready_i       (out_ready),
-      .out_o             (out_req),
-      .out_done_valid_i  (out_done_valid),
-      .out_done_i        (out_done),
-      .page_req_valid_o  (page_req_valid),
-      .page_req_ready_i  (page_req_ready),
-      .page_req_o        (page_req),
-      .page_grant_valid_i(page_grant_valid),
-      .page_grant_i      (page_grant),
-      .scalar_req_valid_o(scalar_req_valid),
-      .scalar_req_ready_i(scalar_req_ready),
-      .scalar_req_o      (scalar_req),
-      .scalar_rsp_valid_i(scalar_rsp_valid),
-      .scalar_rsp_i      (scalar_rsp),
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .desc_valid_i       (desc_valid),
+      .desc_ready_o       (desc_ready),
+      .desc_i             (desc),
+      .desc_index_i       (desc_index),
+      .cpl_valid_o        (cpl_valid),
+      .cpl_ready_i        (cpl_ready),
+      .cpl_o              (cpl),
+      .abort_valid_i      (abort_valid),
+      .abort_tag_i        (abort_tag),
+      .jobs_busy_o        (jobs_busy),
+      .const_locked_i     (const_locked),
+      .const_complete_i   (const_complete),
+      .dst_valid_i        (dst_valid),
+      .log_valid_o        (log_valid),
+      .log_code_o         (log_code),
+      .log_info_o         (log_info),
+      .map_start_valid_o  (map_start_valid),
+      .map_start_ready_i  (map_start_ready),
+      .map_start_o        (map_start),
+      .g2_start_valid_o   (g2_start_valid),
+      .g2_start_ready_i   (g2_start_ready),
+      .g2_start_o         (g2_start),
+      .g1_start_valid_o   (g1_start_valid),
+      .g1_start_ready_i   (g1_start_ready),
+      .g1_start_o         (g1_start),
+      .pair_start_valid_o (pair_start_valid),
+      .pair_start_ready_i (pair_start_ready),
+      .pair_start_o       (pair_start),
+      .barrier_valid_i    (barrier_valid),
+      .barrier_ready_o    (barrier_ready),
+      .barrier_i          (barrier),
+      .dma_fail_valid_i   (dma_fail_valid),
+      .dma_fail_i         (dma_fail),
+      .parse_fail_valid_i (parse_fail_valid),
+      .parse_fail_i       (parse_fail),
+      .leg_fail_valid_i   (leg_fail_valid),
+      .leg_fail_i         (leg_fail),
+      .xmd_start_valid_o  (xmd_start_valid),
+      .xmd_start_ready_i  (xmd_start_ready),
+      .xmd_start_o        (xmd_start),
+      .xmd_done_valid_i   (xmd_done_valid),
+      .xmd_done_i         (xmd_done),
+      .parse_cmd_valid_o  (parse_cmd_valid),
+      .parse_cmd_ready_i  (parse_cmd_ready),
+      .parse_cmd_o        (parse_cmd),
+      .parse_done_valid_i (parse_done_valid),
+      .parse_done_i       (parse_done),
+      .record_msg_valid_i (rec_valid),
+      .record_msg_i       (rec),
+      .out_valid_o        (out_valid),
+      .out_ready_i        (out_ready),
+      .out_o              (out_req),
+      .out_done_valid_i   (out_done_valid),
+      .out_done_i         (out_done),
+      .page_req_valid_o   (page_req_valid),
+      .page_req_ready_i   (page_req_ready),
+      .page_req_o         (page_req),
+      .page_grant_valid_i (page_grant_valid),
+      .page_grant_i       (page_grant),
+      .scalar_req_valid_o (scalar_req_valid),
+      .scalar_req_ready_i (scalar_req_ready),
+      .scalar_req_o       (scalar_req),
+      .scalar_rsp_valid_i (scalar_rsp_valid),
+      .scalar_rsp_i       (scalar_rsp),
       .drbg_instantiated_i(drbg_status.instantiated),
       .budget_valid_o     (budget_valid),
-      .budget_ctx_o      (budget_ctx),
-      .budget_bytes_o    (budget_bytes),
-      .flush_valid_o     (flush_valid),
-      .flush_ctx_o       (flush_ctx),
-      .sched_idle_i      (sched_idle),
-      .orf_idle_i        (orf_idle),
-      .fmul_idle_i       (fmul_idle),
-      .dma_idle_i        (dma_idle),
-      .parse_idle_i      (parse_idle),
-      .xmd_idle_i        (xmd_idle),
-      .map_idle_i        (map_idle),
-      .g2_idle_i         (g2_idle),
-      .g1_idle_i         (g1_idle),
-      .pair_idle_i       (pair_idle),
-      .ctx_gen_o         (ctx_gen)
+      .budget_ctx_o       (budget_ctx),
+      .budget_bytes_o     (budget_bytes),
+      .flush_valid_o      (flush_valid),
+      .flush_ctx_o        (flush_ctx),
+      .sched_idle_i       (sched_idle),
+      .orf_idle_i         (orf_idle),
+      .fmul_idle_i        (fmul_idle),
+      .dma_idle_i         (dma_idle),
+      .parse_idle_i       (parse_idle),
+      .xmd_idle_i         (xmd_idle),
+      .map_idle_i         (map_idle),
+      .g2_idle_i          (g2_idle),
+      .g1_idle_i          (g1_idle),
+      .pair_idle_i        (pair_idle),
+      .ctx_gen_o          (ctx_gen)
   );
 
   // ENCODINGS AND RESULT WRITE
@@ -569,44 +608,46 @@ module hbv_top
   hbv_g2 #(
       .Cfg(Cfg)
   ) u_g2 (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .start_valid_i(g2_start_valid),
-      .start_ready_o(g2_start_ready),
-      .start_i      (g2_start),
-      .flush_valid_i(flush_valid),
-      .flush_ctx_i  (flush_ctx),
-      .idle_o       (g2_idle),
-      .mop_valid_o  (g2_mop_valid),
-      .mop_o        (g2_mop),
-      .mop_space_i  (mop_space),
-      .flags_i      (flags),
-      .flag_busy_i  (flag_busy),
-      .lb_valid_i   (lb_valid),
-      .page_map_i   (page_map)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .start_valid_i (g2_start_valid),
+      .start_ready_o (g2_start_ready),
+      .start_i       (g2_start),
+      .flush_valid_i (flush_valid),
+      .flush_ctx_i   (flush_ctx),
+      .idle_o        (g2_idle),
+      .mop_valid_o   (g2_mop_valid),
+      .mop_o         (g2_mop),
+      .mop_space_i   (mop_space),
+      .flags_i       (flags),
+      .flag_busy_i   (flag_busy),
+      .lb_valid_i    (lb_valid),
+      .page_map_i    (page_map),
+      .scalar_valid_i(scalar_rsp_valid),
+      .scalar_i      (scalar_rsp)
   );
 
   if (Cfg.has_g1) begin : g_g1
     hbv_g1 #(
         .Cfg(Cfg)
     ) u_g1 (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_n),
-        .start_valid_i(g1_start_valid),
-        .start_ready_o(g1_start_ready),
-        .start_i      (g1_start),
-        .flush_valid_i(flush_valid),
-        .flush_ctx_i  (flush_ctx),
-        .idle_o       (g1_idle),
-        .mop_valid_o  (g1_mop_valid),
-        .mop_o        (g1_mop),
-        .mop_space_i  (mop_space),
-        .flags_i      (flags),
-        .flag_busy_i  (flag_busy),
-        .lb_valid_i   (lb_valid),
-        .page_map_i   (page_map),
-        .scalar_valid_i(1'b0),
-        .scalar_i      ('0)
+        .clk_i         (clk_i),
+        .rst_ni        (rst_n),
+        .start_valid_i (g1_start_valid),
+        .start_ready_o (g1_start_ready),
+        .start_i       (g1_start),
+        .flush_valid_i (flush_valid),
+        .flush_ctx_i   (flush_ctx),
+        .idle_o        (g1_idle),
+        .mop_valid_o   (g1_mop_valid),
+        .mop_o         (g1_mop),
+        .mop_space_i   (mop_space),
+        .flags_i       (flags),
+        .flag_busy_i   (flag_busy),
+        .lb_valid_i    (lb_valid),
+        .page_map_i    (page_map),
+        .scalar_valid_i(scalar_rsp_valid),
+        .scalar_i      (scalar_rsp)
     );
   end else begin : g_no_g1
     // The job table never starts a unit the build lacks.
