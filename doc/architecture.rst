@@ -335,7 +335,10 @@ The read budget of a job is its message length for HASH_G2 and HASH_G1, 96
 bytes for CHECK_G1 (two readings of a 48-byte key whatever kfmt says), 192
 bytes for CHECK_G2, 192 bytes plus twice the key table plus the message for VERIFY_FAST,
 and 192 bytes plus n times (96 bytes, three times the key size and 4096 bytes)
-for VERIFY_AGG, whose records and keys are read three times.
+for VERIFY_AGG, whose records and keys are read three times. A VERIFY_BATCH
+of n records reads each key and each signature twice and each record five
+times, so its budget is n times (twice the key size, 192 bytes, 160 bytes and
+4096 bytes).
 
 ``hbv_xmd`` runs expand_message_xmd over SHA-256 with four streams through a
 round pipeline four deep, one round per cycle in total. The zero-pad block
@@ -375,6 +378,22 @@ Phases
        pages taken, then per record its key stored as P and its message hashed
        and stored as Q of pair i + 1, multi-pairing of n + 1 pairs, final
        exponentiation, test
+   * - VERIFY_BATCH
+     - validate with NO_SEED after the constants check, first pass of every
+       record with its key and then with its signature (both screened), pages
+       taken with the signature sum set to (0 : 1 : 0) in the T words of pair 0,
+       checks of every record (signature decompression and subgroup check
+       stored as Q, then the key checked and stored as P of pair i + 1), then
+       per record its scalar request, [r]σ added into the sum, [r]pk stored as
+       P, its message hashed and stored as Q, the sum in affine form as Q of
+       pair 0 with P = −g1, multi-pairing of n + 1 pairs, final
+       exponentiation, test
+
+A VERIFY_BATCH asks for the scalar of record i + 1 only after the G1 unit has
+finished [r_i]pk_i, so neither sequencer's scalar register is written while it
+still holds r_i. The scalar command of a row is complete when the DRBG takes
+the request. A failed answer for the job's live generation commits NO_SEED at
+once, and the flush withdraws anything the DRBG still holds for the context.
 
 A malformed job therefore costs almost no multiplier slots. A VERIFY_AGG checks
 every key before it takes pair-pool pages or hashes any message.
