@@ -485,6 +485,8 @@ module hbv_tb_top;
     end
   endtask
 
+  `include "hbv_tb_drbg.svh"
+
   // TESTS
   `include "hbv_tb_tests.svh"
   `include "hbv_tb_tests_transport.svh"

@@ -1,7 +1,8 @@
 # TOP-LEVEL TESTS
 TB_FILES := dv/tb/hbv_tb_pkg.sv dv/tb/hbv_tb_mem.sv dv/tb/hbv_tb_host.sv dv/tb/hbv_tb_checker.sv \
 	dv/tb/hbv_tb_top.sv
-TB_INCLUDES := dv/tb/hbv_tb_tests.svh dv/tb/hbv_tb_tests_transport.svh dv/tb/hbv_tb_tests_hash_g1.svh
+TB_INCLUDES := dv/tb/hbv_tb_tests.svh dv/tb/hbv_tb_tests_transport.svh dv/tb/hbv_tb_tests_hash_g1.svh \
+	dv/tb/hbv_tb_drbg.svh
 # The pool write checker reaches into the pair store, which the build without pairing lacks.
 TB_PAIR_FILES = dv/tb/hbv_tb_pool_writes.sv
 TB_DEFAULT := $(BUILD)/tb/default/hbv_tb_top
