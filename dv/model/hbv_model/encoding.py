@@ -18,11 +18,12 @@ class Status:
     BUS_ERROR = 9
     ABORTED = 10
     NO_CONSTANTS = 11
+    NO_SEED = 12
 
     NAMES = {
         0: "OK", 1: "INVALID", 2: "BAD_FLAGS", 3: "X_OUT_OF_RANGE", 4: "NOT_ON_CURVE",
         5: "NOT_IN_SUBGROUP", 6: "INFINITY", 7: "BAD_LENGTH", 8: "BAD_DST", 9: "BUS_ERROR",
-        10: "ABORTED", 11: "NO_CONSTANTS",
+        10: "ABORTED", 11: "NO_CONSTANTS", 12: "NO_SEED",
     }
 
 
