@@ -83,6 +83,7 @@ package hbv_tb_pkg;
   localparam int unsigned OPC_CHECK_G1 = 4;
   localparam int unsigned OPC_CHECK_G2 = 5;
   localparam int unsigned OPC_HASH_G1 = 6;
+  localparam int unsigned OPC_VERIFY_BATCH = 7;
 
   localparam int unsigned CONST_FIRST_LOADED = 64;
   localparam int unsigned CONST_LAST_LOADED = 191;
@@ -102,6 +103,8 @@ package hbv_tb_pkg;
   localparam longint AGG_PAIR_SHARE = 12_000;
   localparam longint HASH_G1_SOLO = 70_000;  // 50,000 idle and the SHA-256 blocks of 4 KiB
   localparam longint HASH_G1_SHARE = 3_500;
+  localparam longint BATCH_RECORD_SOLO = 200_000;  // a pair of VERIFY_AGG, the signature check and two ladders
+  localparam longint BATCH_RECORD_SHARE = 26_000;
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -571,6 +574,10 @@ package hbv_tb_pkg;
         solo  = VERIFY_SOLO + count * (AGG_PAIR_SOLO + (affine ? 1_000 : CHECK_G1_SOLO));
         share = VERIFY_SHARE + count * (AGG_PAIR_SHARE + (affine ? 500 : CHECK_G1_SHARE));
       end
+      OPC_VERIFY_BATCH: begin
+        solo  = VERIFY_SOLO + count * (BATCH_RECORD_SOLO + (affine ? 1_000 : CHECK_G1_SOLO));
+        share = VERIFY_SHARE + count * (BATCH_RECORD_SHARE + (affine ? 500 : CHECK_G1_SHARE));
+      end
       default: begin
         solo  = ADMIT_CYCLES;
         share = 500;
@@ -682,6 +689,7 @@ package hbv_tb_pkg;
       9: return "BUS_ERROR";
       10: return "ABORTED";
       11: return "NO_CONSTANTS";
+      12: return "NO_SEED";
       default: return $sformatf("status %0d", status);
     endcase
   endfunction

@@ -2,8 +2,9 @@ from dataclasses import dataclass, field as dc_field
 
 from . import consts as cs
 from . import consts_g1 as cg
+from . import drbg as hd
 from . import encoding as enc
-from .curve import G1, g1_aggregate_tree
+from .curve import E2, G1, g1_aggregate_tree
 from .encoding import DecodeError, Status
 from .hash_to_curve import hash_to_g2
 from .hash_to_g1 import hash_to_g1
@@ -17,10 +18,12 @@ OPC_VERIFY_AGG = 0x03
 OPC_CHECK_G1 = 0x04
 OPC_CHECK_G2 = 0x05
 OPC_HASH_G1 = 0x06
+OPC_VERIFY_BATCH = 0x07
 
 OPCODE_NAMES = {
     OPC_HASH_G2: "HASH_G2", OPC_VERIFY_FAST: "VERIFY_FAST", OPC_VERIFY_AGG: "VERIFY_AGG",
     OPC_CHECK_G1: "CHECK_G1", OPC_CHECK_G2: "CHECK_G2", OPC_HASH_G1: "HASH_G1",
+    OPC_VERIFY_BATCH: "VERIFY_BATCH",
 }
 
 KFMT_COMPRESSED = 0
@@ -42,8 +45,10 @@ BEAT_BYTES = 16
 
 # Opcodes of each build, and the key formats that its VERIFY_AGG takes. The build without
 # G1 cannot decompress or aggregate keys, so it runs VERIFY_AGG on trusted affine keys only.
+# VERIFY_BATCH and the DRBG need both the pairing and G1.
 BUILDS = {
-    "default": {OPC_HASH_G2, OPC_VERIFY_FAST, OPC_VERIFY_AGG, OPC_CHECK_G1, OPC_CHECK_G2, OPC_HASH_G1},
+    "default": {OPC_HASH_G2, OPC_VERIFY_FAST, OPC_VERIFY_AGG, OPC_CHECK_G1, OPC_CHECK_G2, OPC_HASH_G1,
+                OPC_VERIFY_BATCH},
     "no_pairing": {OPC_HASH_G2, OPC_CHECK_G1, OPC_CHECK_G2, OPC_HASH_G1},
     "no_g1": {OPC_HASH_G2, OPC_VERIFY_AGG, OPC_CHECK_G2},
 }
@@ -60,7 +65,8 @@ CONST_PARTS = {
     PART_G2: range(cs.CONST_G2_FIRST, cs.CONST_G2_LAST + 1),
     PART_G1: range(cs.CONST_G1_FIRST, cs.CONST_G1_LAST + 1),
 }
-NEEDS_CONSTANTS = {OPC_HASH_G2: PART_G2, OPC_VERIFY_FAST: PART_G2, OPC_VERIFY_AGG: PART_G2, OPC_HASH_G1: PART_G1}
+NEEDS_CONSTANTS = {OPC_HASH_G2: PART_G2, OPC_VERIFY_FAST: PART_G2, OPC_VERIFY_AGG: PART_G2, OPC_HASH_G1: PART_G1,
+                   OPC_VERIFY_BATCH: PART_G2}
 HASH_OPCODES = (OPC_HASH_G2, OPC_HASH_G1)
 
 # CONSTANT TABLE STATE
@@ -142,6 +148,14 @@ def unpack_pair_record(data):
     )
 
 
+def pack_batch_record(key_addr, msg_addr, msg_len, sig_addr):
+    return pack_pair_record(key_addr, msg_addr, msg_len)[:24] + sig_addr.to_bytes(8, "little")
+
+
+def unpack_batch_record(data):
+    return unpack_pair_record(data) + (int.from_bytes(data[24:32], "little"),)
+
+
 def pack_completion(tag, status, ring_index):
     return bytes([tag, status, 0, 0, ring_index]) + bytes(11)
 
@@ -209,6 +223,7 @@ class Outcome:
     status: int
     writes: list = dc_field(default_factory=list)  # (address, bytes)
     reason: str = ""
+    scalars_drawn: int = 0
 
     @property
     def status_name(self):
@@ -236,10 +251,10 @@ def _decode(function, *args):
         raise JobFailed(error.status, str(error)) from error
 
 
-def _validate(desc, dst_table, consts_locked, build):
+def _validate(desc, dst_table, consts_locked, build, scalars=None):
     if desc.opcode not in BUILDS[build]:
         raise JobFailed(Status.INVALID, "opcode unknown or not in this build")
-    verify = desc.opcode in (OPC_VERIFY_FAST, OPC_VERIFY_AGG)
+    verify = desc.opcode in (OPC_VERIFY_FAST, OPC_VERIFY_AGG, OPC_VERIFY_BATCH)
     if verify and desc.kfmt not in (KFMT_COMPRESSED, KFMT_AFFINE_TRUSTED):
         raise JobFailed(Status.INVALID, "reserved key format")
     if desc.opcode == OPC_VERIFY_AGG and desc.kfmt not in AGG_KEY_FORMATS[build]:
@@ -248,6 +263,8 @@ def _validate(desc, dst_table, consts_locked, build):
         raise JobFailed(Status.INVALID, "key count out of range")
     if desc.opcode == OPC_VERIFY_AGG and not 1 <= desc.count <= MAX_PAIRS:
         raise JobFailed(Status.INVALID, "pair count out of range")
+    if desc.opcode == OPC_VERIFY_BATCH and not 1 <= desc.count <= MAX_PAIRS:
+        raise JobFailed(Status.INVALID, "record count out of range")
     if desc.opcode in (OPC_HASH_G2, OPC_VERIFY_FAST, OPC_HASH_G1) and desc.msg_len > MSG_MAX_BYTES:
         raise JobFailed(Status.BAD_LENGTH, "message longer than 4096 bytes")
     if desc.opcode in NEEDS_CONSTANTS:
@@ -259,6 +276,8 @@ def _validate(desc, dst_table, consts_locked, build):
         part = NEEDS_CONSTANTS[desc.opcode]
         if not state.part_complete(part):
             raise JobFailed(Status.NO_CONSTANTS, f"{part} part of the constant table incomplete")
+    if desc.opcode == OPC_VERIFY_BATCH and not scalars.instantiated:
+        raise JobFailed(Status.NO_SEED, "DRBG not instantiated at admission")
 
 
 def _key_bytes(kfmt):
@@ -275,7 +294,93 @@ def _key(memory, addr, kfmt):
     return _decode(enc.decode_g1_key, data, kfmt == KFMT_AFFINE_TRUSTED)
 
 
-def _run(desc, memory, dst_table, table, g1_table):
+class ScalarStream:
+    """Scalars of the generate calls in order, from a HashDrbg, a list of scalars or None (the
+    DRBG not instantiated). drawn counts the calls that the job made."""
+
+    def __init__(self, source):
+        self.source = source
+        self.drawn = 0
+
+    @property
+    def instantiated(self):
+        if isinstance(self.source, hd.HashDrbg):
+            return self.source.instantiated
+        return self.source is not None
+
+    def next(self):
+        if isinstance(self.source, hd.HashDrbg):
+            if not self.source.instantiated:
+                raise JobFailed(Status.NO_SEED, "DRBG not instantiated at a scalar request")
+            scalar = self.source.generate_scalar()
+        else:
+            if self.drawn >= len(self.source):
+                raise JobFailed(Status.NO_SEED, "scalar list ran out")
+            scalar = self.source[self.drawn]
+        self.drawn += 1
+        return scalar
+
+
+def _batch_input(data_reader, deferred, record):
+    """Pass 1 of one encoding. A point outside its subgroup is only found by the checks that
+    follow pass 1, so that status is kept for them and the point taken as parsed."""
+    try:
+        return data_reader()
+    except DecodeError as error:
+        if error.status != Status.NOT_IN_SUBGROUP:
+            raise JobFailed(error.status, f"record {record}: {error}") from error
+        deferred.append((record, error))
+        return None
+
+
+def _run_batch(desc, memory, dst_table, table, scalars):
+    dst = dst_table[desc.dst_slot]
+    trusted = desc.kfmt == KFMT_AFFINE_TRUSTED
+    records = []
+
+    # first reading: records with their keys, then with their signatures
+    key_faults = []
+    keys = []
+    for k in range(desc.count):
+        record = unpack_batch_record(_read(memory, desc.key_addr + PAIR_RECORD_BYTES * k, PAIR_RECORD_BYTES))
+        records.append(record)
+        data = _read(memory, record[0], _key_bytes(desc.kfmt))
+        keys.append(_batch_input(lambda: enc.decode_g1_key(data, trusted), key_faults, k))
+    sig_faults = []
+    signatures = []
+    for k in range(desc.count):
+        record = unpack_batch_record(_read(memory, desc.key_addr + PAIR_RECORD_BYTES * k, PAIR_RECORD_BYTES))
+        data = _read(memory, record[3], G2_COMPRESSED_BYTES)
+        signatures.append(_batch_input(lambda: enc.decode_g2_signature(data), sig_faults, k))
+
+    # checks: signature then key of each record
+    for record, error in sorted(sig_faults + key_faults, key=lambda item: (item[0], item in key_faults)):
+        raise JobFailed(error.status, f"record {record}: {error}")
+
+    # per record: scalar, scaled signature and key, message
+    pairs = []
+    total = None
+    for k, (key, signature, (_, msg_addr, msg_len, _)) in enumerate(zip(keys, signatures, records)):
+        scalar = scalars.next()
+        total = E2.add(total, E2.mul(signature, scalar))
+        scaled_key = G1.mul(key, scalar)
+        if scaled_key is None:
+            raise JobFailed(Status.INFINITY, f"record {k}: scaled key is the point at infinity")
+        if msg_len > MSG_MAX_BYTES:
+            raise JobFailed(Status.BAD_LENGTH, f"record {k}: message longer than 4096 bytes")
+        pairs.append((scaled_key, hash_to_g2(_read(memory, msg_addr, msg_len), dst, table)))
+
+    if total is None:
+        raise JobFailed(Status.INVALID, "signature sum is the point at infinity")
+    if not verify_pairs(pairs, total):
+        raise JobFailed(Status.INVALID, "batch does not verify")
+    return []
+
+
+def _run(desc, memory, dst_table, table, g1_table, scalars=None):
+    if desc.opcode == OPC_VERIFY_BATCH:
+        return _run_batch(desc, memory, dst_table, table, scalars)
+
     if desc.opcode in HASH_OPCODES:
         msg = _read(memory, desc.msg_addr, desc.msg_len)
         dst = dst_table[desc.dst_slot]
@@ -335,22 +440,26 @@ def loaded_tables(table=None, g1_table=None):
     return table or cs.derive(), g1_table or cg.derive()
 
 
-def run_job(desc, memory, dst_table, consts_locked=True, table=None, build="default", g1_table=None):
+def run_job(desc, memory, dst_table, consts_locked=True, table=None, build="default", g1_table=None, scalars=None):
     """Completion status and result writes of one descriptor (bytes or Descriptor).
 
     consts_locked is a bool (locked with every entry written, or unlocked) or a TableState.
+    scalars serves VERIFY_BATCH: a HashDrbg, whose generate calls the job makes, a list of the
+    scalars of its calls, or None for a DRBG that is not instantiated. The outcome's scalars_drawn
+    counts the calls.
     """
     if isinstance(desc, (bytes, bytearray)):
         desc = Descriptor.unpack(bytes(desc))
     if isinstance(memory, dict):
         memory = HostMemory.from_regions(memory)
     table, g1_table = loaded_tables(table, g1_table)
+    stream = ScalarStream(scalars)
     try:
-        _validate(desc, dst_table, consts_locked, build)
-        writes = _run(desc, memory, dst_table, table, g1_table)
+        _validate(desc, dst_table, consts_locked, build, stream)
+        writes = _run(desc, memory, dst_table, table, g1_table, stream)
     except JobFailed as failure:
-        return Outcome(failure.status, [], failure.reason)
-    return Outcome(Status.OK, writes)
+        return Outcome(failure.status, [], failure.reason, stream.drawn)
+    return Outcome(Status.OK, writes, "", stream.drawn)
 
 
 def run_job_rewritten(desc, before, after, dst_table, consts_locked=True, table=None, build="default",
