@@ -5,6 +5,7 @@ import sys
 
 from . import consts as cs
 from . import corners as cn
+from . import drbg as hd
 from . import encoding as enc
 from . import field as fd
 from . import hash_to_curve as h2c
@@ -24,6 +25,12 @@ KEY_OFFSET = 0x4000
 RECORD_OFFSET = 0x8000
 PAIR_MSG_OFFSET = 0x10000
 PAIR_MSG_STRIDE = 0x40
+BATCH_SIG_OFFSET = 0x40000
+
+# Seed that a test instantiates the DRBG with before its VERIFY_BATCH jobs. Printable, so that
+# the testbench can hold it in a string.
+BATCH_ENTROPY = b"Hodder-BLS batch scalar entropy!"
+BATCH_NONCE = b"batch nonce 0001"
 
 DST_TABLE = {
     0: b"H",
@@ -46,6 +53,8 @@ class Case:
         fields.setdefault("dst_slot", DST_MAIN)
         self.desc = Descriptor(opcode=opcode, tag=index & 0xFF, **fields)
         self.outcome = None
+        self.seed = None  # DRBG seed of a VERIFY_BATCH, (entropy, nonce), None for the list's own
+        self.unseeded = False  # VERIFY_BATCH with the DRBG not instantiated
 
     def put(self, offset, data):
         self.memory.write(self.base + offset, data)
@@ -59,14 +68,24 @@ class CaseList:
         self.consts_locked = consts_locked
         self.build = build
         self.table = cs.derive()
+        self.seed = (BATCH_ENTROPY, BATCH_NONCE)
 
     def new(self, name, opcode, **fields):
         case = Case(len(self.cases), name, opcode, **fields)
         self.cases.append(case)
         return case
 
+    def scalars(self, case):
+        """A VERIFY_BATCH case runs as the first job after an INSTANTIATE with its seed."""
+        if case.desc.opcode != txn.OPC_VERIFY_BATCH or case.unseeded:
+            return None
+        drbg = hd.HashDrbg()
+        drbg.instantiate(*(case.seed or self.seed))
+        return drbg
+
     def close(self, case, expected=None):
-        case.outcome = txn.run_job(case.desc, case.memory, DST_TABLE, self.consts_locked, self.table, self.build)
+        case.outcome = txn.run_job(case.desc, case.memory, DST_TABLE, self.consts_locked, self.table, self.build,
+                                   scalars=self.scalars(case))
         if expected is not None and case.outcome.status != expected:
             raise AssertionError(
                 f"case {case.name}: model gives {case.outcome.status_name}, list expects {Status.NAMES[expected]}")
@@ -141,6 +160,37 @@ class CaseList:
                 signature = E2.add(signature, E2.mul(hashed, secret))
             sig_override = enc.g2_compress(signature)
         case.desc.sig_addr = case.put(SIG_OFFSET, sig_override)
+        return case
+
+    def verify_batch(self, name, count, kfmt=txn.KFMT_COMPRESSED, secrets=None, messages=None, msg_len=32,
+                     key_override=None, sig_override=None, record_override=None, signed=None):
+        """A VERIFY_BATCH job, each record signed over its own message by its own key. signed
+        maps a record to the (secret, message) that its signature covers instead, and the
+        overrides replace a record's key or signature bytes or its message length."""
+        case = self.new(name, txn.OPC_VERIFY_BATCH, kfmt=kfmt, count=count)
+        messages = messages or [self.message(msg_len) for _ in range(count)]
+        secrets = secrets or [self.secret() for _ in range(count)]
+        key_size = txn.G1_AFFINE_BYTES if kfmt == txn.KFMT_AFFINE_TRUSTED else txn.G1_COMPRESSED_BYTES
+        stride = max(PAIR_MSG_STRIDE, -(-max(len(m) for m in messages) // 16) * 16)
+        records = b""
+        for k in range(count):
+            key_data = self.key_bytes(G1.mul(G1_GEN, secrets[k]), kfmt)
+            if key_override and k in key_override:
+                key_data = key_override[k]
+            key_addr = case.put(KEY_OFFSET + key_size * k, key_data)
+            msg_addr = case.put(PAIR_MSG_OFFSET + stride * k, messages[k])
+            if sig_override and k in sig_override:
+                sig_data = sig_override[k]
+            else:
+                secret, message = (signed or {}).get(k, (secrets[k], messages[k]))
+                hashed = h2c.hash_to_g2(message, DST_TABLE[DST_MAIN], self.table)
+                sig_data = enc.g2_compress(E2.mul(hashed, secret))
+            sig_addr = case.put(BATCH_SIG_OFFSET + txn.G2_COMPRESSED_BYTES * k, sig_data)
+            length = len(messages[k])
+            if record_override and k in record_override:
+                length = record_override[k]
+            records += txn.pack_batch_record(key_addr, msg_addr, length, sig_addr)
+        case.desc.key_addr = case.put(RECORD_OFFSET, records)
         return case
 
     def valid_signature(self):
@@ -502,6 +552,12 @@ def unpack_record(case, index):
     """(key address, message address, length) of one record of a VERIFY_AGG case."""
     addr = case.desc.key_addr + index * txn.PAIR_RECORD_BYTES
     return txn.unpack_pair_record(case.memory.read(addr, txn.PAIR_RECORD_BYTES))
+
+
+def unpack_batch_record(case, index):
+    """(key address, message address, length, signature address) of one VERIFY_BATCH record."""
+    addr = case.desc.key_addr + index * txn.PAIR_RECORD_BYTES
+    return txn.unpack_batch_record(case.memory.read(addr, txn.PAIR_RECORD_BYTES))
 
 
 def unlocked_cases(cases):

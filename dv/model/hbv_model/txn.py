@@ -354,7 +354,9 @@ def _run_batch(desc, memory, dst_table, table, scalars):
         signatures.append(_batch_input(lambda: enc.decode_g2_signature(data), sig_faults, k))
 
     # checks: signature then key of each record
-    for record, error in sorted(sig_faults + key_faults, key=lambda item: (item[0], item in key_faults)):
+    faults = [(record, 0, error) for record, error in sig_faults] + [(record, 1, error) for record, error in key_faults]
+    if faults:
+        record, _, error = min(faults, key=lambda fault: fault[:2])
         raise JobFailed(error.status, f"record {record}: {error}")
 
     # per record: scalar, scaled signature and key, message
