@@ -1350,6 +1350,130 @@ def abort_transport_cases(cases):
         cases.close(case, Status.INVALID if k % 2 else Status.OK)
 
 
+# VERIFY_BATCH
+# Seeds whose first scalar is and is not a multiple of 3, for a trusted key of order 3
+ORDER_3_ENTROPY = b"Hodder-BLS order-3 key entropy F"
+OTHER_ENTROPY = b"Hodder-BLS order-3 key entropy A"
+
+
+def batch_cases(cases):
+    ok = Status.OK
+    affine = txn.KFMT_AFFINE_TRUSTED
+    for count, kfmt in ((1, txn.KFMT_COMPRESSED), (2, affine), (8, txn.KFMT_COMPRESSED), (16, affine)):
+        name = f"ok_{count}_affine" if kfmt == affine else f"ok_{count}"
+        cases.close(cases.verify_batch(name, count, kfmt=kfmt), ok)
+
+    # a signature over another message at the first, a middle and the last record
+    for name, record in (("bad_signature_first", 0), ("bad_signature_middle", 2), ("bad_signature_last", 4)):
+        secrets = [cases.secret() for _ in range(5)]
+        cases.close(cases.verify_batch(name, 5, secrets=secrets, signed={record: (secrets[record], cases.message(32))}),
+                    Status.INVALID)
+
+    # signatures moved by D and -D keep their sum
+    secrets = [cases.secret() for _ in range(2)]
+    messages = [cases.message(32) for _ in range(2)]
+    shift = E2.mul(h2c.hash_to_g2(b"shift", b"D", cases.table), cases.secret())
+    moved = {}
+    for k, offset in ((0, shift), (1, E2.neg(shift))):
+        signature = E2.mul(h2c.hash_to_g2(messages[k], cs.DST_TABLE[cs.DST_MAIN], cases.table), secrets[k])
+        moved[k] = enc.g2_compress(E2.add(signature, offset))
+    cases.close(cases.verify_batch("cancelling_pair", 2, secrets=secrets, messages=messages, sig_override=moved),
+                Status.INVALID)
+    case = cases.verify_agg("cancelling_pair_agg", 2, secrets=secrets, messages=messages)
+    total = E2.add(*(enc.decode_g2_signature(moved[k]) for k in range(2)))
+    case.memory.write(case.desc.sig_addr, enc.g2_compress(total))
+    cases.close(case, ok)
+
+
+def batch_rejection_cases(cases):
+    """Every status of a signature and of a key at the first and the last of three records."""
+    rng = cases.rng
+    affine = txn.KFMT_AFFINE_TRUSTED
+    key = G1.mul(G1_GEN, cases.secret())
+    signature = cases.valid_signature()
+    affine_key = enc.g1_uncompressed(key)
+    x = cn.g2_x_off_curve(rng)
+    signatures = {
+        "bad_flags": (cn.with_flags(signature, 0, enc.FLAG_C), Status.BAD_FLAGS),
+        "x_out_of_range": (cn.raw_x_encoding([P, 0], enc.FLAG_C), Status.X_OUT_OF_RANGE),
+        "not_on_curve": (cn.raw_x_encoding([x[1], x[0]], enc.FLAG_C), Status.NOT_ON_CURVE),
+        "not_in_subgroup": (enc.g2_compress(cn.g2_outside_subgroup(rng)), Status.NOT_IN_SUBGROUP),
+        "infinity": (cn.INFINITY_G2, Status.INFINITY),
+    }
+    keys = {
+        "bad_flags": (cn.with_flags(enc.g1_compress(key), 0, enc.FLAG_C), Status.BAD_FLAGS, txn.KFMT_COMPRESSED),
+        "x_out_of_range": (cn.raw_x_encoding([P], enc.FLAG_C), Status.X_OUT_OF_RANGE, txn.KFMT_COMPRESSED),
+        "not_on_curve": (cn.raw_x_encoding([cn.g1_x_off_curve(rng)], enc.FLAG_C), Status.NOT_ON_CURVE,
+                         txn.KFMT_COMPRESSED),
+        "not_in_subgroup": (enc.g1_compress(cn.g1_outside_subgroup(rng)), Status.NOT_IN_SUBGROUP,
+                            txn.KFMT_COMPRESSED),
+        "infinity": (cn.INFINITY_G1, Status.INFINITY, txn.KFMT_COMPRESSED),
+        "affine_bad_flags": (cn.with_flags(affine_key, enc.FLAG_C), Status.BAD_FLAGS, affine),
+        "affine_not_on_curve": (affine_key[:95] + bytes([affine_key[95] ^ 1]), Status.NOT_ON_CURVE, affine),
+        "affine_infinity": (enc.g1_uncompressed(None), Status.INFINITY, affine),
+    }
+    for place, record in (("first", 0), ("last", 2)):
+        for name, (data, status) in signatures.items():
+            cases.close(cases.verify_batch(f"sig_{name}_{place}", 3, sig_override={record: data}), status)
+        for name, (data, status, kfmt) in keys.items():
+            cases.close(cases.verify_batch(f"key_{name}_{place}", 3, kfmt=kfmt, key_override={record: data}), status)
+        cases.close(cases.verify_batch(f"msg_len_4097_{place}", 3, record_override={record: 4097}), Status.BAD_LENGTH)
+
+        case = cases.verify_batch(f"record_read_error_{place}", 3)
+        case.memory.read_errors.append((case.desc.key_addr + txn.PAIR_RECORD_BYTES * record + 16, 16))
+        cases.close(case, Status.BUS_ERROR)
+        case = cases.verify_batch(f"key_read_error_{place}", 3)
+        case.memory.read_errors.append((cs.unpack_batch_record(case, record)[0] + 32, 16))
+        cases.close(case, Status.BUS_ERROR)
+        case = cases.verify_batch(f"msg_read_error_{place}", 3)
+        case.memory.read_errors.append((cs.unpack_batch_record(case, record)[1], 16))
+        cases.close(case, Status.BUS_ERROR)
+
+        # The test sets the error window after the first reading of the signature, so the file
+        # holds the status without the window.
+        case = cases.verify_batch(f"sig_second_read_error_{place}", 3)
+        case.memory.read_errors.append((cs.unpack_batch_record(case, record)[3] + 64, 16))
+        cases.close(case, Status.BUS_ERROR)
+        case.memory.read_errors.clear()
+
+
+def batch_seed_cases(cases):
+    """A trusted key of order 3 as the only record, run as the first job after an INSTANTIATE."""
+    for name, entropy, status in (("order_3_key_divides", ORDER_3_ENTROPY, Status.INFINITY),
+                                  ("order_3_key", OTHER_ENTROPY, Status.INVALID)):
+        case = cases.verify_batch(name, 1, kfmt=txn.KFMT_AFFINE_TRUSTED,
+                                  key_override={0: enc.g1_uncompressed(cn.G1_ORDER3)})
+        case.seed = (entropy, cs.BATCH_NONCE)
+        cases.close(case, status)
+    for name in ("unseeded", "unseeded_after_uninstantiate"):
+        case = cases.verify_batch(name, 2)
+        case.unseeded = True
+        cases.close(case, Status.NO_SEED)
+    cases.close(cases.verify_batch("seeded", 2), Status.OK)
+    case = cases.verify_batch("unseeded_bad_dst", 1)
+    case.desc.dst_slot = cs.DST_UNCOMMITTED
+    case.unseeded = True
+    cases.close(case, Status.BAD_DST)
+
+
+def batch_absent_cases(cases):
+    for name, kfmt in (("batch", txn.KFMT_COMPRESSED), ("batch_affine", txn.KFMT_AFFINE_TRUSTED)):
+        case = cases.verify_batch(name, 2, kfmt=kfmt)
+        case.unseeded = True
+        cases.close(case, Status.INVALID)
+    case = cases.verify_batch("batch_dst_uncommitted", 1, kfmt=txn.KFMT_AFFINE_TRUSTED)
+    case.desc.dst_slot = cs.DST_UNCOMMITTED
+    cases.close(case, Status.INVALID)
+
+
+def batch_127_cases(cases):
+    cases.close(cases.verify_batch("ok_127", 127), Status.OK)
+    case = cases.verify_batch("invalid_127", 127)
+    addr = cs.unpack_batch_record(case, 126)[1] + 31
+    case.memory.write(addr, bytes([case.memory.read(addr, 1)[0] ^ 1]))
+    cases.close(case, Status.INVALID)
+
+
 def add_abort_points(path):
     """An abort_after line ahead of each spread case's end."""
     lines = []
@@ -1427,6 +1551,12 @@ def main(argv=None):
         ("top_hash_g1_consts.cases", cs.CaseList(args.seed + 25),
          lambda c: hash_g1_consts_cases(c, out / "loaded_consts.hex")),
         ("top_batch_g1.cases", cs.CaseList(args.seed + 26), lambda c: cs.hash_g1_batch_cases(c, 256)),
+        ("top_batch_verify.cases", cs.CaseList(args.seed + 27), batch_cases),
+        ("top_batch_rejections.cases", cs.CaseList(args.seed + 28), batch_rejection_cases),
+        ("top_batch_seed.cases", cs.CaseList(args.seed + 29), batch_seed_cases),
+        ("top_batch_no_pairing.cases", cs.CaseList(args.seed + 30, build="no_pairing"), batch_absent_cases),
+        ("top_batch_no_g1.cases", cs.CaseList(args.seed + 31, build="no_g1"), batch_absent_cases),
+        ("top_batch_127.cases", cs.CaseList(args.seed + 32), batch_127_cases),
     ]
     for name, cases, fill in lists:
         if args.only and name not in args.only:
