@@ -34,11 +34,14 @@
   int unsigned drbg_command_ops[$];
   logic [32*DRBG_SEED_WORDS-1:0] drbg_command_seeds[$];
   bit drbg_last_accepted = 0;
+  logic [31:0] drbg_interval = '1;
+  longint drbg_interval_cycle = 0;  // of the last write of DRBG_INTERVAL
 
   always @(negedge rst_n) begin
     drbg_seed_written = '0;
     drbg_command_ops.delete();
     drbg_command_seeds.delete();
+    drbg_interval = '1;
   end
 
   // Byte k goes to byte k mod 4 of word first + k / 4
@@ -60,6 +63,12 @@
     byte unsigned bytes[] = new[seed.len()];
     foreach (bytes[k]) bytes[k] = seed[k];
     drbg_write_seed_bytes(bytes, first);
+  endtask
+
+  task automatic drbg_set_interval(logic [31:0] interval);
+    host.write(REG_DRBG_INTERVAL, interval);
+    if (interval != 0) drbg_interval = interval;
+    drbg_interval_cycle = cycle;
   endtask
 
   task automatic drbg_status(output logic [31:0] status);

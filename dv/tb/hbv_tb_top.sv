@@ -487,10 +487,15 @@ module hbv_tb_top;
 
   `include "hbv_tb_drbg.svh"
 
+`ifdef HBV_TB_SCALAR_CHECKER
+  hbv_tb_scalar_checker scalar_checker ();
+`endif
+
   // TESTS
   `include "hbv_tb_tests.svh"
   `include "hbv_tb_tests_transport.svh"
   `include "hbv_tb_tests_hash_g1.svh"
+  `include "hbv_tb_tests_batch.svh"
 
   // SEQUENCE
   string test_name;
@@ -519,7 +524,7 @@ module hbv_tb_top;
     #0.5 rst_n = 1'b0;
     fabric_rst_n = 1'b0;
     reset_dut();
-    if (!(test inside {"regs", "rings", "validate", "hash", "split", "abort", "perf", "no_pairing", "check_g2", "check_g1", "reset_drain", "verify", "verify_agg_127", "verify_figure", "mix", "no_g1", "verify_latency", "perf_robust", "verify_busy", "sign", "reuse", "stale_pair", "pool", "rewrite", "abort_verify", "abort_pool", "abort_pairing", "build", "abort_agg_wait", "spec", "abort_transport", "ring_reuse", "hash_g1", "hash_g1_mix", "hash_g1_abort", "hash_g1_consts", "perf_g1"})) begin
+    if (!(test inside {"regs", "rings", "validate", "hash", "split", "abort", "perf", "no_pairing", "check_g2", "check_g1", "reset_drain", "verify", "verify_agg_127", "verify_figure", "mix", "no_g1", "verify_latency", "perf_robust", "verify_busy", "sign", "reuse", "stale_pair", "pool", "rewrite", "abort_verify", "abort_pool", "abort_pairing", "build", "abort_agg_wait", "spec", "abort_transport", "ring_reuse", "hash_g1", "hash_g1_mix", "hash_g1_abort", "hash_g1_consts", "perf_g1", "batch", "batch_rejections", "batch_seed", "batch_absent", "batch_127"})) begin
       $fatal(1, "unknown test %s", test);
     end
     test_name = test;
@@ -818,6 +823,46 @@ module hbv_tb_top;
     wait (test_go);
     if (test_name == "perf_g1") begin
       test_perf_g1();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "batch") begin
+      test_batch();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "batch_rejections") begin
+      test_batch_rejections();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "batch_seed") begin
+      test_batch_seed();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "batch_absent") begin
+      test_batch_absent();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "batch_127") begin
+      test_batch_127();
       end_test();
     end
   end

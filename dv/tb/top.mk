@@ -2,9 +2,17 @@
 TB_FILES := dv/tb/hbv_tb_pkg.sv dv/tb/hbv_tb_mem.sv dv/tb/hbv_tb_host.sv dv/tb/hbv_tb_checker.sv \
 	dv/tb/hbv_tb_top.sv
 TB_INCLUDES := dv/tb/hbv_tb_tests.svh dv/tb/hbv_tb_tests_transport.svh dv/tb/hbv_tb_tests_hash_g1.svh \
-	dv/tb/hbv_tb_drbg.svh
+	dv/tb/hbv_tb_drbg.svh dv/tb/hbv_tb_tests_batch.svh
 # The pool write checker reaches into the pair store, which the build without pairing lacks.
 TB_PAIR_FILES = dv/tb/hbv_tb_pool_writes.sv
+# The scalar checker reaches into the DRBG, which only the default build has. TB_SCALAR_CHECKER=1
+# compiles it into the default and long builds.
+TB_SCALAR_CHECKER ?= 0
+TB_DRBG_FLAGS =
+ifeq ($(TB_SCALAR_CHECKER),1)
+$(BUILD)/tb/default/hbv_tb_top $(BUILD)/tb/long/hbv_tb_top: \
+	TB_DRBG_FLAGS = +define+HBV_TB_SCALAR_CHECKER dv/tb/hbv_tb_scalar_checker.sv
+endif
 TB_DEFAULT := $(BUILD)/tb/default/hbv_tb_top
 TB_NO_PAIRING := $(BUILD)/tb/no_pairing/hbv_tb_top
 TB_NO_G1 := $(BUILD)/tb/no_g1/hbv_tb_top
@@ -28,10 +36,11 @@ known-slow: $(TB_DEFAULT) $(TB_NO_PAIRING)
 $(TB_DEFAULT) $(TB_LAYOUT): SIM_CXX_FLAGS = $(SIM_CXX_FAST)
 $(TB_NO_PAIRING): TB_PAIR_FILES =
 
-$(BUILD)/tb/%/hbv_tb_top: $(TB_FILES) $(TB_INCLUDES) dv/tb/hbv_tb_pool_writes.sv $(RTL_FILES)
+$(BUILD)/tb/%/hbv_tb_top: $(TB_FILES) $(TB_INCLUDES) dv/tb/hbv_tb_pool_writes.sv \
+		dv/tb/hbv_tb_scalar_checker.sv $(RTL_FILES)
 	@mkdir -p $(BUILD)/tb/$*
 	$(VERILATE) --timescale 1ns/10ps -Idv/tb --top-module hbv_tb_top -Mdir $(BUILD)/tb/$* \
-		-o hbv_tb_top -f rtl/hbv_$*.f $(TB_FILES) $(TB_PAIR_FILES) $(COV_TOP_FILES) \
+		-o hbv_tb_top -f rtl/hbv_$*.f $(TB_FILES) $(TB_PAIR_FILES) $(TB_DRBG_FLAGS) $(COV_TOP_FILES) \
 		> $(BUILD)/tb/$*/build.log
 
 test-top-regs: $(TB_DEFAULT)
@@ -118,10 +127,11 @@ test-top-mix: $(TB_DEFAULT)
 # record signed and one whose last message differs from the signed one.
 TB_LONG := $(BUILD)/tb/long/hbv_tb_top
 $(TB_LONG): SIM_CXX_FLAGS = OPT_FAST=-O2 OPT_SLOW= OPT_GLOBAL=-O2 CXXFLAGS=-march=x86-64
-$(TB_LONG): $(TB_FILES) $(TB_INCLUDES) $(TB_PAIR_FILES) $(RTL_FILES)
+$(TB_LONG): $(TB_FILES) $(TB_INCLUDES) $(TB_PAIR_FILES) dv/tb/hbv_tb_scalar_checker.sv $(RTL_FILES)
 	@mkdir -p $(BUILD)/tb/long
 	$(VERILATE) --timescale 1ns/10ps -Idv/tb --top-module hbv_tb_top -Mdir $(BUILD)/tb/long \
-		-o hbv_tb_top -f rtl/hbv_default.f $(TB_FILES) $(TB_PAIR_FILES) > $(BUILD)/tb/long/build.log
+		-o hbv_tb_top -f rtl/hbv_default.f $(TB_FILES) $(TB_PAIR_FILES) $(TB_DRBG_FLAGS) \
+		> $(BUILD)/tb/long/build.log
 
 test-top-verify-agg-127: $(TB_LONG)
 	$(TB_LONG) $(SIM_ARGS) +test=verify_agg_127 +case=agg_127_pairs
@@ -246,3 +256,34 @@ test-top-hash-g1-consts: $(TB_DEFAULT)
 .PHONY: perf-g1
 perf-g1: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +test=perf_g1 +ready=random
+
+# VERIFY_BATCH
+# Valid and invalid batches of 1 to 16 records in flight together; every status of a signature,
+# key and record at the first and last record; NO_SEED and a trusted key of order 3 around
+# INSTANTIATE and UNINSTANTIATE; the builds without pairing and without G1
+TOP_TESTS += test-top-batch test-top-batch-rejections test-top-batch-seed test-top-batch-absent
+
+test-top-batch: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=batch
+
+test-top-batch-rejections: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=batch_rejections
+
+test-top-batch-seed: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=batch_seed
+
+COV_RUNS_test-top-batch-absent = 2
+test-top-batch-absent: $(TB_NO_PAIRING) $(TB_NO_G1)
+	status=0; \
+	$(TB_NO_PAIRING) $(SIM_ARGS) +test=batch_absent +pairing=0 || status=1; \
+	$(TB_NO_G1) $(SIM_ARGS) +test=batch_absent +g1=0 || status=1; \
+	exit $$status
+
+# Outside make test: one VERIFY_BATCH of 127 records with compressed keys on the long build, valid
+# and with the last message changed
+.PHONY: test-top-batch-127 test-top-batch-127-invalid
+test-top-batch-127: $(TB_LONG)
+	$(TB_LONG) $(SIM_ARGS) +test=batch_127 +case=ok_127
+
+test-top-batch-127-invalid: $(TB_LONG)
+	$(TB_LONG) $(SIM_ARGS) +test=batch_127 +case=invalid_127
