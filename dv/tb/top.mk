@@ -5,9 +5,9 @@ TB_INCLUDES := dv/tb/hbv_tb_tests.svh dv/tb/hbv_tb_tests_transport.svh dv/tb/hbv
 	dv/tb/hbv_tb_drbg.svh dv/tb/hbv_tb_tests_batch.svh
 # The pool write checker reaches into the pair store, which the build without pairing lacks.
 TB_PAIR_FILES = dv/tb/hbv_tb_pool_writes.sv
-# The scalar checker reaches into the DRBG, which only the default build has. TB_SCALAR_CHECKER=1
-# compiles it into the default and long builds.
-TB_SCALAR_CHECKER ?= 0
+# The scalar checker reaches into the DRBG, which only the default build has. It is compiled into
+# the default and long builds unless TB_SCALAR_CHECKER=0.
+TB_SCALAR_CHECKER ?= 1
 TB_DRBG_FLAGS =
 ifeq ($(TB_SCALAR_CHECKER),1)
 $(BUILD)/tb/default/hbv_tb_top $(BUILD)/tb/long/hbv_tb_top: \
