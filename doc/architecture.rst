@@ -433,6 +433,58 @@ taken at lock let a table that holds only the G2 part serve every job but
 HASH_G1, which then ends NO_CONSTANTS. HASH_G1 runs in the default build and
 in the build without pairing. The build without G1 refuses it at validation.
 
+Batch verification
+------------------
+
+VERIFY_BATCH checks n independent records (key, message, signature) with one
+multi-pairing. For fresh scalars r_i it tests
+
+  ∏ e([r_i]pk_i, H(m_i)) · e(−g1, Σ [r_i]σ_i) = 1.
+
+A bad signature passes only if the scalars cancel its fault, which needs a
+guess of 63 random bits. We use the pair layout of VERIFY_AGG: pair 0 is the
+signature pair and record i sits in pair i + 1, so n is at most 127.
+
+* The checks run before any message is hashed. Every signature, and every
+  compressed key, is decompressed and checked against its subgroup, and the
+  affine points are stored in the Q and P words of their record's pair. Those
+  words stay free until the record's own STOREs. Without this phase, a
+  signature outside G2 in a late record would cost the hashing of the records
+  before it, and good throughput with half the jobs malformed would fall by
+  about 29%.
+* The signature sum is a homogeneous point on the twist, kept between records
+  in the T words of pair 0, which the Miller loop fills only when it starts.
+  It starts at (0 : 1 : 0). A sum at infinity ends the job INVALID, so no
+  point at infinity enters the pairing.
+* Each record starts with a scalar request to ``hbv_drbg``. The scalar is
+  written into the scalar register of the record's context in the sequencers
+  of ``hbv_g2`` and ``hbv_g1``. Each ladder waits for its valid bit, reads
+  fixed windows of the scalar from the top, and clears the bit with the last
+  window. The job table asks for the next record's scalar only after the G1
+  routine of the current record is done, so no scalar is written into a
+  register that is still valid and no ladder reads the previous record's
+  scalar.
+* A window offsets the operand index of a table of small multiples, so no
+  branch waits on data. Every addition is complete, because a trusted affine
+  key outside G1 can drive a partial sum to infinity. A scaled key at infinity
+  ends the job INFINITY.
+
+``hbv_drbg`` is Hash_DRBG over SHA-256 (seedlen 440). Its compression uses the
+SHA-256 round module of ``hbv_xmd``. V and C are kept as 440-bit registers and
+added over several cycles. Requests are served in arrival order, one generate
+call of 64 bits each (three compressions). A flush withdraws a context's
+pending request, and a result for a request withdrawn while its call ran is
+dropped. The call still counts in the stream. While the DRBG is not
+instantiated, every request is answered with a failure, so no job waits on it,
+and the job ends NO_SEED. Commands from the registers take effect between two
+generate calls. Every INSTANTIATE runs a known-answer test first, against a
+constant in a generated package. UNINSTANTIATE is refused while any job is in
+flight or being admitted, as the unlock of the constant table is.
+
+The Legendre lane is provisioned for 256 symbols within 30,000 cycles, because
+a batch of 127 records with compressed keys screens 254 points in its first
+pass.
+
 Flow control and ordering
 -------------------------
 
