@@ -16,7 +16,7 @@ $(TB_NO_PAIRING): COV_TOP_PAIR_FILES =
 
 ifeq ($(COVERAGE),1)
 COV_BUILD_FLAGS = --coverage-line --coverage-user dv/cov/coverage.vlt $(COV_POINT_FILES) $(COV_PAIR_BIND) $(COV_G1_BIND)
-COV_TOP_FILES = dv/cov/hbv_cov_jobs.sv $(COV_TOP_PAIR_FILES)
+COV_TOP_FILES = dv/cov/hbv_cov_jobs.sv dv/cov/hbv_cov_drbg.sv $(COV_TOP_PAIR_FILES)
 COV_TOP_PAIR_FILES = dv/cov/hbv_cov_transport.sv
 COV_RUN_ARGS = +verilator+coverage+file+$$(mkdir -p $(COV_DIR)/runs/$@ && \
 	echo $(COV_DIR)/runs/$@/$$(date +%s%N).dat)
@@ -24,7 +24,7 @@ endif
 
 # Simulator builds follow the cover points.
 COV_DEPS = dv/cov/coverage.vlt $(COV_POINT_FILES) dv/cov/hbv_cov_bind_pair.sv dv/cov/hbv_cov_bind_g1.sv \
-	dv/cov/hbv_cov_jobs.sv dv/cov/hbv_cov_transport.sv
+	dv/cov/hbv_cov_jobs.sv dv/cov/hbv_cov_drbg.sv dv/cov/hbv_cov_transport.sv
 ifeq ($(COVERAGE),1)
 $(CSR_SIM) $(CSR_SIM_MACROS) $(DMA_SIM) $(FMUL_SIM) $(BUILD)/jobs/obj/tb_hbv_jobs $(PARSE_SIM) \
 	$(XMD_SIM) $(BUILD)/seq/obj/Vtb_seq $(BUILD)/map/obj/Vtb_map \

@@ -19,8 +19,8 @@ module hbv_cov_jobs
     input logic                                     jobs_busy_i
 );
 
-  localparam int unsigned NumJobs = 6;
-  localparam int unsigned NumStatus = 12;
+  localparam int unsigned NumJobs = 7;
+  localparam int unsigned NumStatus = 13;
   localparam int unsigned NumRows = 2 ** JOB_ROW_W;
 
   // COMPLETIONS BY COMMAND AND STATUS
@@ -117,12 +117,28 @@ module hbv_cov_jobs
   `HBV_COV_STATUS(hash_g1_bus_error, JOB_HASH_G1, ST_BUS_ERROR)
   `HBV_COV_STATUS(hash_g1_aborted, JOB_HASH_G1, ST_ABORTED)
   `HBV_COV_STATUS(hash_g1_no_constants, JOB_HASH_G1, ST_NO_CONSTANTS)
+  `HBV_COV_STATUS(verify_batch_ok, JOB_VERIFY_BATCH, ST_OK)
+  `HBV_COV_STATUS(verify_batch_invalid, JOB_VERIFY_BATCH, ST_INVALID)
+  `HBV_COV_STATUS(verify_batch_bad_flags, JOB_VERIFY_BATCH, ST_BAD_FLAGS)
+  `HBV_COV_STATUS(verify_batch_x_out_of_range, JOB_VERIFY_BATCH, ST_X_OUT_OF_RANGE)
+  `HBV_COV_STATUS(verify_batch_not_on_curve, JOB_VERIFY_BATCH, ST_NOT_ON_CURVE)
+  `HBV_COV_STATUS(verify_batch_not_in_subgroup, JOB_VERIFY_BATCH, ST_NOT_IN_SUBGROUP)
+  `HBV_COV_STATUS(verify_batch_infinity, JOB_VERIFY_BATCH, ST_INFINITY)
+  `HBV_COV_STATUS(verify_batch_bad_length, JOB_VERIFY_BATCH, ST_BAD_LENGTH)
+  `HBV_COV_STATUS(verify_batch_bad_dst, JOB_VERIFY_BATCH, ST_BAD_DST)
+  `HBV_COV_STATUS(verify_batch_bus_error, JOB_VERIFY_BATCH, ST_BUS_ERROR)
+  `HBV_COV_STATUS(verify_batch_aborted, JOB_VERIFY_BATCH, ST_ABORTED)
+  `HBV_COV_STATUS(verify_batch_no_constants, JOB_VERIFY_BATCH, ST_NO_CONSTANTS)
+  `HBV_COV_STATUS(verify_batch_no_seed, JOB_VERIFY_BATCH, ST_NO_SEED)
   invalid_opcode : cover property (@(posedge clk_i) disable iff (!rst_ni)
       reject_i && !stage_known_i);
   // the opcode of a build without G1
   hash_g1_refused : cover property (@(posedge clk_i) disable iff (!rst_ni)
       reject_i && !stage_known_i && stage_job_i == JOB_HASH_G1);
 
+  // the opcode of the builds without pairing or without G1
+  verify_batch_refused : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      reject_i && !stage_known_i && stage_job_i == JOB_VERIFY_BATCH);
 `undef HBV_COV_STATUS
 
   // NO_CONSTANTS FROM AN INCOMPLETE PART
@@ -200,6 +216,18 @@ module hbv_cov_jobs
   `HBV_COV_ABORT(abort_check_g2_row0, JOB_CHECK_G2, 0)
   `HBV_COV_ABORT(abort_check_g2_row1, JOB_CHECK_G2, 1)
   `HBV_COV_ABORT(abort_check_g2_row2, JOB_CHECK_G2, 2)
+  `HBV_COV_ABORT(abort_verify_batch_row0, JOB_VERIFY_BATCH, 0)
+  `HBV_COV_ABORT(abort_verify_batch_row1, JOB_VERIFY_BATCH, 1)
+  `HBV_COV_ABORT(abort_verify_batch_row2, JOB_VERIFY_BATCH, 2)
+  `HBV_COV_ABORT(abort_verify_batch_row3, JOB_VERIFY_BATCH, 3)
+  `HBV_COV_ABORT(abort_verify_batch_row4, JOB_VERIFY_BATCH, 4)
+  `HBV_COV_ABORT(abort_verify_batch_row5, JOB_VERIFY_BATCH, 5)
+  `HBV_COV_ABORT(abort_verify_batch_row6, JOB_VERIFY_BATCH, 6)
+  `HBV_COV_ABORT(abort_verify_batch_row7, JOB_VERIFY_BATCH, 7)
+  `HBV_COV_ABORT(abort_verify_batch_row8, JOB_VERIFY_BATCH, 8)
+  `HBV_COV_ABORT(abort_verify_batch_row9, JOB_VERIFY_BATCH, 9)
+  `HBV_COV_ABORT(abort_verify_batch_row10, JOB_VERIFY_BATCH, 10)
+  `HBV_COV_ABORT(abort_verify_batch_row11, JOB_VERIFY_BATCH, 11)
 
 `undef HBV_COV_ABORT
 

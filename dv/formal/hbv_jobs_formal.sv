@@ -264,7 +264,13 @@ module hbv_jobs_formal
       .g2_idle_i          (idle),
       .g1_idle_i          (idle),
       .pair_idle_i        (idle),
-      .ctx_gen_o          (ctx_gen)
+      .ctx_gen_o          (ctx_gen),
+      .scalar_req_valid_o (),
+      .scalar_req_ready_i (1'b1),
+      .scalar_req_o       (),
+      .scalar_rsp_valid_i (1'b0),
+      .scalar_rsp_i       ('0),
+      .drbg_instantiated_i(1'b0)
   );
 
   hbv_jobs_props #(
@@ -416,8 +422,9 @@ module hbv_jobs_formal
 
     // commands of a context in flight, at most one of each kind
     for (int unsigned c = 0; c < NumCtx; c++) begin
-      logic [4:0] unit_flags;
-      unit_flags = {page_q[c], out_q[c], parse_q[c], xmd_q[c], routine_q[c]};
+      // No VERIFY_BATCH is admitted here, so no scalar request is ever in flight.
+      logic [hbv_jobs_pkg::NUM_CMDS-1:0] unit_flags;
+      unit_flags = {1'b0, page_q[c], out_q[c], parse_q[c], xmd_q[c], routine_q[c]};
       flight[c] = '0;
       for (int unsigned k = 0; k < hbv_jobs_pkg::NUM_CMDS; k++) begin
         flight[c][k][0] = u_jobs.issue_valid_q && u_jobs.issue_ctx_q == CTX_W'(c) &&

@@ -24,10 +24,9 @@ module hbv_g2
     input  logic            [          MAX_CONTEXTS-1:0] flag_busy_i,
     input  logic            [ MAX_CONTEXTS*LB_SLOTS-1:0] lb_valid_i,
     input  hbv_page_map_t                                page_map_i,
-    // Scalars of batch verification. Both default to no scalar, so that a build or testbench
-    // without the DRBG can leave them open.
-    input  logic                                         scalar_valid_i = 1'b0,
-    input  hbv_scalar_rsp_t                              scalar_i = '0
+    // scalars of batch verification
+    input  logic                                         scalar_valid_i,
+    input  hbv_scalar_rsp_t                              scalar_i
 );
 
   // MICROCODE

@@ -85,7 +85,9 @@ module tb_map;
       .flags_i      (flags),
       .flag_busy_i  (flag_busy),
       .lb_valid_i   (lb_valid),
-      .page_map_i   (page_map)
+      .page_map_i   (page_map),
+      .scalar_valid_i(1'b0),
+      .scalar_i      ('0)
   );
 
   // CASES
