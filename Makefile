@@ -95,7 +95,7 @@ clean:
 # "M17 M32") runs those rows alone, with the proofs of the chosen rows that survive.
 # The equivalence proofs run beside the rows, and their report follows that of the rows. They took
 # 56 s on one core, which the rows would otherwise wait for. The target fails when either fails.
-MUTANT_UNITS ?= fmul csr dma xmd parse orf jobs g2 sched seq pair g1 map top
+MUTANT_UNITS ?= fmul csr dma xmd parse orf jobs g2 sched seq pair g1 map top drbg
 MUTANT_ROWS ?=
 mutants:
 	@if [ -z "$(strip $(MUTANT_UNITS))" ]; then echo "mutants: no unit has drawn mutants" >&2; exit 1; fi

@@ -39,11 +39,12 @@ logic_lines() {
 
 # With a base revision, only lines whose text the unit did not hold at that revision are drawn,
 # so that code moved between files does not count as new.
+# A unit that did not exist at the base revision is new in every line.
 changed_lines() {
   local path
-  for path in $(git ls-tree -r --name-only "$base" rtl/"$unit"/); do
+  { echo '// base revision'; for path in $(git ls-tree -r --name-only "$base" rtl/"$unit"/); do
     git show "$base:$path"
-  done | awk 'NR == FNR { old[$0] = 1; next } !($0 in old) { print FILENAME ":" FNR ":" }' - rtl/"$unit"/*.sv
+  done; } | awk 'NR == FNR { old[$0] = 1; next } !($0 in old) { print FILENAME ":" FNR ":" }' - rtl/"$unit"/*.sv
 }
 
 candidates=$(logic_lines rtl/"$unit"/*.sv | if [[ -n "$base" ]]; then
