@@ -491,6 +491,8 @@ module hbv_tb_top;
   `include "hbv_tb_tests.svh"
   `include "hbv_tb_tests_transport.svh"
   `include "hbv_tb_tests_hash_g1.svh"
+  `include "hbv_tb_tests_drbg.svh"
+  `include "hbv_tb_tests_batch_perf.svh"
 
   // SEQUENCE
   string test_name;
@@ -519,7 +521,7 @@ module hbv_tb_top;
     #0.5 rst_n = 1'b0;
     fabric_rst_n = 1'b0;
     reset_dut();
-    if (!(test inside {"regs", "rings", "validate", "hash", "split", "abort", "perf", "no_pairing", "check_g2", "check_g1", "reset_drain", "verify", "verify_agg_127", "verify_figure", "mix", "no_g1", "verify_latency", "perf_robust", "verify_busy", "sign", "reuse", "stale_pair", "pool", "rewrite", "abort_verify", "abort_pool", "abort_pairing", "build", "abort_agg_wait", "spec", "abort_transport", "ring_reuse", "hash_g1", "hash_g1_mix", "hash_g1_abort", "hash_g1_consts", "perf_g1"})) begin
+    if (!(test inside {"regs", "rings", "validate", "hash", "split", "abort", "perf", "no_pairing", "check_g2", "check_g1", "reset_drain", "verify", "verify_agg_127", "verify_figure", "mix", "no_g1", "verify_latency", "perf_robust", "verify_busy", "sign", "reuse", "stale_pair", "pool", "rewrite", "abort_verify", "abort_pool", "abort_pairing", "build", "abort_agg_wait", "spec", "abort_transport", "ring_reuse", "hash_g1", "hash_g1_mix", "hash_g1_abort", "hash_g1_consts", "perf_g1", "drbg_regs", "drbg_commands", "drbg_selftest", "drbg_abort", "drbg_reset", "batch_mix", "perf_batch", "batch_rejections", "drbg_latency"})) begin
       $fatal(1, "unknown test %s", test);
     end
     test_name = test;
@@ -818,6 +820,78 @@ module hbv_tb_top;
     wait (test_go);
     if (test_name == "perf_g1") begin
       test_perf_g1();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "drbg_regs") begin
+      test_drbg_regs();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "drbg_commands") begin
+      test_drbg_commands();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "drbg_selftest") begin
+      test_drbg_selftest();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "drbg_abort") begin
+      test_drbg_abort();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "drbg_reset") begin
+      test_drbg_reset();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "batch_mix") begin
+      test_batch_mix();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "perf_batch") begin
+      test_perf_batch();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "batch_rejections") begin
+      test_batch_rejections();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "drbg_latency") begin
+      test_drbg_latency();
       end_test();
     end
   end

@@ -246,3 +246,4 @@ test-top-hash-g1-consts: $(TB_DEFAULT)
 .PHONY: perf-g1
 perf-g1: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +test=perf_g1 +ready=random
+-include dv/tb/drbg.mk

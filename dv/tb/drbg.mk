@@ -1,0 +1,44 @@
+# DRBG COMMANDS AND BATCH TRAFFIC
+TB_DRBG_INCLUDES := dv/tb/hbv_tb_tests_drbg.svh dv/tb/hbv_tb_tests_batch_perf.svh
+$(TB_DEFAULT) $(TB_NO_PAIRING) $(TB_NO_G1) $(TB_LAYOUT) $(TB_LONG): $(TB_DRBG_INCLUDES)
+
+# The tests watch hbv_drbg's ports and force its digest, so only the builds that have the unit
+# compile that part. Elsewhere those checks fail instead.
+ifneq ($(wildcard rtl/drbg/hbv_drbg.sv),)
+$(TB_DEFAULT) $(TB_LAYOUT) $(TB_LONG): VERILATE += +define+HBV_TB_DRBG
+endif
+
+# Register rules; INSTANTIATE, RESEED and UNINSTANTIATE against running batch jobs; a failed
+# self-test while jobs wait; aborts and resets around a generate call; batch jobs in a mix
+TOP_TESTS += test-top-drbg-regs test-top-drbg-commands test-top-drbg-selftest test-top-drbg-abort \
+	test-top-drbg-reset test-top-batch-mix
+
+test-top-drbg-regs: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=drbg_regs
+
+test-top-drbg-commands: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=drbg_commands
+
+test-top-drbg-selftest: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=drbg_selftest
+
+test-top-drbg-abort: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=drbg_abort
+
+test-top-drbg-reset: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=drbg_reset
+
+test-top-batch-mix: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=batch_mix +ready=random
+
+# Outside make test: batch throughput against VERIFY_AGG and with malformed batches, the
+# rejections of the 127th record, and the scalar latency
+.PHONY: perf-batch figure-batch-rejections figure-scalar-latency
+perf-batch: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=perf_batch +ready=random
+
+figure-batch-rejections: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=batch_rejections
+
+figure-scalar-latency: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=drbg_latency
