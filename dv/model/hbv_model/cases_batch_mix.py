@@ -5,6 +5,7 @@ import sys
 from . import cases as cs
 from . import consts
 from . import corners as cn
+from . import drbg as hd
 from . import encoding as enc
 from . import hash_to_curve as h2c
 from . import txn
@@ -135,10 +136,22 @@ def batch_job(cases, name, count, kfmt=txn.KFMT_AFFINE_TRUSTED, secrets=None, me
     return case
 
 
+def model_outcome(cases, case):
+    """The model's VERIFY_BATCH on a DRBG of its own. No case depends on which scalars it draws."""
+    drbg = hd.HashDrbg()
+    drbg.instantiate(bytes(hd.ENTROPY_BYTES), bytes(hd.NONCE_BYTES))
+    return txn.run_job(case.desc, case.memory, cs.DST_TABLE, cases.consts_locked, cases.table, cases.build,
+                       scalars=drbg)
+
+
 def close_batch(cases, case, expected=None):
-    case.outcome = batch_outcome(case.desc, case.memory, cs.DST_TABLE, cases.table)
+    case.outcome = model_outcome(cases, case)
+    records = batch_outcome(case.desc, case.memory, cs.DST_TABLE, cases.table)
+    if records.status != case.outcome.status:
+        raise AssertionError(f"case {case.name}: model gives {case.outcome.status_name}, "
+                             f"records give {records.status_name}")
     if expected is not None and case.outcome.status != expected:
-        raise AssertionError(f"case {case.name}: records give {case.outcome.status_name}, "
+        raise AssertionError(f"case {case.name}: model gives {case.outcome.status_name}, "
                              f"list expects {Status.NAMES[expected]}")
     return case
 

@@ -4,6 +4,7 @@ import tempfile
 
 from hbv_model import cases as cs
 from hbv_model import cases_batch_mix as bm
+from hbv_model import drbg as hd
 from hbv_model import txn
 from hbv_model.encoding import Status
 
@@ -29,15 +30,21 @@ def test_batch_record_layout_matches_package(rng):
 
 
 def test_records_agree_with_verify_batch_model(rng):
-    # The statuses that the case files hold come from each record checked alone. The model's
-    # VERIFY_BATCH must give the same on every batch of the small lists.
-    assert getattr(txn, "OPC_VERIFY_BATCH", None) == bm.OPC_VERIFY_BATCH, "the model has no VERIFY_BATCH"
+    # Each record checked alone must give the status of the model's VERIFY_BATCH, on scalars of
+    # a DRBG seeded at random here, for every batch of the small lists.
+    assert txn.OPC_VERIFY_BATCH == bm.OPC_VERIFY_BATCH
     cases = _small_list(rng.randrange(1 << 16))
     batches = [case for case in cases.cases if case.desc.opcode == bm.OPC_VERIFY_BATCH]
     assert len(batches) > 20
     for case in batches:
-        model = txn.run_job(case.desc, case.memory, cs.DST_TABLE, True, cases.table)
-        assert model.status == case.outcome.status, (case.name, model.status_name, case.outcome.status_name)
+        drbg = hd.HashDrbg()
+        drbg.instantiate(rng.randbytes(hd.ENTROPY_BYTES), rng.randbytes(hd.NONCE_BYTES))
+        model = txn.run_job(case.desc, case.memory, cs.DST_TABLE, True, cases.table, scalars=drbg)
+        records = bm.batch_outcome(case.desc, case.memory, cs.DST_TABLE, cases.table)
+        assert model.status == records.status == case.outcome.status, (case.name, model.status_name,
+                                                                        records.status_name)
+        assert model.scalars_drawn == (case.desc.count if model.status in (Status.OK, Status.INVALID) else 0), \
+            (case.name, model.scalars_drawn)
 
 
 def test_single_fault_matches_verify_agg_of_the_record(rng):
