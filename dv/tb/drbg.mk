@@ -2,11 +2,10 @@
 TB_DRBG_INCLUDES := dv/tb/hbv_tb_tests_drbg.svh dv/tb/hbv_tb_tests_batch_perf.svh
 $(TB_DEFAULT) $(TB_NO_PAIRING) $(TB_NO_G1) $(TB_LAYOUT) $(TB_LONG): $(TB_DRBG_INCLUDES)
 
-# The tests watch hbv_drbg's ports and force its digest, so only the builds that have the unit
-# compile that part. Elsewhere those checks fail instead.
-ifneq ($(wildcard rtl/drbg/hbv_drbg.sv),)
-$(TB_DEFAULT) $(TB_LAYOUT) $(TB_LONG): VERILATE += +define+HBV_TB_DRBG
-endif
+# The watch on hbv_drbg is bound into the unit, so a build without it compiles the watch unused.
+# Its package comes ahead of the testbench top, which imports it.
+TB_FILES := $(filter-out dv/tb/hbv_tb_top.sv,$(TB_FILES)) dv/tb/hbv_tb_drbg_watch.sv dv/tb/hbv_tb_top.sv
+$(TB_DEFAULT) $(TB_NO_PAIRING) $(TB_NO_G1) $(TB_LAYOUT) $(TB_LONG): dv/tb/hbv_tb_drbg_watch.sv
 
 # Register rules; INSTANTIATE, RESEED and UNINSTANTIATE against running batch jobs; a failed
 # self-test while jobs wait; aborts and resets around a generate call; batch jobs in a mix

@@ -5,100 +5,36 @@ localparam string SEED_ENTROPY_SECOND = "entropy of the instantiate mid-run";
 localparam string SEED_NONCE_SECOND = "nonce mid-run...";
 localparam string SEED_ENTROPY_RESEED = "entropy of a reseed while jobs go";
 localparam string SEED_ENTROPY_LATE = "entropy of the reseed at record 2";
-localparam int unsigned OPC_VERIFY_BATCH = 7;
 localparam int unsigned ENTROPY_WORDS = 8;
-localparam longint BATCH_RECORD_SOLO = AGG_PAIR_SOLO + CHECK_G2_SOLO + 40_000;  // and two ladders
-localparam longint BATCH_RECORD_SHARE = AGG_PAIR_SHARE + CHECK_G2_SHARE + 4_000;
 localparam longint QUIET_CYCLES = 10_000;
 
-// DRBG PORT WATCH
-// Requests and responses at the unit's own ports, and the generate calls that the scalar checker
-// also watches. Only a build with the unit has them.
-/* verilator lint_off PROCASSINIT */
-longint drbg_requests = 0;
-longint drbg_responses = 0;
-longint drbg_failures = 0;
-longint drbg_calls = 0;
-longint drbg_stale_calls = 0;
-longint drbg_request_cycle = -1;
-longint drbg_response_cycle = -1;
-longint drbg_open_requests[$];
-longint drbg_latencies[$];  // request to response, in arrival order
-/* verilator lint_on PROCASSINIT */
-
-`ifdef HBV_TB_DRBG
-localparam bit DRBG_PROBED = 1;
-
-always @(posedge clk) begin
-  if (!rst_n) drbg_open_requests.delete();
-  if (rst_n && dut.u_drbg.req_valid_i && dut.u_drbg.req_ready_o) begin
-    drbg_requests++;
-    drbg_request_cycle = cycle;
-    drbg_open_requests.push_back(cycle);
-  end
-  if (rst_n && dut.u_drbg.rsp_valid_o) begin
-    drbg_responses++;
-    drbg_response_cycle = cycle;
-    if (dut.u_drbg.rsp_o.fail) drbg_failures++;
-    if (drbg_open_requests.size() > 0) drbg_latencies.push_back(cycle - drbg_open_requests.pop_front());
-  end
-  if (rst_n && dut.u_drbg.call_done) begin
-    drbg_calls++;
-    if (dut.u_drbg.call_stale) drbg_stale_calls++;
-  end
-end
+// DRBG WATCH
+import hbv_tb_drbg_watch_pkg::*;
 
 function automatic bit selftest_running();
-  return dut.u_drbg.selftest_active;
+  return drbg_selftest_active;
 endfunction
 
-// The known-answer test must fail when the chaining value is held at zero. The force ends with
-// the test, so the instantiate that follows a pass would see the real digest.
+// The known-answer test must fail while its chaining value is held at zero
 task automatic hold_digest_during_selftest(output bit forced);
   longint start = cycle;
-  forced = 0;
-  while (!dut.u_drbg.selftest_active && cycle - start < 1_000) @(posedge clk);
-  if (!dut.u_drbg.selftest_active) return;
-  forced = 1;
-  force dut.u_drbg.digest = '0;
-  while (dut.u_drbg.selftest_active && cycle - start < DRBG_COMMAND_LIMIT) @(posedge clk);
-  release dut.u_drbg.digest;
+  drbg_digest_held = 0;
+  drbg_hold_digest = 1;
+  while (!drbg_digest_held && cycle - start < 5_000) @(posedge clk);
+  while (drbg_selftest_active && cycle - start < DRBG_COMMAND_LIMIT) @(posedge clk);
+  drbg_hold_digest = 0;
+  forced = drbg_digest_held;
 endtask
-`else
-localparam bit DRBG_PROBED = 0;
-
-function automatic bit selftest_running();
-  return 0;
-endfunction
-
-task automatic hold_digest_during_selftest(output bit forced);
-  forced = 0;
-endtask
-`endif
 
 // The checks that reach into the DRBG fail in a build without it rather than pass unseen
 function automatic bit drbg_probed(string what);
-  check(DRBG_PROBED, $sformatf("%s: the testbench has no watch on the DRBG in this build", what));
-  return DRBG_PROBED;
+  check(drbg_present, $sformatf("%s: the testbench has no watch on the DRBG in this build", what));
+  return drbg_present;
 endfunction
 
-// BUDGETS AND HELPERS
-function automatic void batch_job_cycles(job_case_t job, output longint solo, output longint share);
-  bit     affine = job.desc[23:16] == 8'd1;
-  longint count = longint'(job.count);
-  solo  = VERIFY_SOLO + count * (BATCH_RECORD_SOLO + (affine ? 1_000 : CHECK_G1_SOLO));
-  share = VERIFY_SHARE + count * (BATCH_RECORD_SHARE + (affine ? 500 : CHECK_G1_SHARE));
-endfunction
-
-// Post with the budget of a batch job, which the package's table does not know
+// HELPERS
 task automatic post_job(int unsigned index, int unsigned status = ST_FROM_CASE);
-  longint solo;
-  longint share;
   post(index, status);
-  if (cases[index].opcode != OPC_VERIFY_BATCH) return;
-  batch_job_cycles(cases[index], solo, share);
-  if (solo > batch_solo) batch_solo = solo;
-  batch_share += share;
 endtask
 
 task automatic post_named(string name, int unsigned status = ST_FROM_CASE);
@@ -113,9 +49,7 @@ endtask
 function automatic longint job_limit(string name);
   longint solo;
   longint share;
-  job_case_t job = cases[find_case(name)];
-  if (job.opcode == OPC_VERIFY_BATCH) batch_job_cycles(job, solo, share);
-  else job_cycles(job, solo, share);
+  job_cycles(cases[find_case(name)], solo, share);
   return WATCHDOG_MULTIPLE * (ADMIT_CYCLES + solo + share);
 endfunction
 
