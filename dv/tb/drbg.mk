@@ -37,7 +37,7 @@ perf-batch: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +test=perf_batch +ready=random
 
 figure-batch-rejections: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +test=batch_rejections
+	$(TB_DEFAULT) $(SIM_ARGS) +test=batch_reject_figures
 
 figure-scalar-latency: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +test=drbg_latency

@@ -127,6 +127,7 @@ task automatic test_perf_batch();
            drop, PERF_ROBUST_DROP);
   check(drop <= PERF_ROBUST_DROP, $sformatf("good-signature throughput %.1f%% lower", drop));
   expect_no_error("perf-batch");
+  drbg_checker_finish("perf-batch");
 endtask
 
 // REJECTIONS OF THE 127TH RECORD
@@ -137,7 +138,7 @@ task automatic reject_alone(string name);
   measure_rejection(name, rejection_target(cases[find_case(name)]));
 endtask
 
-task automatic test_batch_rejections();
+task automatic test_batch_reject_figures();
   job_case_t job;
   bit        found;
 
@@ -172,6 +173,7 @@ task automatic test_batch_rejections();
   abort(job.tag);
   wait_all(REJECTION_LIMIT);
   expect_no_error("rejections of the 127th record");
+  drbg_checker_finish("rejections of the 127th record");
 endtask
 
 // SCALAR LATENCY
@@ -193,4 +195,5 @@ task automatic test_drbg_latency();
            worst, drbg_latencies.size(), SCALAR_LATENCY_TARGET);
   check(worst <= SCALAR_LATENCY_TARGET, $sformatf("scalar latency %0d cycles", worst));
   expect_no_error("scalar latency");
+  drbg_checker_finish("scalar latency");
 endtask

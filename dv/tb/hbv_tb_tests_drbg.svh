@@ -106,7 +106,15 @@ task automatic wait_requests(longint count, longint limit, string what);
 endtask
 
 task automatic set_interval(logic [31:0] interval);
-  host.write(REG_DRBG_INTERVAL, interval);
+  drbg_set_interval(interval);
+endtask
+
+// Every generate call of a DRBG test goes through the scalar checker
+task automatic drbg_checker_finish(string what);
+  batch_checker_present();
+`ifdef HBV_TB_SCALAR_CHECKER
+  scalar_checker.finish();
+`endif
 endtask
 
 task automatic drbg_bring_up(string path);
@@ -234,6 +242,7 @@ task automatic test_drbg_regs();
   host.read(REG_STICKY, value);
   check(value == 32'h0, $sformatf("STICKY after reset %h", value));
   expect_no_error("DRBG registers");
+  drbg_checker_finish("DRBG registers");
 endtask
 
 // COMMANDS WHILE BATCH JOBS RUN
@@ -309,6 +318,7 @@ task automatic test_drbg_commands();
   check(in_window, "UNINSTANTIATE refused at some delay after the doorbell");
   expect_drbg_status(32'h1, 32'h1, "instantiated after the refused UNINSTANTIATE");
   expect_no_error("DRBG commands");
+  drbg_checker_finish("DRBG commands");
 endtask
 
 // SELF-TEST FAILURE WHILE JOBS WAIT
@@ -361,6 +371,7 @@ task automatic test_drbg_selftest();
   submit_job("batch_one_1");
   wait_all();
   expect_no_error("self-test failure");
+  drbg_checker_finish("self-test failure");
 endtask
 
 // ABORTS
@@ -421,6 +432,7 @@ task automatic test_drbg_abort();
   submit_job("batch_two_5");
   wait_all();
   expect_no_error("aborts");
+  drbg_checker_finish("aborts");
 endtask
 
 // RESETS
@@ -463,6 +475,7 @@ task automatic test_drbg_reset();
   submit_job("batch_one_2");
   wait_all();
   expect_no_error("resets");
+  drbg_checker_finish("resets");
 endtask
 
 // MIXED TRAFFIC
@@ -477,4 +490,5 @@ task automatic test_batch_mix();
   drbg_reseed(SEED_ENTROPY_RESEED);
   wait_all();
   expect_no_error("batch mix");
+  drbg_checker_finish("batch mix");
 endtask
