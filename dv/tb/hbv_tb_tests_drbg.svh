@@ -1,10 +1,10 @@
 // DRBG SEEDS
 localparam string SEED_ENTROPY_FIRST = "entropy input of the first seed.";
 localparam string SEED_NONCE_FIRST = "nonce of seed 1.";
-localparam string SEED_ENTROPY_SECOND = "entropy of the instantiate mid-run";
+localparam string SEED_ENTROPY_SECOND = "entropy of an instantiate midway";
 localparam string SEED_NONCE_SECOND = "nonce mid-run...";
-localparam string SEED_ENTROPY_RESEED = "entropy of a reseed while jobs go";
-localparam string SEED_ENTROPY_LATE = "entropy of the reseed at record 2";
+localparam string SEED_ENTROPY_RESEED = "entropy of a reseed while run...";
+localparam string SEED_ENTROPY_LATE = "entropy of the reseed, record 2.";
 localparam int unsigned ENTROPY_WORDS = 8;
 localparam longint QUIET_CYCLES = 10_000;
 
