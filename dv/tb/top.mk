@@ -287,3 +287,5 @@ test-top-batch-127: $(TB_LONG)
 
 test-top-batch-127-invalid: $(TB_LONG)
 	$(TB_LONG) $(SIM_ARGS) +test=batch_127 +case=invalid_127
+
+-include dv/tb/drbg.mk
