@@ -797,3 +797,88 @@ release 1.0 targets sound.
        HASH_G2 target is. Long messages are bound by SHA-256.
      - ``make perf-g1`` for the throughput and the idle figure at 32 bytes.
        ``test-top-hash-g1`` runs a 4,096-byte HASH_G1 and reports its cycles.
+
+Review of batch verification
+----------------------------
+
+The batch verification plan was read once before its RTL, across the whole
+design: ordinary operation, limits, errors and mode changes, and the budgets.
+The reading recounted the slots (signature decompression and subgroup check
+nearer 3,300 than 2,300, about 27,500 cycles per signature in a batch of 8
+against about 43,000 as single VERIFY_AGG jobs), and found the batch equation,
+the sign of −g1, the pair and page counts, the 2^−63 bound, the DRBG rate, the
+seed sizes, stale generations and the reduced builds sound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 7 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B-1
+     - A VERIFY_BATCH passes the NO_SEED check while an UNINSTANTIATE is
+       accepted, because no job is in flight yet. Its first scalar request
+       finds no DRBG, nothing answers it, and the job holds its pages forever.
+       An INSTANTIATE whose self-test fails mid-traffic leaves waiting jobs
+       the same way.
+     - high
+     - UNINSTANTIATE is refused while any job is in flight or a descriptor is
+       validated or waits for admission. While the DRBG is not instantiated,
+       every waiting and new request is answered with a failure, and the job
+       commits NO_SEED.
+     - ``test-top-drbg-commands``: UNINSTANTIATE swept across the admission
+       of a VERIFY_BATCH. ``test-top-drbg-selftest``: a forced known-answer
+       failure while 16 batch jobs wait, each ends NO_SEED, then VERIFY_AGG
+       jobs that need the pages complete OK. Unit: ``test-csr`` (refusal
+       against a job, validation and the admission race), ``test-drbg``
+       (failure answers), ``test-jobs`` (NO_SEED with its drain and page
+       release).
+   * - B-2
+     - A signature or compressed key outside its subgroup in record k is
+       found only at record k, after k − 1 records of hashing. Good
+       throughput with half the jobs malformed falls about 29%.
+     - high
+     - A checks phase after the pages and before any hashing decompresses
+       and subgroup-checks every signature and compressed key, and stores
+       the affine points in Q and P of each record's pair.
+     - ``test-jobs`` (row order), ``test-top-batch-rejections`` (the
+       subgroup faults at the first and last record), and the robustness
+       phase of ``make perf-batch``.
+   * - B-3
+     - A 127-record batch with compressed keys puts 254 symbols into a
+       Legendre lane sized for 128 within 30,000 cycles. NOT_ON_CURVE on the
+       last key of the second of two such batches comes near 109,000 cycles.
+     - medium
+     - Eight Jacobi engines, so that 256 symbols finish within 30,000 cycles
+       (14,501 measured).
+     - ``test-fmul`` (128 and 256 symbols), ``make figure-batch-rejections``.
+   * - B-4
+     - Each sequencer's scalar valid bit was cleared only by a flush. In
+       record 2 the G2 ladder passes its wait on r1 while r2 is held behind a
+       reseed, and a valid batch ends INVALID. A scalar arriving mid-ladder
+       would mix two scalars' windows.
+     - medium
+     - Each core clears its valid bit when its ladder reads the last window.
+       The job table asks for the scalar of record i + 1 only after the G1
+       routine of record i is done.
+     - ``a_scalar_write_invalid`` in the sequencer core and
+       ``test-seq-scalar-overwrite``, ``test-seq``, ``test-g1``,
+       ``test-g2``, ``test-jobs`` (request order), and
+       ``test-top-drbg-commands`` (the reseed interval reached at record 2,
+       then RESEED, OK).
+   * - B-5
+     - A checker that compares delivered scalars with the model's stream
+       fails a correct design when an aborted job's scalar is dropped, and
+       when a RESEED accepted mid-traffic takes effect at a call that timing
+       decides.
+     - low
+     - The checker watches every generate call at the DRBG, dropped ones
+       included, and takes the call at which each command took effect from
+       the same watch. The model applies the command there.
+     - The scalar checker of the top-level testbench runs in every test of
+       the default build. ``test-top-drbg-abort`` (a call dropped by an abort
+       during its generate), ``test-top-drbg-commands`` and
+       ``test-top-batch-mix`` (RESEED mid-traffic), ``test-drbg``.
