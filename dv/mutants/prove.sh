@@ -52,21 +52,29 @@ mutant_copy() {
     "$folder/$(basename "$file")"
 }
 
-if chosen_row M22; then
-  folder=$work/m22
+eqy_proof() {
+  local id=$1 proof=${1,,} folder
+  shift
+  chosen_row "$id" || return 0
+  folder=$work/$proof
   mkdir -p "$folder"
-  cp rtl/pkg/hbv_pkg.sv rtl/common/hbv_fifo.sv rtl/jobs/hbv_jobs_pkg.sv rtl/jobs/hbv_jobs_order.sv \
-    dv/mutants/proofs/m22.eqy "$folder/"
-  if mutant_copy M22 "$folder/mutant" &&
-     (cd "$folder" && eqy -f -j "${PROOF_JOBS:-2}" m22.eqy > "$work/m22.log" 2>&1) &&
-     grep -q 'Successfully proved designs equivalent' "$work/m22.log"; then
-    echo "M22 proved: $(grep -c 'Proved equivalence of partition' "$work/m22.log") partitions equivalent"
+  cp "$@" "dv/mutants/proofs/$proof.eqy" "$folder/"
+  if mutant_copy "$id" "$folder/mutant" &&
+     (cd "$folder" && eqy -f -j "${PROOF_JOBS:-2}" "$proof.eqy" > "$work/$proof.log" 2>&1) &&
+     grep -q 'Successfully proved designs equivalent' "$work/$proof.log"; then
+    echo "$id proved: $(grep -c 'Proved equivalence of partition' "$work/$proof.log") partitions equivalent"
     proved=$((proved + 1))
   else
-    echo "M22 proof failed: $work/m22.log"
+    echo "$id proof failed: $work/$proof.log"
     failed=$((failed + 1))
   fi
-fi
+}
+
+eqy_proof M22 rtl/pkg/hbv_pkg.sv rtl/common/hbv_fifo.sv rtl/jobs/hbv_jobs_pkg.sv rtl/jobs/hbv_jobs_order.sv
+eqy_proof M48 rtl/pkg/hbv_pkg.sv rtl/seq/hbv_seq_pkg.sv rtl/seq/hbv_exp_rom_pkg.sv \
+  rtl/seq/hbv_seq_core.sv rtl/g2/hbv_g2_microcode_pkg.sv rtl/g2/hbv_g2.sv
+eqy_proof M52 rtl/pkg/hbv_pkg.sv rtl/common/hbv_sha256_round.sv rtl/drbg/hbv_drbg_kat_pkg.sv \
+  rtl/drbg/hbv_drbg.sv
 
 cd "$root"
 
