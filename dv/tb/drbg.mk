@@ -6,6 +6,8 @@ $(TB_DEFAULT) $(TB_NO_PAIRING) $(TB_NO_G1) $(TB_LAYOUT) $(TB_LONG): $(TB_DRBG_IN
 # Its package comes ahead of the testbench top, which imports it.
 TB_FILES := $(filter-out dv/tb/hbv_tb_top.sv,$(TB_FILES)) dv/tb/hbv_tb_drbg_watch.sv dv/tb/hbv_tb_top.sv
 $(TB_DEFAULT) $(TB_NO_PAIRING) $(TB_NO_G1) $(TB_LAYOUT) $(TB_LONG): dv/tb/hbv_tb_drbg_watch.sv
+TB_DRBG_WATCH = +define+HBV_TB_DRBG_WATCH
+$(TB_NO_PAIRING) $(TB_NO_G1): TB_DRBG_WATCH =
 
 # Register rules; INSTANTIATE, RESEED and UNINSTANTIATE against running batch jobs; a failed
 # self-test while jobs wait; aborts and resets around a generate call; batch jobs in a mix

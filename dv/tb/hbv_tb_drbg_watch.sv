@@ -19,6 +19,8 @@ package hbv_tb_drbg_watch_pkg;
 
 endpackage
 
+// The force names hbv_drbg, so the watch is compiled only into the builds that have the unit.
+`ifdef HBV_TB_DRBG_WATCH
 module hbv_tb_drbg_watch
   import hbv_pkg::*;
   import hbv_tb_drbg_watch_pkg::*;
@@ -90,3 +92,5 @@ bind hbv_drbg hbv_tb_drbg_watch drbg_watch (
     .call_stale     (call_stale),
     .selftest_active(selftest_active)
 );
+
+`endif

@@ -126,7 +126,7 @@ task automatic test_regs();
   read_build();
   reset_values("after reset");
   host.expect_reg(12'h038, 32'h0, '1, "unmapped");
-  host.expect_reg(12'h100, 32'h0, '1, "unmapped");
+  host.expect_reg(12'h13C, 32'h0, '1, "unmapped");
   host.expect_reg(12'hFFC, 32'h0, '1, "unmapped");
 
   // read/write fields

@@ -30,7 +30,8 @@ endfunction
 
 function automatic bit spec_mapped(logic [11:0] addr);
   return addr <= 12'h034 || addr inside {12'h040, 12'h044, 12'h048, 12'h050, 12'h060, 12'h064,
-      12'h080, 12'h084, 12'h088, 12'h090, 12'h094, 12'h098, 12'h09C} || (addr >= 12'h0C0 && addr <= 12'h0DC);
+      12'h080, 12'h084, 12'h088, 12'h090, 12'h094, 12'h098, 12'h09C} || (addr >= 12'h0C0 && addr <= 12'h0DC) ||
+      (addr >= 12'h100 && addr <= 12'h138);
 endfunction
 
 // Next filler of the case list; fillers complete INVALID at admission

@@ -40,7 +40,7 @@ $(BUILD)/tb/%/hbv_tb_top: $(TB_FILES) $(TB_INCLUDES) dv/tb/hbv_tb_pool_writes.sv
 		dv/tb/hbv_tb_scalar_checker.sv $(RTL_FILES)
 	@mkdir -p $(BUILD)/tb/$*
 	$(VERILATE) --timescale 1ns/10ps -Idv/tb --top-module hbv_tb_top -Mdir $(BUILD)/tb/$* \
-		-o hbv_tb_top -f rtl/hbv_$*.f $(TB_FILES) $(TB_PAIR_FILES) $(TB_DRBG_FLAGS) $(COV_TOP_FILES) \
+		-o hbv_tb_top -f rtl/hbv_$*.f $(TB_FILES) $(TB_PAIR_FILES) $(TB_DRBG_FLAGS) $(TB_DRBG_WATCH) $(COV_TOP_FILES) \
 		> $(BUILD)/tb/$*/build.log
 
 test-top-regs: $(TB_DEFAULT)
@@ -130,7 +130,7 @@ $(TB_LONG): SIM_CXX_FLAGS = OPT_FAST=-O2 OPT_SLOW= OPT_GLOBAL=-O2 CXXFLAGS=-marc
 $(TB_LONG): $(TB_FILES) $(TB_INCLUDES) $(TB_PAIR_FILES) dv/tb/hbv_tb_scalar_checker.sv $(RTL_FILES)
 	@mkdir -p $(BUILD)/tb/long
 	$(VERILATE) --timescale 1ns/10ps -Idv/tb --top-module hbv_tb_top -Mdir $(BUILD)/tb/long \
-		-o hbv_tb_top -f rtl/hbv_default.f $(TB_FILES) $(TB_PAIR_FILES) $(TB_DRBG_FLAGS) \
+		-o hbv_tb_top -f rtl/hbv_default.f $(TB_FILES) $(TB_PAIR_FILES) $(TB_DRBG_FLAGS) $(TB_DRBG_WATCH) \
 		> $(BUILD)/tb/long/build.log
 
 test-top-verify-agg-127: $(TB_LONG)

@@ -344,6 +344,9 @@ def _run_batch(desc, memory, dst_table, table, scalars):
     for k in range(desc.count):
         record = unpack_batch_record(_read(memory, desc.key_addr + PAIR_RECORD_BYTES * k, PAIR_RECORD_BYTES))
         records.append(record)
+        # a record's length is checked as the record is read, before its key
+        if record[2] > MSG_MAX_BYTES:
+            raise JobFailed(Status.BAD_LENGTH, f"record {k}: message longer than 4096 bytes")
         data = _read(memory, record[0], _key_bytes(desc.kfmt))
         keys.append(_batch_input(lambda: enc.decode_g1_key(data, trusted), key_faults, k))
     sig_faults = []
@@ -368,8 +371,6 @@ def _run_batch(desc, memory, dst_table, table, scalars):
         scaled_key = G1.mul(key, scalar)
         if scaled_key is None:
             raise JobFailed(Status.INFINITY, f"record {k}: scaled key is the point at infinity")
-        if msg_len > MSG_MAX_BYTES:
-            raise JobFailed(Status.BAD_LENGTH, f"record {k}: message longer than 4096 bytes")
         pairs.append((scaled_key, hash_to_g2(_read(memory, msg_addr, msg_len), dst, table)))
 
     if total is None:

@@ -231,11 +231,11 @@ def test_batch_check_order(rng):
     outcome = txn.run_job(desc, memory, dst, scalars=_drbg(rng))
     assert outcome.status == Status.NOT_IN_SUBGROUP and "signature" in outcome.reason, outcome
     assert outcome.scalars_drawn == 0
-    # the message length of record 1 is found after record 0 drew its scalar
+    # the message length of record 1 is found as the record is first read, before any scalar
     desc, memory, dst, _ = _batch_memory(rng, 2)
     memory.write(0x1000 + 32 + 16, (4097).to_bytes(2, "little"))
     outcome = txn.run_job(desc, memory, dst, scalars=_drbg(rng))
-    assert outcome.status == Status.BAD_LENGTH and outcome.scalars_drawn == 2, outcome
+    assert outcome.status == Status.BAD_LENGTH and outcome.scalars_drawn == 0, outcome
 
 
 def test_batch_admission(rng):
@@ -256,8 +256,10 @@ def test_batch_admission(rng):
 
 
 def _batch_case_files():
-    # top_batch_g1.cases holds HASH_G1 jobs of the release 1.1 tests
-    return sorted(path.name for path in CASES.glob("top_batch_*.cases") if path.name != "top_batch_g1.cases")
+    # top_batch_g1.cases holds HASH_G1 jobs of the release 1.1 tests, and the mixed-traffic files
+    # come from a generator of their own
+    return sorted(path.name for path in CASES.glob("top_batch_*.cases")
+                  if path.name != "top_batch_g1.cases" and "gen_cases.py" in path.read_text().split("\n", 1)[0])
 
 
 def test_batch_case_files(rng):
