@@ -44,7 +44,7 @@ make lint test elab coverage formal mutants
 | `make coverage` | merges the coverage files of the last `make test` and reports lines, branches and cover points (no simulation of its own) |
 | `make formal` | the proofs of `dv/formal` and the same properties as concurrent SVA in simulator runs |
 | `make formal-deep` | the proofs too long for CI (`sched.deep`, `sched.reach`, `jobs.commit`), outside `make formal` |
-| `make mutants` | all 38 mutant rows (deliberate test bugs, applied to copies), with the equivalence proofs of the surviving mutants beside them |
+| `make mutants` | all 48 mutant rows (deliberate test bugs, applied to copies), with the equivalence proofs of the surviving mutants beside them |
 | `make mutant-proofs` | the equivalence proofs of the surviving mutants alone |
 | `make synth`, `make synth-<unit>` | synthesis of the whole default build, or of one unit, at the ASAP7 slow corner, 2.5 ns, with its report |
 | `make pnr` | layout of hbv_fmul alone and of the four-context build around it, each from the proved unit netlists of `make eqv` joined into one, with the report of each |
@@ -57,6 +57,9 @@ make lint test elab coverage formal mutants
 | `make perf-g1` | one HASH_G1 on an idle engine, then 256 HASH_G1 jobs of 32 bytes with a 43-byte DST, 16 in flight, memory ready half of the time |
 | `make perf-robust` | the 256 good jobs alone, then with a malformed job after every good one, in one run. The good jobs alone are also measured by the performance counters, as `make perf` measures its jobs |
 | `make figure-verify-fast` | VERIFY_FAST with 64 AFFINE_TRUSTED keys on an idle engine |
+| `make perf-batch` | 16 VERIFY_BATCH jobs of 8 records in flight against the same 128 signatures as VERIFY_AGG jobs of one record, then the batches with a malformed batch job after each good one |
+| `make figure-batch-rejections`, `make figure-scalar-latency` | NOT_ON_CURVE and the flag, range and length rejections of the 127th record of compressed batches, idle and busy; the time from a scalar request to its scalar |
+| `make test-top-batch-127`, `make test-top-batch-127-invalid` | one VERIFY_BATCH of 127 records with compressed keys, OK and INVALID |
 | `make test-top-verify-full`, `make test-top-mix-full` | the whole verify batch and the whole random mix |
 | `make test-top-verify-agg-127`, `make test-top-verify-agg-127-invalid` | one VERIFY_AGG of 127 records, every record signed or one message changed, on an `-O2` binary |
 | `make test-top-no-g1`, `make test-top-layout-hash`, `make test-top-layout-verify-fast` | the build without G1, and the register, HASH_G2 and HASH_G1 tests and the VERIFY_FAST figure in the four-context build |
@@ -84,6 +87,14 @@ Built, and tested at unit level and at the top level in the default build:
   result of either hash at infinity; the G1 part of the constant table (entries
   128 to 184), with a written bit per loaded entry and a part record taken at
   lock, so that a job whose part is incomplete ends NO_CONSTANTS;
+- randomized batch verification (VERIFY_BATCH, 1 to 127 records of key,
+  message and signature, one multi-pairing) with 64-bit scalars from an
+  on-chip Hash_DRBG over SHA-256 (hbv_drbg): a first pass of every record with
+  its key and then its signature, the checks of every signature and key before
+  any hashing, per record [r]σ into a signature sum and [r]pk by fixed 2-bit
+  windows over a table of small multiples, the sum as the signature pair, and
+  the DRBG registers with their refusal rules, known-answer test at every
+  INSTANTIATE, reseed interval and status NO_SEED;
 - the field unit with its multiply, linear and Legendre lanes, the operand
   store with the generated constant table, the load buffer and the pair store,
   and the scheduler with its in-flight result table and two lane arbiters;
@@ -183,6 +194,22 @@ flight. By the case list it is the malformed VERIFY_AGG of 127 records whose
 last key lies outside the subgroup, which is posted halfway through the phase
 and checks its compressed keys one after another (see Known issues) before it
 ends NOT_IN_SUBGROUP.
+
+### Batch verification
+
+Measured on the main tree after release 1.1, with the batch verification RTL.
+The figures of `make perf-batch`, `make figure-batch-rejections` and the
+127-record runs have not been measured yet (see Known issues).
+
+| Figure | Measured | Target | Measured by |
+|---|---|---|---|
+| Scalar with no other request waiting and no command running, request to scalar | 785 cycles | at most 2,000 | `make figure-scalar-latency`, `make test-drbg` |
+| Scalars back to back, INSTANTIATE with its known-answer test, RESEED | 784 cycles each, 2,331, 2,070 | none | `make test-drbg` |
+| Legendre symbols: 128, 256 | 7,252 and 14,501 cycles (eight engines) | 256 within 30,000 | `make test-fmul` |
+| Parser rejection of a bad byte of a batch record, key or signature, from the byte's word | at most 35 cycles, seeds 1 to 7 | 1,000 | `make test-parse` |
+| [r]pk with affine conversion, multiplier slots, on the ideal field engine | 1,009 (r = 2^63) to 1,412 (2^64 − 1) | about 1,450 (architecture budget) | `make test-g1` |
+| [r]σ into the sum, multiplier slots, on the ideal field engine | 1,458 (r = 2^63) to 2,574 (2^64 − 1), about 2,295 for a random scalar | about 2,500 (architecture budget) | `make test-g2` |
+| Signature check of a record (decompression, subgroup check, STORE), multiplier slots | 3,484 | about 3,300 (architecture budget) | `make test-g2` |
 
 ## Coverage, formal checks and mutants
 
@@ -404,6 +431,14 @@ Runs of earlier trees:
 | HASH_G1 rules checked below the top level only | an `out_addr` that is not aligned to a beat is tried at unit level only, because the top-level checker counts whole beats, and so is an abort against a failing HASH_G1 result write. An abort of a HASH_G1 during its result write is not shown to come before the last write response. The abort phases of HASH_G1 are placed by a share of the timed run, and the cover points tell apart only the first two phase rows. A write to a locked table is tried at the top only at entry 70, and in the register block's unit test at entry 80, both in the G2 part, so no locked write to a G1 entry is tried, and a table whose entry 128 is left short is never tried. The BAD_LENGTH latency of HASH_G1 is not timed, BAD_DST with slot 8 is not tried, the message read errors are SLVERR only, and a reserved entry shows only through a wrong result |
 | A rejection waits for the rest of its 16-byte word | the parser checks a flag, range or length byte once the whole 16-byte word that holds it has arrived, 5 cycles later. The specification counts the 1,000 cycles from the offending byte's arrival, so a memory that held back the rest of the word for about 995 cycles or more would break that rule although the parser adds only its 5 cycles. `make test-parse` injects such stalls (100 to 700 cycles) and saw 451 cycles on seed 1 and 24 to 41 on seeds 2 to 8. The RTL and the measurement are those of release 1.0, where no stall fell inside a word (30 cycles at most) |
 
+| Batch verification figures not yet measured | `make perf-batch` (throughput against VERIFY_AGG, and with malformed batches), `make figure-batch-rejections` (NOT_ON_CURVE of the last key of 127-record compressed batches, idle, busy and the second of two) and `make test-top-batch-127` / `-invalid` are built but were not run to the end, so none of their targets is shown met yet. The Legendre lane's 256 symbols in 14,501 cycles (`make test-fmul`) is the unit figure behind the NOT_ON_CURVE target |
+| Release 1.2 closure not run | synthesis, layout, the equivalence chains and the gate-level runs were not run on the tree with hbv_drbg. hbv_fmul changed (eight Jacobi engines in the Legendre lane, about 3,100 more registers by unit synthesis), so its layout is stale. The DRBG has assertions but no formal properties yet, and the job table's proof admits no VERIFY_BATCH (its harness answers no scalar request) |
+| DRBG commands take longer than the plan's estimate | RESEED takes 2,070 cycles and INSTANTIATE with its known-answer test 2,331 (`make test-drbg`), against the architecture's estimates of about 900 and 2,700, because each Hash_df output block of a reseed takes two compressions on the one round pipeline. No target is set for them; the scalar latency target excludes a running command |
+| The DRBG's known-answer test does not exercise C | the compared Hashgen block depends on V alone. The stream comparison of `make test-drbg` and the top-level scalar checker do exercise C |
+| An UNINSTANTIATE races a descriptor by one cycle | the register block decides an UNINSTANTIATE one cycle before its command reaches the DRBG, so a descriptor offered in between can pass validation while the DRBG still reads instantiated. It then ends NO_SEED at its first scalar request rather than at validation, the status the specification gives for either |
+| The DRBG tests run in the default build only | the four-context layout build has no scalar checker, so `make test-top-drbg-*` and the batch tests are not run there |
+| Mutant M51 is waived | its fault changes the reset value of a DRBG flag that the idle state clears before any use (dv/mutants/known_survivors.txt); no proof was run |
+
 ## Release
 
 Release 1.1 of the block is tree fa7d24f. It adds hash to G1 and follows
@@ -436,6 +471,12 @@ With them `make test-top-hash-g1-consts` grew from 26,985 to 50,138 checks
 (about 92 s to 171 s of CPU) and `make test-top-hash-g1` from 8,754 to 11,404
 checks.
 
+The commits after the release tree also add randomized batch verification
+with hbv_drbg and version 1.2 of the interface specification. Release 1.2 is
+not named: its figures of `make perf-batch`, the batch rejections and the
+127-record runs, and its synthesis, layout, equivalence and gate-level runs,
+have not been run (Known issues).
+
 ## Conformance
 
 The SWU maps' constants (for G2 the isogenous curve, Z and the 3-isogeny, for
@@ -443,4 +484,7 @@ G1 the isogenous curve, Z, c2 and the 11-isogeny) are derived by the reference
 model and loaded by the host. Conformance to the published hash-to-curve
 suites' constants and test vectors cannot be run here, for G1 as for G2, so
 the hash outputs are checked only against the reference model with the
-derived tables.
+derived tables. Published Hash_DRBG test vectors cannot be run here either: the
+DRBG is checked against the reference model's Hash_DRBG, which uses the
+cryptography package's SHA-256 and is itself checked against a second
+computation from the standard's formulas.
