@@ -35,7 +35,7 @@ package hbv_tb_pkg;
 
   localparam logic [31:0] ID_VALUE = 32'h4842_4C53;
   localparam logic [7:0] VERSION_MAJOR = 8'd1;
-  localparam logic [7:0] VERSION_MINOR = 8'd1;
+  localparam logic [7:0] VERSION_MINOR = 8'd2;
   localparam logic [31:0] STATUS_RESET = 32'h11;
 
   // Register fields
