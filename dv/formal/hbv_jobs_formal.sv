@@ -354,7 +354,7 @@ module hbv_jobs_formal
   logic [Indexes-1:0][RankW-1:0]   rank;
   logic [Indexes-1:0][7:0]         holder_status;
   logic [Slots-1:0][RankW-1:0]     slot_rank;
-  logic [NumCtx-1:0][4:0][5:0]     flight;  // issue, output registers, unit model
+  logic [NumCtx-1:0][hbv_jobs_pkg::NUM_CMDS-1:0][5:0] flight;  // issue, output registers, unit model
   logic [NumCtx-1:0]               unit_busy;
   logic [NumCtx-1:0]               flushing;
   logic [3:0]                      holders_total;
@@ -601,6 +601,11 @@ module hbv_jobs_formal
         end
         if (unit_busy[c]) assert (u_jobs.busy_q[c]);
         if (unit_busy[c] && !u_jobs.running_q[c]) assert (u_jobs.flush_due_q[c] || flushing[c]);
+        // no job of this harness asks for a scalar
+        assert (!u_jobs.pending_q[c][hbv_jobs_pkg::CMD_SCALAR]);
+        assert (!u_jobs.wait_q[c][hbv_jobs_pkg::CMD_SCALAR]);
+        assert (!(u_jobs.issue_valid_q && u_jobs.issue_command_q[hbv_jobs_pkg::CMD_SCALAR]));
+        assert (!u_jobs.port_valid_q[hbv_jobs_pkg::JOB_PORT_SCALAR]);
         for (int unsigned k = 0; k < hbv_jobs_pkg::NUM_CMDS; k++) begin
           assert ($countones(flight[c][k]) <= 1);
           if (u_jobs.running_q[c] && flight[c][k] != '0) begin
