@@ -1,4 +1,5 @@
 UNIT_TESTS += test-drbg
+COV_RUNS_test-drbg = 2
 
 DRBG_BUILD = $(BUILD)/drbg
 DRBG_RTL = rtl/pkg/hbv_pkg.sv rtl/common/hbv_sha256_round.sv -f rtl/drbg/drbg.f
