@@ -437,6 +437,7 @@ Runs of earlier trees:
 | The DRBG's known-answer test does not exercise C | the compared Hashgen block depends on V alone. The stream comparison of `make test-drbg` and the top-level scalar checker do exercise C |
 | An UNINSTANTIATE races a descriptor by one cycle | the register block decides an UNINSTANTIATE one cycle before its command reaches the DRBG, so a descriptor offered in between can pass validation while the DRBG still reads instantiated. It then ends NO_SEED at its first scalar request rather than at validation, the status the specification gives for either |
 | The DRBG tests run in the default build only | the four-context layout build has no scalar checker, so `make test-top-drbg-*` and the batch tests are not run there |
+| Batch aborts and NO_CONSTANTS aimed only in part | the top-level tests abort a VERIFY_BATCH only in its per-record rows (waiting for its scalar, during a generate, mid-ladder), so the cover points of an abort in its other eleven phase rows are listed as unhit in the coverage exclusions, and NO_CONSTANTS of a VERIFY_BATCH is reached only in the job table's unit test |
 | Mutant M51 is waived | its fault changes the reset value of a DRBG flag that the idle state clears before any use (dv/mutants/known_survivors.txt); no proof was run |
 
 ## Release
