@@ -157,6 +157,17 @@ module hbv_tb_host
     busy = 0;
   endtask
 
+  // The address and data are offered from the falling edge before rising edge `at`, as the cycle
+  // counter numbers them, so a ready slave takes both at that edge. The caller must call before
+  // that falling edge, and a late call fails.
+  task automatic write_at(logic [11:0] addr, logic [31:0] data, longint at);
+    @(negedge clk_i);
+    while (cycle < at - 1) @(negedge clk_i);
+    check(cycle == at - 1, $sformatf("write %h timed for cycle %0d offered at cycle %0d", addr, at,
+                                     cycle + 1));
+    write(addr, data);
+  endtask
+
   task automatic read(logic [11:0] addr, output logic [31:0] data);
     int unsigned waited = 0;
     acquire();
