@@ -1474,6 +1474,31 @@ def batch_127_cases(cases):
     cases.close(case, Status.INVALID)
 
 
+def drain_cases(cases):
+    """CHECK_G2 jobs cut by DRAIN and a reset of the block alone, and the job after each reset."""
+    for k in range(3):
+        case = cases.new(f"drain_infinity_{k}", txn.OPC_CHECK_G2)
+        case.desc.sig_addr = case.put(cs.SIG_OFFSET, cn.INFINITY_G2)
+        cases.close(case, Status.INFINITY)
+    case = cases.new("after_reset_bad_flags", txn.OPC_CHECK_G2)
+    case.desc.sig_addr = case.put(cs.SIG_OFFSET, cn.with_flags(cases.valid_signature(), 0, enc.FLAG_C))
+    cases.close(case, Status.BAD_FLAGS)
+    cases.close(*cases.hash_job("after_sweep_hash"))
+
+
+def uninstantiate_race_cases(cases):
+    """One record with a trusted key, and the status of the same job with the DRBG uninstantiated
+    at admission as its second status."""
+    def race(name, expected, **options):
+        case = cases.verify_batch(name, 1, kfmt=txn.KFMT_AFFINE_TRUSTED, **options)
+        cases.close(case, expected)
+        unseeded = txn.run_job(case.desc, case.memory, cs.DST_TABLE, cases.consts_locked, cases.table, cases.build)
+        ALT_STATUS[case.name] = unseeded.status
+
+    race("race_bad_flags", Status.BAD_FLAGS, sig_override={0: cn.with_flags(cases.valid_signature(), 0, enc.FLAG_C)})
+    race("race_valid", Status.OK)
+
+
 def add_abort_points(path):
     """An abort_after line ahead of each spread case's end."""
     lines = []
@@ -1557,6 +1582,8 @@ def main(argv=None):
         ("top_batch_no_pairing.cases", cs.CaseList(args.seed + 30, build="no_pairing"), batch_absent_cases),
         ("top_batch_no_g1.cases", cs.CaseList(args.seed + 31, build="no_g1"), batch_absent_cases),
         ("top_batch_127.cases", cs.CaseList(args.seed + 32), batch_127_cases),
+        ("top_drain_idle.cases", cs.CaseList(args.seed + 33), drain_cases),
+        ("top_batch_uninst_race.cases", cs.CaseList(args.seed + 34), uninstantiate_race_cases),
     ]
     for name, cases, fill in lists:
         if args.only and name not in args.only:
