@@ -2,7 +2,7 @@
 TB_FILES := dv/tb/hbv_tb_pkg.sv dv/tb/hbv_tb_mem.sv dv/tb/hbv_tb_host.sv dv/tb/hbv_tb_checker.sv \
 	dv/tb/hbv_tb_top.sv
 TB_INCLUDES := dv/tb/hbv_tb_tests.svh dv/tb/hbv_tb_tests_transport.svh dv/tb/hbv_tb_tests_hash_g1.svh \
-	dv/tb/hbv_tb_drbg.svh dv/tb/hbv_tb_tests_batch.svh
+	dv/tb/hbv_tb_drbg.svh dv/tb/hbv_tb_tests_batch.svh dv/tb/hbv_tb_tests_races.svh
 # The pool write checker reaches into the pair store, which the build without pairing lacks.
 TB_PAIR_FILES = dv/tb/hbv_tb_pool_writes.sv
 # The scalar checker reaches into the DRBG, which only the default build has. It is compiled into
@@ -287,5 +287,21 @@ test-top-batch-127: $(TB_LONG)
 
 test-top-batch-127-invalid: $(TB_LONG)
 	$(TB_LONG) $(SIM_ARGS) +test=batch_127 +case=invalid_127
+
+# PORT RACES
+# DRAIN swept across the completion writes of three CHECK_G2, each point followed by a reset of
+# the block alone, in the default build and the build without G1; UNINSTANTIATE swept across the
+# last beat of a VERIFY_BATCH descriptor
+TOP_TESTS += test-top-drain-idle test-top-uninst-race
+
+COV_RUNS_test-top-drain-idle = 2
+test-top-drain-idle: $(TB_DEFAULT) $(TB_NO_G1)
+	status=0; \
+	$(TB_DEFAULT) $(SIM_ARGS) +test=drain_idle +ready=always || status=1; \
+	$(TB_NO_G1) $(SIM_ARGS) +test=drain_idle +ready=always +g1=0 || status=1; \
+	exit $$status
+
+test-top-uninst-race: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=uninst_race +ready=always
 
 -include dv/tb/drbg.mk
