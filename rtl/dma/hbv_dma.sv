@@ -409,6 +409,10 @@ module hbv_dma #(
   end
 
   // IDLE
+  logic bus_idle;  // no burst issued and unanswered on either channel
+
+  assign bus_idle = wr_bus_idle && !m_axi_arvalid && (rd_outstanding_q == '0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       idle_o     <= '1;
@@ -418,7 +422,7 @@ module hbv_dma #(
         idle_o[c] <= (c >= Cfg.num_contexts) || !(rd_busy[CLIENT_PARSE][c] ||
             rd_busy[CLIENT_XMD][c] || wr_busy[c] || fail_pend_q[c]);
       end
-      bus_idle_o <= wr_bus_idle && !m_axi_arvalid && (rd_outstanding_q == '0);
+      bus_idle_o <= bus_idle;
     end
   end
 
@@ -469,6 +473,12 @@ module hbv_dma #(
   a_aw_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       m_axi_awvalid |-> 13'(m_axi_awaddr[11:0]) + 13'({m_axi_awlen, 4'h0}) < 13'h1000);
+  a_bus_idle_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bus_idle |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bvalid && !m_axi_rvalid);
+  a_bus_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axi_arvalid || m_axi_awvalid || m_axi_wvalid || (rd_outstanding_q != '0) |-> !bus_idle);
   rd_req_t ring_req;
   assign ring_req = rd_req_i[CLIENT_RING];
 

@@ -41,7 +41,7 @@ module hbv_dma_wr #(
     output logic [hbv_pkg::GEN_W-1:0] fail_gen_o,
 
     output logic [hbv_pkg::MAX_CONTEXTS-1:0] busy_o,
-    output logic                             idle_o   // no request, burst or response left
+    output logic                             idle_o   // no burst issued and unanswered
 );
 
   import hbv_pkg::*;
@@ -396,7 +396,9 @@ module hbv_dma_wr #(
     end
   end
 
-  assign idle_o = !act_valid_q && (outstanding_q == '0) && !aw_valid_o;
+  // A request held in act_valid_q is not on the bus, so it leaves idle_o set. The host resets
+  // the block under DRAIN once the bus is idle, and such a request would otherwise hold it off.
+  assign idle_o = (outstanding_q == '0) && !aw_valid_o;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -419,6 +421,12 @@ module hbv_dma_wr #(
   a_page_cross :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue |-> 9'(act_addr_q[7:0]) + 9'(burst_beats) <= 9'd256);
+  a_idle_no_write_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      idle_o |-> (wq_count_q == '0) && !w_valid_o);
+  a_burst_not_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (outstanding_q != '0) || aw_valid_o || w_valid_o |-> !idle_o);
 `endif
 
 endmodule
