@@ -822,6 +822,80 @@ module tb_hbv_dma;
     report("drain", e);
   endtask
 
+  // BUS_IDLE is compared with the port every cycle of the watch. A burst counts from the cycle
+  // its address is presented until its last R beat or its B response.
+  bit          bus_watch = 1'b0;
+  bit          bus_mismatch = 1'b0;  // only the first mismatch of a watch is reported
+  int unsigned bursts_open = 0;
+  logic        port_idle_q = 1'b1;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (bus_watch && !bus_mismatch && (bus_idle != port_idle_q)) begin
+        bus_mismatch = 1'b1;
+        error($sformatf("BUS_IDLE %0b, expected %0b from the port", bus_idle, port_idle_q));
+      end
+      port_idle_q <= (bursts_open == 0) && !arvalid && !awvalid;
+      bursts_open <= bursts_open + 32'(arvalid && arready) + 32'(awvalid && awready) -
+          32'(rvalid && rready && rlast) - 32'(bvalid && bready);
+    end
+  end
+
+  // A write and a read taken under DRAIN wait inside the master, off the bus, so the bus stays
+  // idle. Once DRAIN clears, each burst holds BUS_IDLE low until its response.
+  task automatic test_drain_taken();
+    int unsigned e = errors;
+    int unsigned ar_before;
+    int unsigned aw_before;
+    int unsigned busy = 0;
+    int unsigned n = 0;
+    bus_watch    = 1'b1;
+    bus_mismatch = 1'b0;
+    drain <= 1'b1;
+    @(posedge clk);
+    ar_before = u_mem.ar_count;
+    aw_before = u_mem.aw_count;
+    write(CLIENT_RING, 4'd2, 4'd3, 64'h12_0040, 64);
+    read(CLIENT_PARSE, 4'd5, 4'd3, 64'h12_1008, 100);
+    while (wr_queue[CLIENT_RING].size() != 0 || rd_queue[CLIENT_PARSE].size() != 0) begin
+      @(posedge clk);
+      n++;
+      if (n == 50) begin
+        error("requests not taken under DRAIN within 50 cycles");
+        break;
+      end
+    end
+    for (int unsigned i = 0; i < 300; i++) begin
+      @(posedge clk);
+      if (arvalid || awvalid || wvalid) begin
+        error("burst on the bus while draining");
+        break;
+      end
+      if (!bus_idle) begin
+        error("BUS_IDLE clear under DRAIN with a write and a read taken and not issued");
+        break;
+      end
+    end
+    if (u_mem.ar_count != ar_before || u_mem.aw_count != aw_before)
+      error("burst issued while draining");
+    drain <= 1'b0;
+    n = 0;
+    while (!quiet()) begin
+      @(posedge clk);
+      n++;
+      if (!bus_idle) busy++;
+      if (n == 2000) begin
+        error("bursts not done within 2,000 cycles of DRAIN clearing");
+        break;
+      end
+    end
+    if (u_mem.ar_count == ar_before || u_mem.aw_count == aw_before) error("no burst after DRAIN");
+    if (busy == 0) error("BUS_IDLE never cleared for the bursts after DRAIN");
+    settle("drain with requests taken");
+    bus_watch = 1'b0;
+    report("requests taken under DRAIN leave the bus idle", e);
+  endtask
+
   initial begin
     drain         = 1'b0;
     rd_req_valid  = '0;
@@ -858,6 +932,7 @@ module tb_hbv_dma;
     test_flush();
     test_flush_stress();
     test_drain();
+    test_drain_taken();
 
     if (u_mem.errors != 0) $display("memory model reported %0d errors", u_mem.errors);
     if ((errors != 0 || u_mem.errors != 0) && failed == 0) failed = 1;
