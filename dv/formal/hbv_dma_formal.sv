@@ -208,6 +208,9 @@ module hbv_dma_formal
       rst_ni && u_props.reads_q == 8'(MaxReads) && u_dma.ar_pick_valid);
   c_writes_full : cover property (@(posedge clk_i)
       rst_ni && u_props.writes_q == 8'(MaxWrites) && u_dma.u_wr.act_valid_q);
+  // A write request held by DRAIN leaves the bus idle.
+  c_drain_held_write : cover property (@(posedge clk_i)
+      rst_ni && drain_i && u_dma.u_wr.act_valid_q && bus_idle);
 
   for (genvar i = 0; i < NUM_CLIENTS; i++) begin : g_client
     assign rd_req[i]       = rd_req_i[i];
@@ -289,6 +292,7 @@ module hbv_dma_formal
       .rd_beat_o      (rd_beat),
       .wr_rsp_valid_o (wr_rsp_valid),
       .wr_rsp_o       (wr_rsp),
+      .bus_idle_o     (bus_idle),
       .m_axi_awid     (awid),
       .m_axi_awaddr   (awaddr),
       .m_axi_awlen    (awlen),

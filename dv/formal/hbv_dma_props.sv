@@ -1,5 +1,5 @@
-// Port checks of the memory master hbv_dma: outstanding bursts, 4 KiB pages and the routing of
-// read data and write responses to their clients.
+// Port checks of the memory master hbv_dma: outstanding bursts, BUS_IDLE, 4 KiB pages and the
+// routing of read data and write responses to their clients.
 module hbv_dma_props
   import hbv_pkg::*;
 #(
@@ -16,6 +16,7 @@ module hbv_dma_props
     input hbv_rd_beat_t                 rd_beat_o         [NUM_CLIENTS],
     input logic [NUM_CLIENTS-1:0]       wr_rsp_valid_o,
     input hbv_wr_rsp_t                  wr_rsp_o,
+    input logic                         bus_idle_o,
     input logic [AXI_ID_W-1:0]          m_axi_awid,
     input logic [AXI_ADDR_W-1:0]        m_axi_awaddr,
     input logic [AXI_LEN_W-1:0]         m_axi_awlen,
@@ -73,6 +74,19 @@ module hbv_dma_props
     end
   end
 
+  // BUS IDLE
+  // A burst is on the bus from the cycle its address is presented until its last R beat or its
+  // B response. BUS_IDLE follows that one cycle later.
+  logic port_idle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_idle_q <= 1'b1;
+    end else begin
+      port_idle_q <= (reads_q == '0) && (writes_q == '0) && !m_axi_arvalid && !m_axi_awvalid;
+    end
+  end
+
   // ROUTING
   logic [NUM_CLIENTS-1:0] beat_bytes_ok;
   logic [NUM_CLIENTS-1:0] response_ok;
@@ -106,6 +120,7 @@ module hbv_dma_props
       !rst_ni || writes_q <= CountW'(MaxWrites));
   f_ar_page : assert property (@(posedge clk_i) !rst_ni || !m_axi_arvalid || ar_in_page);
   f_aw_page : assert property (@(posedge clk_i) !rst_ni || !m_axi_awvalid || aw_in_page);
+  f_bus_idle : assert property (@(posedge clk_i) !rst_ni || bus_idle_o == port_idle_q);
   f_read_client : assert property (@(posedge clk_i)
       !rst_ni || (rd_beat_valid_o & ~beat_bytes_ok) == '0);
   f_write_client : assert property (@(posedge clk_i)
@@ -117,6 +132,7 @@ module hbv_dma_props
       writes_q <= CountW'(MaxWrites));
   a_ar_page : assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_arvalid |-> ar_in_page);
   a_aw_page : assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_awvalid |-> aw_in_page);
+  a_bus_idle : assert property (@(posedge clk_i) disable iff (!rst_ni) bus_idle_o == port_idle_q);
   for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_client
     a_read_client : assert property (@(posedge clk_i) disable iff (!rst_ni)
         rd_beat_valid_o[c] |-> beat_bytes_ok[c]);
