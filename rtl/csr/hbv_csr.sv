@@ -96,6 +96,7 @@ module hbv_csr #(
     input  hbv_pkg::hbv_drbg_status_t        drbg_status_i,
     input  logic                             drbg_event_valid_i,
     input  hbv_pkg::hbv_drbg_event_e         drbg_event_i,
+    output logic                             drbg_seeded_o,  // INSTANTIATED as admission sees it
 
     output logic irq_o
 );
@@ -559,6 +560,12 @@ module hbv_csr #(
 
     assign drbg_reseed_event = drbg_event_valid_i && drbg_event_i == DRBG_EVENT_RESEED_REQUIRED;
     assign drbg_selftest_event = drbg_event_valid_i && drbg_event_i == DRBG_EVENT_SELFTEST_FAILED;
+
+    // Hide INSTANTIATED from admission while an UNINSTANTIATE is on its way, because the DRBG
+    // clears it only once it has taken the command. A descriptor that reaches validation in those
+    // cycles then completes NO_SEED, and the command and admission fall in one order as an unlock
+    // and admission do.
+    assign drbg_seeded_o = drbg_status_i.instantiated && !(busy && op_q == DRBG_OP_UNINSTANTIATE);
   end else begin : g_no_drbg
     // A build without batch verification has no DRBG, so its registers read 0 and take no write.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -573,6 +580,7 @@ module hbv_csr #(
     assign drbg_interval       = '0;
     assign drbg_reseed_event   = 1'b0;
     assign drbg_selftest_event = 1'b0;
+    assign drbg_seeded_o       = 1'b0;
     assign drbg_cmd_valid_o    = 1'b0;
     assign drbg_cmd_o          = '0;
     assign drbg_interval_o     = '1;
@@ -935,6 +943,15 @@ module hbv_csr #(
         drbg_cmd_valid_o && drbg_cmd_o.op == DRBG_OP_UNINSTANTIATE |-> $past(
         !tables_busy
     ));
+    logic drbg_cleared_q;  // the last command accepted was UNINSTANTIATE
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) drbg_cleared_q <= 1'b0;
+      else if (g_drbg.accepted) drbg_cleared_q <= g_drbg.command == DRBG_OP_UNINSTANTIATE;
+    end
+
+    a_drbg_uninstantiate_seen :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) drbg_cleared_q |-> !drbg_seeded_o);
     a_drbg_seed_cleared :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         drbg_cmd_valid_o |=> g_drbg.seed_written_q == '0 && drbg_cmd_o.entropy == '0 &&

@@ -232,6 +232,7 @@ module hbv_top
   hbv_drbg_status_t drbg_status;
   logic             drbg_event_valid;
   hbv_drbg_event_e  drbg_event;
+  logic             drbg_seeded;
   logic             scalar_req_valid;
   logic             scalar_req_ready;
   hbv_scalar_req_t  scalar_req;
@@ -308,6 +309,7 @@ module hbv_top
       .drbg_status_i     (drbg_status),
       .drbg_event_valid_i(drbg_event_valid),
       .drbg_event_i      (drbg_event),
+      .drbg_seeded_o     (drbg_seeded),
       .irq_o             (irq_o)
   );
 
@@ -489,7 +491,7 @@ module hbv_top
       .scalar_req_o       (scalar_req),
       .scalar_rsp_valid_i (scalar_rsp_valid),
       .scalar_rsp_i       (scalar_rsp),
-      .drbg_instantiated_i(drbg_status.instantiated),
+      .drbg_instantiated_i(drbg_seeded),
       .budget_valid_o     (budget_valid),
       .budget_ctx_o       (budget_ctx),
       .budget_bytes_o     (budget_bytes),
