@@ -83,6 +83,8 @@ module tb_hbv_csr;
   hbv_drbg_status_t                   drbg_status;
   logic                               drbg_event_valid;
   hbv_drbg_event_e                    drbg_event;
+  logic                               drbg_seeded;
+  logic                               admission_busy;
 
   // DMA PORTS
   logic [NC-1:0] dma_rd_req_valid, dma_rd_req_ready, dma_rd_beat_valid, dma_rd_credit;
@@ -165,7 +167,7 @@ module tb_hbv_csr;
       .cpl_i             (cpl),
       .abort_valid_o     (abort_valid),
       .abort_tag_o       (abort_tag),
-      .jobs_busy_i       (jobs_busy),
+      .jobs_busy_i       (jobs_busy || admission_busy),
       .const_locked_o    (const_locked),
       .const_complete_o  (const_complete),
       .dst_valid_o       (dst_valid),
@@ -187,6 +189,7 @@ module tb_hbv_csr;
       .drbg_status_i     (drbg_status),
       .drbg_event_valid_i(drbg_event_valid),
       .drbg_event_i      (drbg_event),
+      .drbg_seeded_o     (drbg_seeded),
       .irq_o             (irq)
   );
 
@@ -1306,8 +1309,11 @@ module tb_hbv_csr;
   // DRBG MODEL
   // INSTANTIATE and RESEED hold BUSY from the cycle after the command for drbg_latency cycles.
   // UNINSTANTIATE takes effect at the next edge and never raises BUSY, so only the register
-  // block's own hold refuses a command written right behind it.
+  // block's own hold refuses a command written right behind it. With drbg_clear_latency above 0
+  // it holds BUSY that many cycles instead and clears INSTANTIATED as BUSY falls, as the DRBG
+  // itself does after one cycle.
   int unsigned             drbg_latency = 300;
+  int unsigned             drbg_clear_latency = 0;
   logic                    drbg_selftest_pass = 1'b1;
   logic                    drbg_busy_force = 1'b0;
   logic                    drbg_all_ones = 1'b0;
@@ -1330,13 +1336,13 @@ module tb_hbv_csr;
       drbg_countdown = 0;
     end else if (drbg_cmd_valid) begin
       drbg_seen.push_back(drbg_cmd);
-      if (drbg_cmd.op == DRBG_OP_UNINSTANTIATE) begin
+      if (drbg_cmd.op == DRBG_OP_UNINSTANTIATE && drbg_clear_latency == 0) begin
         drbg_state.instantiated    <= 1'b0;
         drbg_state.reseed_required <= 1'b0;
       end else begin
         drbg_state.busy <= 1'b1;
         drbg_running   = drbg_cmd.op;
-        drbg_countdown = drbg_latency;
+        drbg_countdown = (drbg_cmd.op == DRBG_OP_UNINSTANTIATE) ? drbg_clear_latency : drbg_latency;
       end
     end else if (drbg_countdown != 0) begin
       drbg_countdown--;
@@ -1347,6 +1353,7 @@ module tb_hbv_csr;
           drbg_state.instantiated    <= drbg_selftest_pass;
           drbg_state.selftest_failed <= !drbg_selftest_pass;
         end
+        if (drbg_running == DRBG_OP_UNINSTANTIATE) drbg_state.instantiated <= 1'b0;
       end
     end
   end
@@ -1724,6 +1731,149 @@ module tb_hbv_csr;
     report("UNINSTANTIATE against jobs and admission", e);
   endtask
 
+  // ADMISSION MODEL
+  // While admission_model is set, a taken descriptor is validated in the next cycle against the
+  // INSTANTIATED that the block gives admission, as the job table's stage is, and it keeps the
+  // table busy from then on.
+  logic        admission_model = 1'b0;
+  logic        stage_valid;
+  int unsigned validations = 0;
+  logic        validated_seeded = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n || !admission_model) begin
+      stage_valid    <= 1'b0;
+      admission_busy <= 1'b0;
+    end else begin
+      if (stage_valid) begin
+        validations++;
+        validated_seeded = drbg_seeded;
+      end
+      stage_valid <= desc_valid && desc_ready;
+      if (desc_valid && desc_ready) admission_busy <= 1'b1;
+    end
+  end
+
+  // The descriptor's read is held by the memory and let go, and a DRBG_CTRL write of command is
+  // put on the bus lead cycles later. The descriptor is taken as soon as it is offered. Offset is
+  // the cycle in which the block takes the write less the cycle of the take.
+  task automatic write_near_take(logic [1:0] command, int unsigned lead, output longint offset);
+    int unsigned n = 0;
+    int unsigned validated;
+    validated = validations;
+    u_mem.r_valid_pct = 0;
+    @(negedge clk);
+    desc_manual     = 1'b1;
+    desc_ready      = 1'b1;
+    admission_model = 1'b1;
+    post(1);
+    while (u_mem.reads_out == 0) begin
+      @(negedge clk);
+      if (++n == 2000) begin
+        error("descriptor read not issued");
+        break;
+      end
+    end
+
+    u_mem.r_valid_pct = 100;
+    repeat (lead) @(negedge clk);
+    awaddr  <= DRBG_CTRL;
+    wdata   <= 32'(command);
+    wstrb   <= 4'hf;
+    awvalid <= 1'b1;
+    wvalid  <= 1'b1;
+    bready  <= 1'b1;
+    @(negedge clk);
+    if (!(u_csr.aw_held_q && u_csr.w_held_q)) error("DRBG_CTRL write not taken at once");
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    while (!bvalid) @(negedge clk);
+    @(negedge clk);
+    bready <= 1'b0;
+
+    n = 0;
+    while (validations == validated) begin
+      @(negedge clk);
+      if (++n == 2000) begin
+        error("descriptor not validated");
+        break;
+      end
+    end
+    desc_ready        = 1'b0;
+    desc_manual       = 1'b0;
+    u_mem.r_valid_pct = 70;
+    offset            = longint'(ctrl_write_cycle) - longint'(take_cycle);
+  endtask
+
+  task automatic instantiate_drbg();
+    random_seeds();
+    write_seeds('1);
+    reg_write(DRBG_CTRL, 32'h1);
+    wait_drbg_idle();
+  endtask
+
+  // Completes the descriptor of write_near_take and leaves the DRBG instantiated.
+  task automatic close_near_take(logic uninstantiated);
+    complete_taken(uninstantiated ? 8'(ST_NO_SEED) : 8'(ST_OK));
+    drain_completions(1);
+    admission_model = 1'b0;
+    if (uninstantiated) instantiate_drbg();
+  endtask
+
+  // An UNINSTANTIATE written before the take must be accepted and the descriptor validated as
+  // uninstantiated (NO_SEED). One written in or after the cycle of the take must be refused and
+  // logged, and the descriptor validated as instantiated. The DRBG model clears INSTANTIATED at
+  // the edge that takes the command or up to 2 cycles later, and 1 is the DRBG's own timing.
+  task automatic test_drbg_uninstantiate_race();
+    int unsigned e = errors;
+    int unsigned latency_before;
+    int unsigned sent_count;
+    int unsigned lead;
+    longint      offset;
+    longint      calibration;
+    clear_events();
+    latency_before = drbg_latency;
+    drbg_latency   = 20;
+    instantiate_drbg();
+
+    // lead that puts the write in the cycle of the take
+    write_near_take(2'd0, 8, calibration);
+    close_near_take(1'b0);
+    expect_reg(STICKY, 32'h0, "command 0");
+    calibration = 8 - calibration;
+    if (calibration < 3)
+      error($sformatf("a write in the cycle of the take has lead %0d", calibration));
+
+    for (int unsigned latency = 0; latency <= 2; latency++) begin
+      drbg_clear_latency = latency;
+      for (int wanted = -3; wanted <= 3; wanted++) begin
+        string what;
+        what = $sformatf("UNINSTANTIATE %0d cycles from the take, DRBG clear after %0d", wanted,
+                         latency);
+        expect_drbg_status(12'h000, 4'b0001, {what, ": instantiated before"});
+        sent_count = drbg_seen.size();
+        lead = int'(calibration + wanted);
+        write_near_take(2'd3, lead, offset);
+        if (offset != wanted) error($sformatf("%s: write at offset %0d", what, offset));
+        cycles(4);
+        if (wanted < 0) begin
+          if (drbg_seen.size() != sent_count + 1) error({what, ": command not sent"});
+          if (validated_seeded) error({what, ": descriptor validated as instantiated"});
+          expect_reg(STICKY, 32'h0, what);
+          expect_reg(ERRLOG_COUNT, 32'h0, what);
+          expect_drbg_status(12'h000, 4'b0000, {what, ": uninstantiated after"});
+        end else begin
+          if (!validated_seeded) error({what, ": descriptor validated as uninstantiated"});
+          expect_refused(2'd3, sent_count, what);
+        end
+        close_near_take(wanted < 0);
+      end
+    end
+    drbg_clear_latency = 0;
+    drbg_latency       = latency_before;
+    report("UNINSTANTIATE around the take of a descriptor", e);
+  endtask
+
   task automatic test_drbg_interval();
     int unsigned e = errors;
     clear_events();
@@ -1916,6 +2066,7 @@ module tb_hbv_csr;
     random_seeds();
     write_seeds('1);
     expect_reg(DRBG_STATUS, 32'h0, "DRBG_STATUS without a DRBG");
+    if (drbg_seeded) error("INSTANTIATED given to admission without a DRBG");
     for (int unsigned i = 0; i < DRBG_SEED_WORDS; i++) begin
       expect_reg(DRBG_SEED0 + 12'(4 * i), 32'h0, "seed word without a DRBG");
     end
@@ -2003,6 +2154,8 @@ module tb_hbv_csr;
       test_drbg_back_to_back();
       arm_watchdog("UNINSTANTIATE against jobs and admission", 2_500);
       test_drbg_uninstantiate();
+      arm_watchdog("UNINSTANTIATE around the take of a descriptor", 8_000);
+      test_drbg_uninstantiate_race();
       arm_watchdog("DRBG events in the error log", 1_200);
       test_drbg_events();
       arm_watchdog("reset clears the written bits", 20_000);
