@@ -479,7 +479,11 @@ instantiated, every request is answered with a failure, so no job waits on it,
 and the job ends NO_SEED. Commands from the registers take effect between two
 generate calls. Every INSTANTIATE runs a known-answer test first, against a
 constant in a generated package. UNINSTANTIATE is refused while any job is in
-flight or being admitted, as the unlock of the constant table is.
+flight or being admitted, as the unlock of the constant table is. The DRBG
+takes the command two cycles after the register block accepts it, and only then
+clears INSTANTIATED, so the register block shows admission INSTANTIATED low
+while an accepted UNINSTANTIATE is BUSY. A descriptor validated after the
+acceptance then ends NO_SEED at validation and reads no memory.
 
 The Legendre lane is provisioned for 256 symbols within 30,000 cycles, because
 a batch of 127 records with compressed keys screens 254 points in its first
