@@ -41,6 +41,7 @@ module hbv_g2
       RT_G2_SIG_PAIR: return PC_W'(L_SIG_PAIR);
       RT_G2_CLEAR_PAIR: return PC_W'(L_HASH_PAIR);
       RT_G1_PAIR_KEY: return PC_W'(L_KEY_PAIR);
+      RT_G1_SCREEN: return PC_W'(L_KEY_SCREEN);
       RT_G2_SCREEN_N: return PC_W'(L_SCREEN_N);
       RT_G2_BATCH_CHECK: return PC_W'(L_BATCH_CHECK);
       RT_G2_BATCH_INIT: return PC_W'(L_BATCH_INIT);
@@ -106,19 +107,21 @@ module hbv_g2
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       start_valid_i |-> start_i.routine inside {RT_G2_CLEAR_OUT, RT_G2_SCREEN, RT_G2_DECOMP,
                                                 RT_G2_SUBGROUP, RT_G2_SIG_PAIR, RT_G2_CLEAR_PAIR,
-                                                RT_G1_PAIR_KEY, RT_G2_SCREEN_N, RT_G2_BATCH_CHECK,
-                                                RT_G2_BATCH_INIT, RT_G2_BATCH_SIG,
-                                                RT_G2_BATCH_SUM});
+                                                RT_G1_PAIR_KEY, RT_G1_SCREEN, RT_G2_SCREEN_N,
+                                                RT_G2_BATCH_CHECK, RT_G2_BATCH_INIT,
+                                                RT_G2_BATCH_SIG, RT_G2_BATCH_SUM});
   a_screen_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      start_valid_i && start_i.routine == RT_G2_SCREEN_N |-> start_i.count != '0);
+      start_valid_i && start_i.routine inside {RT_G2_SCREEN_N, RT_G1_SCREEN} |->
+      start_i.count != '0);
   a_batch_pair :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       start_valid_i && start_i.routine inside {RT_G2_BATCH_CHECK, RT_G2_BATCH_SIG} |->
       32'(start_i.pair) < Cfg.num_pairs);
   a_key_trusted :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      start_valid_i && start_i.routine == RT_G1_PAIR_KEY |-> start_i.kfmt_affine);
+      start_valid_i && start_i.routine inside {RT_G1_PAIR_KEY, RT_G1_SCREEN} |->
+      start_i.kfmt_affine);
 `endif
 
 endmodule

@@ -90,6 +90,7 @@ package hbv_g2_microcode_pkg;
   localparam hbv_opnd_t KY = reg_opnd(1);
   localparam hbv_opnd_t KRHS = reg_opnd(2);
   localparam hbv_opnd_t KLHS = reg_opnd(3);
+  localparam hbv_opnd_t KB = reg_opnd(5);  // b scaled for raw keys
 
   // signature point, homogeneous projective, in the registers of P
   localparam hbv_opnd_t QX = PX;
@@ -186,7 +187,10 @@ package hbv_g2_microcode_pkg;
   localparam int unsigned L_SIG_LOOP = L_BATCH_SIG + 24;
   localparam int unsigned L_SIG_SUM = L_BATCH_SIG + 29;
   localparam int unsigned L_BATCH_SUM = L_SIG_SUM + 9;
-  localparam int unsigned L_END = L_BATCH_SUM + 14;
+  localparam int unsigned L_KEY_SCREEN = L_BATCH_SUM + 14;
+  localparam int unsigned L_KEY_SCREEN_KEYS = L_KEY_SCREEN + 6;  // 13 per slot pair
+  localparam int unsigned L_KEY_SCREEN_REJECT = L_KEY_SCREEN_KEYS + 52;
+  localparam int unsigned L_END = L_KEY_SCREEN_REJECT + 3;
 
   // Fp2 STORE to the current pair of the job
   function automatic hbv_seq_instr_t store_pair(int unsigned word, hbv_opnd_t source);
@@ -281,6 +285,31 @@ package hbv_g2_microcode_pkg;
       10: i = mop3(MOP_MUL_SD, hi(n), hi(r), K_ZERO);
       11: i = mop3(MOP_ADD, n, n, hi(n));
       default: i = then_jump(mop2(MOP_LEGENDRE, NO_OPND, n), next);
+    endcase
+    return i;
+  endfunction
+
+  // SCREEN OF ONE TRUSTED KEY
+  // Key k of each block of four, x from slot 8 + 2k and y from the next, failed at once when it
+  // is infinity or off the curve.
+  function automatic hbv_seq_instr_t screen_key(int unsigned k, int unsigned step);
+    hbv_seq_instr_t i;
+    int unsigned    slot;
+    slot = KeySlot + 2 * k;
+    case (step)
+      0: i = wait_lb(3 << slot);
+      1: i = cond(mop2(MOP_LOAD, KX, lb_opnd(slot)), COND_INF, F_INF);
+      2: i = mop2(MOP_LOAD, KY, lb_opnd(slot + 1));
+      3: i = mop3(MOP_MUL_SD, KRHS, KX, K_ZERO);
+      4: i = mop3(MOP_MUL_SD, KLHS, KY, K_ZERO);
+      5: i = mop3(MOP_MUL, KRHS, KRHS, KX);
+      6: i = mop3(MOP_MUL, KLHS, KLHS, K_RAW_ONE);
+      7: i = mop3(MOP_ADD, KRHS, KRHS, KB);
+      8: i = cond(mop3(MOP_SUB, KRHS, KLHS, KRHS), COND_ZERO, F_OK);
+      9: i = flag_op(F_OK, F_OK, F_INF, TRUTH_AND_NOT);
+      10: i = branch(F_OK, 1'b0, L_KEY_SCREEN_REJECT);
+      11: i = loop(ctrl(SEQ_NOP, 0, 0), 1'b1, L_KEY_SCREEN_KEYS + 13 * ((k + 1) % 4));
+      default: i = done();
     endcase
     return i;
   endfunction
@@ -715,6 +744,20 @@ package hbv_g2_microcode_pkg;
       L_BATCH_SUM + 12: i = done();
       L_BATCH_SUM + 13: i = fail(ST_INVALID);
 
+      // SCREEN OF COUNT TRUSTED KEYS, for builds without the G1 unit
+      // The keys stay raw, as in the G1 unit's affine screen. Both sides of y^2 = x^3 + 4 then
+      // carry 1/R^2, so b is scaled to match once per routine.
+      L_KEY_SCREEN + 0: i = set_loop_count(1'b1);
+      L_KEY_SCREEN + 1: i = mop3(MOP_MUL, KB, K_B_G1, K_RAW_ONE);
+      L_KEY_SCREEN + 2: i = mop3(MOP_MUL, KB, KB, K_RAW_ONE);
+      L_KEY_SCREEN + 3: i = mop3(MOP_MUL, KB, KB, K_RAW_ONE);
+      L_KEY_SCREEN + 4: i = loop(ctrl(SEQ_NOP, 0, 0), 1'b1, L_KEY_SCREEN_KEYS);
+      L_KEY_SCREEN + 5: i = done();
+
+      L_KEY_SCREEN_REJECT + 0: i = branch(F_INF, 1'b1, L_KEY_SCREEN_REJECT + 2);
+      L_KEY_SCREEN_REJECT + 1: i = fail(ST_NOT_ON_CURVE);
+      L_KEY_SCREEN_REJECT + 2: i = fail(ST_INFINITY);
+
       // generated routines
       default: begin
         i = fail(ST_INVALID);
@@ -725,6 +768,9 @@ package hbv_g2_microcode_pkg;
         for (int unsigned k = 0; k < 4; k++) begin
           for (int unsigned step = 0; step < ScreenWords; step++) begin
             if (32'(pc) == L_SCREEN_N + 1 + ScreenWords * k + step) i = screen_signature(k, step);
+          end
+          for (int unsigned step = 0; step < 13; step++) begin
+            if (32'(pc) == L_KEY_SCREEN_KEYS + 13 * k + step) i = screen_key(k, step);
           end
         end
       end
