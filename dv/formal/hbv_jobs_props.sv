@@ -133,9 +133,7 @@ module hbv_jobs_props
     case (stage_opcode_q)
       OPC_HASH_G2, OPC_HASH_G1: stage_last = BarrierW'(1);
       OPC_VERIFY_FAST: stage_last = BarrierW'(9);
-      OPC_VERIFY_AGG:
-      stage_last = BarrierW'(4) + BarrierW'(HasG1 || stage_kfmt_q != KFMT_AFFINE_TRUSTED) +
-          BarrierW'({stage_count_q[7:0], 2'b00});
+      OPC_VERIFY_AGG: stage_last = BarrierW'(5) + BarrierW'({stage_count_q[7:0], 2'b00});
       default: stage_last = BarrierW'(2);
     endcase
   end

@@ -172,7 +172,7 @@ module hbv_jobs
       phase[c].out,
       phase[c].parse,
       phase[c].xmd,
-      phase[c].routine && !(phase[c].screen && affine_q[c] && !Cfg.has_g1)
+      phase[c].routine
     };
     assign idle_all[c] = sched_idle_i[c] && orf_idle_i[c] && fmul_idle_i[c] && dma_idle_i[c] &&
         parse_idle_i[c] && xmd_idle_i[c] && map_idle_i[c] && g2_idle_i[c] && g1_idle_i[c] &&
@@ -304,7 +304,6 @@ module hbv_jobs
 
   // OUTPUT REGISTERS
   hbv_jobs_output #(
-      .Cfg         (Cfg),
       .start_t     (start_t),
       .xmd_start_t (xmd_start_t),
       .parse_cmd_t (parse_cmd_t),
@@ -698,6 +697,19 @@ module hbv_jobs
                (hbv_has_batch(
       Cfg
   ) || issue_port_q != JOB_PORT_W'(JOB_PORT_SCALAR)));
+
+  // Without G1 the key routines of trusted keys run on the G2 unit. Every row with a routine
+  // writes its parse to the load buffer, because a screen reads its keys there.
+  a_key_routine_unit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load && issue_command_q[CMD_ROUTINE] &&
+      issue_phase_q.routine_id inside {RT_G1_SCREEN, RT_G1_PAIR_KEY} |->
+      (Cfg.has_g1 ? issue_port_q == JOB_PORT_W'(JOB_PORT_G1) :
+                    issue_port_q == JOB_PORT_W'(JOB_PORT_G2) && affine_q[issue_ctx_q]));
+  a_screen_pass_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load && issue_command_q[CMD_PARSE] && issue_phase_q.routine |=>
+      parse_cmd_valid_o && parse_cmd_o.pass2);
 
   // SCALAR REQUESTS
   // A request is outstanding from the DRBG's take until its answer or the flush of its context.

@@ -3,7 +3,6 @@ module hbv_jobs_output
   import hbv_pkg::*;
   import hbv_jobs_pkg::*;
 #(
-    parameter hbv_cfg_t Cfg = HBV_CFG_DEFAULT,
     parameter type start_t = hbv_start_t,
     parameter type xmd_start_t = hbv_xmd_start_t,
     parameter type parse_cmd_t = hbv_parse_cmd_t,
@@ -180,8 +179,7 @@ module hbv_jobs_output
         parse_q.ctx <= load_ctx_i;
         parse_q.gen <= gen_i;
         // A screen reads the first pass from the load buffer, so that pass writes it too.
-        parse_q.pass2 <= load_phase_i.parse_pass2 || (load_phase_i.routine &&
-            !(load_phase_i.screen && affine_i && !Cfg.has_g1));
+        parse_q.pass2 <= load_phase_i.parse_pass2 || load_phase_i.routine;
         parse_q.count <= load_phase_i.per_record ? COUNT_W'(1'b1) : parse_count;
         parse_q.slot <= FirstPointSlot;
         parse_q.key_affine <= affine_i;

@@ -47,7 +47,6 @@ package hbv_jobs_pkg;
 
   typedef struct packed {
     logic routine;
-    logic screen;  // skipped for trusted affine keys without G1
     hbv_unit_e unit;
     hbv_routine_e routine_id;
     hbv_amount_e routine_count;
@@ -120,7 +119,7 @@ package hbv_jobs_pkg;
 
   // Each opcode is a list of rows. A row starts its commands together and is complete when
   // every one of them has reported, and the last row's completion commits the job. Without
-  // the G1 unit, the G2 unit takes trusted keys into their pairs.
+  // the G1 unit, the G2 unit screens trusted keys and takes them into their pairs.
   function automatic hbv_phase_t hbv_job_phase(hbv_job_e job, logic [JOB_ROW_W-1:0] row,
                                                logic has_g1);
     hbv_phase_t row_phase;
@@ -176,10 +175,7 @@ package hbv_jobs_pkg;
         row_phase.parse = 1'b1;
         row_phase.parse_source = SOURCE_KEY;
         case (row)
-          4'd0: begin
-            row_phase.routine_id = RT_G1_SCREEN;
-            row_phase.screen = 1'b1;
-          end
+          4'd0: row_phase.routine_id = RT_G1_SCREEN;
           4'd1: begin
             row_phase.routine_id  = RT_G1_DECOMP;
             row_phase.parse_pass2 = 1'b1;
@@ -222,9 +218,8 @@ package hbv_jobs_pkg;
             row_phase.parse_source = SOURCE_SIG;
           end
           4'd1: begin
-            row_phase.unit = UNIT_G1;
+            row_phase.unit = has_g1 ? UNIT_G1 : UNIT_G2;
             row_phase.routine_id = RT_G1_SCREEN;
-            row_phase.screen = 1'b1;
             row_phase.routine_count = AMOUNT_N;
             row_phase.parse = 1'b1;
             row_phase.parse_source = (job == JOB_VERIFY_AGG) ? SOURCE_RECORD : SOURCE_KEY;
@@ -355,7 +350,6 @@ package hbv_jobs_pkg;
           4'd0: begin
             row_phase.unit = UNIT_G1;
             row_phase.routine_id = RT_G1_SCREEN;
-            row_phase.screen = 1'b1;
             row_phase.routine_count = AMOUNT_N;
             row_phase.parse = 1'b1;
             row_phase.parse_source = SOURCE_BATCH_KEY;
