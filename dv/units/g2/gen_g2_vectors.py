@@ -11,12 +11,12 @@ sys.path.insert(0, str(REPO / "dv" / "model"))
 from hbv_model import corners  # noqa: E402
 from hbv_model import encoding as enc  # noqa: E402
 from hbv_model import field as fd  # noqa: E402
-from hbv_model.curve import E2, G1_GEN, G2_GEN  # noqa: E402
+from hbv_model.curve import E2, G1, G1_GEN, G2_GEN  # noqa: E402
 from hbv_model.encoding import DecodeError, Status  # noqa: E402
 from hbv_model.field import P, R_ORDER  # noqa: E402
 
-ROUTINES = {"screen": 2, "decomp": 3, "subgroup": 4, "sig_pair": 14, "screen_n": 17,
-            "batch_check": 18, "batch_init": 19, "batch_sig": 20, "batch_sum": 21}
+ROUTINES = {"screen": 2, "decomp": 3, "subgroup": 4, "key_screen": 5, "sig_pair": 14,
+            "screen_n": 17, "batch_check": 18, "batch_init": 19, "batch_sig": 20, "batch_sum": 21}
 
 SCALAR_W = 64
 SCALAR_TOP = 1 << (SCALAR_W - 1)
@@ -25,6 +25,7 @@ SCALAR_TOP = 1 << (SCALAR_W - 1)
 # sequencer.
 WATCH_BASE = 5_000
 WATCH_SCREEN_SIG = 1_000
+WATCH_SCREEN_KEY = 300
 WATCH_CHECK = 80_000
 WATCH_LADDER = 40_000
 WATCH_SUM = 15_000
@@ -40,6 +41,7 @@ class Run:
         self.count = count
         self.pair = pair
         self.sigs = []  # (x0, x1, sign, infinity) in arrival order
+        self.keys = []  # (x, y, infinity) in arrival order
         self.pair_q = []  # (pair, Montgomery x, y) written before the start
         self.scalar = None
         self.status = Status.OK
@@ -58,6 +60,8 @@ class Run:
             out.append(f"pairq {pair} {x[0]:x} {x[1]:x} {y[0]:x} {y[1]:x}")
         for x0, x1, sign, infinity in self.sigs:
             out.append(f"sig {x0:x} {x1:x} {int(sign)} {int(infinity)}")
+        for x, y, infinity in self.keys:
+            out.append(f"key {x:x} {y:x} {int(infinity)}")
         if self.scalar is not None:
             out.append(f"scalar {self.scalar:x}")
         out.append(f"status {self.status}")
@@ -134,7 +138,46 @@ def random_scalar(rng):
     return SCALAR_TOP | rng.getrandbits(SCALAR_W - 1)
 
 
+# TRUSTED KEYS
+# A trusted affine key is given by its 96-byte encoding. The parser puts x and y in two slots,
+# both with the infinity bit of the encoding, and the infinity encoding as two zero words.
+
+def key_words(data):
+    point = enc.parse_g1_uncompressed(data)
+    if point is None:
+        return (0, 0, True)
+    return (point[0], point[1], False)
+
+
+def key_status(data):
+    """The model's status of a trusted key, checked against the curve equation in integers."""
+    try:
+        enc.decode_g1_key(data, True)
+        status = Status.OK
+    except DecodeError as err:
+        status = err.status
+    point = enc.parse_g1_uncompressed(data)
+    if point is not None:
+        x, y = point
+        assert (status == Status.OK) == ((y * y - x * x * x - 4) % P == 0)
+    return status
+
+
 # RUNS
+
+def key_screen_run(keys):
+    """The screen stops at the first key that is infinity or off the curve, and takes no
+    Legendre symbol."""
+    run = Run("key_screen", count=len(keys))
+    run.keys = [key_words(data) for data in keys]
+    for data in keys:
+        run.status = key_status(data)
+        if run.status != Status.OK:
+            break
+    run.screen = (False, 0)
+    run.watchdog = WATCH_BASE + WATCH_SCREEN_KEY * len(keys)
+    return run
+
 
 def screen_n_run(sigs):
     run = Run("screen_n", count=len(sigs))
@@ -206,7 +249,7 @@ def build_cases(rng):
 
     # Cases named here run alone first, for the cycle figures.
     solo = {"screen_n_1", "screen_n_9", "check_valid_0", "batch_all_ones", "batch_all_zeros",
-            "batch_random_0"}
+            "batch_random_0", "key_screen_1", "key_screen_127"}
 
     def add(name, runs, known=""):
         case = Case(name, known, name in solo)
@@ -309,6 +352,55 @@ def build_cases(rng):
     screen.sigs = [sig_words(non_residue[0])]
     screen.screen = (True, 1)
     add("single_screen_non_residue", [screen])
+
+    # SCREEN OF COUNT TRUSTED KEYS
+    keys = [enc.g1_uncompressed(G1.mul(G1_GEN, rng.randrange(1, R_ORDER))) for _ in range(12)]
+    off = []
+    while len(off) < 3:
+        point = (rng.randrange(P), rng.randrange(P))
+        if not G1.on_curve(point):
+            off.append(enc.g1_uncompressed(point))
+    y_off = enc.g1_uncompressed((G1_GEN[0], (G1_GEN[1] + 1) % P))
+    key_infinity = enc.g1_uncompressed(None)
+    add("key_screen_1", [key_screen_run(keys[:1])])
+    add("key_screen_1_off_curve", [key_screen_run(off[:1])])
+    add("key_screen_1_infinity", [key_screen_run([key_infinity])])
+    for n in (4, 5, 9):
+        add(f"key_screen_{n}", [key_screen_run(keys[:n])])
+        for where, at in (("first", 0), ("middle", n // 2), ("last", n - 1)):
+            row = list(keys[:n])
+            row[at] = off[at % len(off)]
+            add(f"key_screen_{n}_off_curve_{where}", [key_screen_run(row)])
+    row = list(keys[:9])
+    row[3] = key_infinity
+    add("key_screen_9_infinity", [key_screen_run(row)])
+    row = list(keys[:9])
+    row[2] = key_infinity
+    row[6] = off[0]
+    add("key_screen_infinity_before_off_curve", [key_screen_run(row)])
+    row = list(keys[:9])
+    row[2] = off[1]
+    row[6] = key_infinity
+    add("key_screen_off_curve_before_infinity", [key_screen_run(row)])
+    add("key_screen_y_off_by_one", [key_screen_run(keys[:5] + [y_off])])
+    add("key_screen_zero_coordinates", [key_screen_run(keys[:2] + [enc.g1_uncompressed((0, 0))])])
+    negated = [enc.g1_uncompressed(G1.neg(enc.parse_g1_uncompressed(data))) for data in keys[:3]]
+    add("key_screen_negated", [key_screen_run(negated)])
+    outside_keys = [enc.g1_uncompressed(corners.g1_outside_subgroup(rng)) for _ in range(2)]
+    add("key_screen_outside_subgroup",
+        [key_screen_run(outside_keys + [enc.g1_uncompressed(corners.G1_ORDER3)] + keys[:2])])
+    row = [keys[k % len(keys)] for k in range(127)]
+    add("key_screen_127", [key_screen_run(row)])
+    row[126] = off[2]
+    add("key_screen_127_off_curve_last", [key_screen_run(row)])
+    row = [keys[k % len(keys)] for k in range(21)]
+    row[0] = off[1]
+    add("key_screen_21_off_curve_first", [key_screen_run(row)])
+
+    # flush in mid-screen, then a clean screen in the same context
+    first = key_screen_run([keys[k % len(keys)] for k in range(60)])
+    first.flush_after = 400
+    add("flush_key_screen", [first, key_screen_run(keys[:6])])
 
     return cases
 

@@ -165,6 +165,18 @@ module tb_g2;
           run.num_sigs++;
           runs.push_back(run);
         end
+        // a trusted key takes the place of a signature, x and y in its two slots
+        "key": begin
+          sig_t sig;
+          int unsigned infinity;
+          void'($sscanf(line, "key %h %h %d", sig.x0, sig.x1, infinity));
+          sig.sign = 1'b0;
+          sig.infinity = infinity[0];
+          sigs.push_back(sig);
+          run = runs.pop_back();
+          run.num_sigs++;
+          runs.push_back(run);
+        end
         "scalar": begin
           void'($sscanf(line, "scalar %h", runs[runs.size()-1].scalar));
           runs[runs.size()-1].has_scalar = 1'b1;
@@ -270,7 +282,7 @@ module tb_g2;
           gen: '0,
           routine: runs[run_index].routine,
           count: COUNT_W'(runs[run_index].count),
-          kfmt_affine: 1'b0,
+          kfmt_affine: runs[run_index].routine inside {RT_G1_SCREEN, RT_G1_PAIR_KEY},
           pair: PAIR_SLOT_W'(runs[run_index].pair)
       };
       do @(posedge clk); while (!start_ready);
@@ -305,8 +317,8 @@ module tb_g2;
       sending = 1'b0;
     endtask
 
-    // Signature k enters slots 8 + 2 (k mod 4) and 9 + 2 (k mod 4) together, once the parse
-    // would find both free.
+    // Signature or key k enters slots 8 + 2 (k mod 4) and 9 + 2 (k mod 4) together, once the
+    // parse would find both free.
     task automatic feed(int unsigned run_index);
       for (int unsigned k = 0; k < runs[run_index].num_sigs; k++) begin
         int unsigned slot;
