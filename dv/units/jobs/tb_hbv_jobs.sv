@@ -286,7 +286,7 @@ module tb_hbv_jobs;
         phase = make_phase(1, RT_G2_SCREEN, 1);
         add_parse(phase, ENC_G2_COMPRESSED, 0, 1, 1);
         list.push_back(phase);
-        phase = make_phase((affine && !Cfg.has_g1) ? NoUnit : 2, RT_G1_SCREEN, n);
+        phase = make_phase(Cfg.has_g1 ? 2 : 1, RT_G1_SCREEN, n);
         add_parse(phase, agg ? ENC_PAIR_RECORD : key_enc, 0, n, 0);
         list.push_back(phase);
         phase = make_phase(1, RT_G2_DECOMP, 1);

@@ -141,6 +141,9 @@ module tb_jobs_build #(
   int ring_of_ctx[MAX_CONTEXTS];
   logic [GEN_W-1:0] gen_seen[MAX_CONTEXTS];
   int trusted_keys_on_g2 = 0;
+  int key_screens_on_g2 = 0;
+  bit screened[int];
+  int count_of[int];
   int finished_ok = 0;
   int hash_g1_ok = 0;
   int hash_g1_refused = 0;
@@ -196,6 +199,27 @@ module tb_jobs_build #(
               error($sformatf("key routine on unit %0d without G1", u));
             trusted_keys_on_g2++;
           end
+
+          // Without G1 the first pass of trusted keys is screened on the G2 unit, every key of
+          // the job, before the signature is decompressed.
+          if (start[u].routine == RT_G1_SCREEN && !Cfg.has_g1) begin
+            int index;
+            index = ring_of_ctx[start[u].ctx];
+            if (u != UnitG2 || !start[u].kfmt_affine)
+              error($sformatf("key screen on unit %0d without G1", u));
+            if (int'(start[u].count) != count_of[index])
+              error($sformatf(
+                    "key screen of %0d keys for a job of %0d", start[u].count, count_of[index]));
+            screened[index] = 1;
+            key_screens_on_g2++;
+          end
+          if (start[u].routine == RT_G2_DECOMP && !Cfg.has_g1 &&
+              opcode_of[ring_of_ctx[start[u].ctx]] == OPC_VERIFY_AGG &&
+              !screened[ring_of_ctx[start[u].ctx]])
+            error($sformatf(
+                  "VERIFY_AGG of ring index %0d decompresses its signature unscreened",
+                  ring_of_ctx[start[u].ctx]
+                  ));
         end
       end
 
@@ -212,6 +236,10 @@ module tb_jobs_build #(
       parse_fail_valid <= 1'b0;
       record_msg_valid <= 1'b0;
       if (parse_cmd_valid) begin
+        if (parse_cmd.enc == ENC_PAIR_RECORD && !parse_cmd.pass2)
+          error($sformatf(
+                "pair records of context %0d read without their load-buffer writes", parse_cmd.ctx
+                ));
         parse_done <= '{ctx: parse_cmd.ctx, gen: parse_cmd.gen};
         parse_fail <= '{ctx: parse_cmd.ctx, gen: parse_cmd.gen, status: FailStatus};
         record_msg <= '{
@@ -285,6 +313,8 @@ module tb_jobs_build #(
         expected[index] = validate(Cfg, desc, 1'b1, ConstComplete, dst_valid, 1'b1);
         failed[index] = 0;
         opcode_of[index] = desc.opcode;
+        count_of[index] = int'(desc.count);
+        screened[index] = 0;
         // Without G1 the opcode is refused ahead of the DST and constant checks.
         if (desc.opcode == OPC_HASH_G1 && !Cfg.has_g1 && expected[index] != ST_INVALID)
           error($sformatf("reference gives %s for HASH_G1 without G1", expected[index].name()));
@@ -300,12 +330,14 @@ module tb_jobs_build #(
     repeat (20) @(posedge clk_i);
     if (jobs_busy) error("job table still busy");
     if (!Cfg.has_g1 && trusted_keys_on_g2 == 0) error("no trusted key reached the G2 unit");
+    if (!Cfg.has_g1 && key_screens_on_g2 == 0) error("no trusted-key screen ran on the G2 unit");
     if (finished_ok == 0) error("no job finished OK");
     if (Cfg.has_g1 && hash_g1_ok == 0) error("no HASH_G1 finished OK");
     if (!Cfg.has_g1 && hash_g1_refused == 0) error("no HASH_G1 refused");
     if (batch_refused == 0) error("no VERIFY_BATCH refused");
-    $display("build check: %0d jobs finished OK, %0d trusted keys on the G2 unit", finished_ok,
-             trusted_keys_on_g2);
+    $display(
+        "build check: %0d jobs finished OK, %0d trusted keys and %0d key screens on the G2 unit",
+        finished_ok, trusted_keys_on_g2, key_screens_on_g2);
     $display("build check: HASH_G1 %0d finished OK, %0d refused as INVALID", hash_g1_ok,
              hash_g1_refused);
     $display("build check: VERIFY_BATCH %0d refused as INVALID with the DRBG reported seeded",
