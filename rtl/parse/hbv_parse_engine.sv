@@ -143,6 +143,7 @@ module hbv_parse_engine #(
   // so beats are never held and other contexts' beats are not blocked.
   logic       word_valid_q;
   logic [3:0] have_q;
+  logic       check_fail;  // a byte check fails, so no read is asked for
   logic       pass2_room;
   logic       req_room;
 
@@ -157,11 +158,24 @@ module hbv_parse_engine #(
     else req_room = !pass2_q || pass2_room;
   end
 
-  assign req_want_o = active_q && !draining_q && !req_out_q && (req_left_q != '0) && req_room;
+  assign req_want_o = active_q && !draining_q && !check_fail && !req_out_q && (req_left_q != '0)
+      && req_room;
   assign req_addr_o = req_addr_q;
 
+  // A read that starts inside a 16-byte line asks for the rest of that line alone first. The
+  // memory master packs each request from its first byte, so it would otherwise hold a line's
+  // tail until the next line came in, and a rejection would wait for the memory. After such a
+  // head, the bytes held (have_q) give what is left of the encoding.
+  logic line_inside;
+  logic [4:0] line_left;
+
+  assign line_inside = (req_addr_q[3:0] != '0);
+  assign line_left   = 5'd16 - 5'(req_addr_q[3:0]);
+
   always_comb begin
-    if (pass2_q || records_q) req_len_o = MSG_LEN_W'(enc_bytes);
+    if ((pass2_q || records_q) && (have_q != '0)) req_len_o = MSG_LEN_W'(enc_bytes - 7'(have_q));
+    else if (line_inside) req_len_o = MSG_LEN_W'(line_left);
+    else if (pass2_q || records_q) req_len_o = MSG_LEN_W'(enc_bytes);
     else if (req_left_q > TotalW'(MaxRequest)) req_len_o = MSG_LEN_W'(MaxRequest);
     else req_len_o = MSG_LEN_W'(req_left_q);
   end
@@ -213,6 +227,12 @@ module hbv_parse_engine #(
   end
 
   // BYTE CHECKS
+  // A word still waiting for bytes is checked in the cycles without a whole word, so a fault
+  // that its bytes already settle is not held up by a memory stall. The missing bytes read as
+  // zero, which can only make a length or coordinate look smaller.
+  logic         partial_valid;
+  logic [127:0] check_word;
+  logic         check_valid;
   logic [127:0] word_be;
   logic [127:0] coord_word;
   logic [127:0] p_part;
@@ -229,7 +249,6 @@ module hbv_parse_engine #(
   logic        bad_range;
   logic        bad_length;
   logic        infinity;
-  logic        check_fail;
   logic        enc_end;
   logic        range_eq_q;
   logic        inf_q;
@@ -237,14 +256,18 @@ module hbv_parse_engine #(
   fp_t         coord_q;
   hbv_status_e check_status;
 
+  assign partial_valid = active_q && !word_valid_q && (have_q != '0);
+  assign check_word = word_valid_q ? word_q : 128'(left_q);
+  assign check_valid = (word_valid_q || partial_valid) && !draining_q;
+
   for (genvar b = 0; b < 16; b++) begin : g_word_be
-    assign word_be[127-8*b-:8] = word_q[8*b+:8];
+    assign word_be[127-8*b-:8] = check_word[8*b+:8];
   end
 
   assign first = (word_index_q == '0);
   assign second = (word_index_q >= 3'd3);
   assign part = second ? 2'(word_index_q - 3'd3) : word_index_q[1:0];
-  assign {flag_c, flag_i, flag_s} = word_q[7:5];
+  assign {flag_c, flag_i, flag_s} = check_word[7:5];
   assign compressed = (enc_q != ENC_G1_AFFINE);
   assign inf_now = first ? flag_i : inf_q;
   assign eq_before = (part == 2'd0) ? 1'b1 : range_eq_q;
@@ -267,24 +290,23 @@ module hbv_parse_engine #(
     if (enc_q != ENC_PAIR_RECORD) begin
       if (first) begin
         bad_flags = (flag_c != compressed) || (!compressed && flag_s)
-            || (flag_i && (flag_s || (word_q[4:0] != '0) || (word_q[127:8] != '0)));
+            || (flag_i && (flag_s || (check_word[4:0] != '0) || (check_word[127:8] != '0)));
       end else begin
-        bad_flags = inf_q && (word_q != '0);
+        bad_flags = inf_q && (check_word != '0);
       end
     end
   end
 
   assign bad_range = (enc_q != ENC_PAIR_RECORD) && !inf_now && eq_before
-      && ((!word_lt && !word_eq) || ((part == 2'd2) && word_eq));
+      && ((!word_lt && !word_eq) || (word_valid_q && (part == 2'd2) && word_eq));
   assign bad_length = (enc_q == ENC_PAIR_RECORD) && (word_index_q == 3'd1)
-      && (word_q[15:0] > MaxMsgLen);
+      && (check_word[15:0] > MaxMsgLen);
   assign enc_end = (word_index_q == enc_words - 3'd1);
 
   // A canonical infinity fails in either pass once its last byte is known to be zero. The
   // side bits still go out with any coordinate written before that.
-  assign infinity = (enc_q != ENC_PAIR_RECORD) && inf_now && enc_end;
-  assign check_fail = word_valid_q && !draining_q
-      && (bad_flags || bad_range || bad_length || infinity);
+  assign infinity = word_valid_q && (enc_q != ENC_PAIR_RECORD) && inf_now && enc_end;
+  assign check_fail = check_valid && (bad_flags || bad_range || bad_length || infinity);
 
   always_comb begin
     if (bad_flags) check_status = ST_BAD_FLAGS;
@@ -501,7 +523,13 @@ module hbv_parse_engine #(
       active_q && records_q && record_only_q |-> !write_push && !point_end);
   a_words_whole :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      active_q && !req_out_q && !draining_q |-> have_q == '0);
+      active_q && !req_out_q && !draining_q && line_inside |-> have_q == '0);
+  a_request_in_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_want_o && line_inside |-> 32'(req_len_o) <= 32'(line_left));
+  a_partial_zero_filled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      partial_valid |-> (128'(left_q) >> {have_q, 3'b000}) == '0);
 `endif
 
 endmodule
