@@ -19,7 +19,8 @@ SIZE = {G1_COMPRESSED: 48, G1_AFFINE: 96, G2_COMPRESSED: 96, PAIR_RECORD: 32}
 OK, BAD_FLAGS, X_OUT_OF_RANGE, INFINITY, BAD_LENGTH = 0, 2, 3, 6, 7
 FLAG_C, FLAG_I, FLAG_S = 0x80, 0x40, 0x20
 MEMORY_BYTES = 1 << 21
-MODE_NORMAL, MODE_FLUSH, MODE_ERROR = 0, 1, 2
+MODE_NORMAL, MODE_FLUSH, MODE_ERROR, MODE_STALL = 0, 1, 2, 3
+STALL_LAST, STALL_OTHER = 0, 1
 
 
 def next_slot(slot):
@@ -97,8 +98,11 @@ class Memory:
         self.data = bytearray(rng.randbytes(MEMORY_BYTES))
         self.next = 0x100
 
-    def place(self, blob, gap=200):
+    def place(self, blob, gap=200, line_end=None):
+        # line_end: offset in the blob of a byte that must be the last of its 16-byte line
         self.next += self.rng.randrange(0, gap)
+        if line_end is not None:
+            self.next += (15 - self.next - line_end) % 16
         address = self.next
         if address + len(blob) > MEMORY_BYTES:
             raise SystemExit("test memory is full")
@@ -134,8 +138,44 @@ def point_of(enc, key_affine):
     return G1_AFFINE if key_affine else G1_COMPRESSED
 
 
+def split_read(address, length):
+    # A read that starts inside a 16-byte line is asked for in two parts, the rest of that line
+    # and then the remainder.
+    head = -address % 16
+    if head == 0 or head >= length:
+        return [(address, length)]
+    return [(address, head), (address + head, length - head)]
+
+
+def stall_offsets(command):
+    """Offset of the deciding byte of a stall case in the stream, the records, the key or the
+    signature of its last record, whichever holds it."""
+    if command.enc not in RECORD_ENCS:
+        for index, data in enumerate(command.items):
+            st, offset, _ = check(command.enc, data)
+            if st != OK:
+                return {"stream": SIZE[command.enc] * index + offset}
+        raise SystemExit("stall case without a fault")
+    last = len(command.items) - 1
+    item = command.items[last]
+    if item.msg_len > MSG_MAX_BYTES:
+        return {"records": 32 * last + 17}
+    point_enc = point_of(command.enc, command.key_affine)
+    data = item.sig if point_enc == G2_COMPRESSED else item.key
+    st, offset, _ = check(point_enc, data)
+    if st == OK or item.shared is not None:
+        raise SystemExit("stall case without a fault of its own")
+    return {"sig" if point_enc == G2_COMPRESSED else "key": offset}
+
+
 def layout(command, memory, rng):
     """Places the command in memory and returns its expected reads, reports and writes."""
+    # A stall case that must end its beat on the deciding byte has that byte placed last in its
+    # 16-byte line, as the memory master's beats end there.
+    stall = {}
+    if command.mode == MODE_STALL and command.param == STALL_LAST:
+        stall = stall_offsets(command)
+    last = len(command.items) - 1
     # Batch signatures start at slot 8 as the job table places them, other commands anywhere.
     slot = 8 if command.enc == BATCH_SIG else rng.randrange(8, 16)
     first_slot = slot
@@ -143,8 +183,9 @@ def layout(command, memory, rng):
     status, fail_at = OK, -1
     if command.enc not in RECORD_ENCS:
         stream = b"".join(command.items)
-        address = memory.place(stream)
-        segments = None
+        address = memory.place(stream, line_end=stall.get("stream"))
+        segments = [(SIZE[command.enc] * k, address + SIZE[command.enc] * k, SIZE[command.enc],
+                     k, True) for k in range(len(command.items))]
         for index, data in enumerate(command.items):
             st, offset, coords = check(command.enc, data)
             required = int(st == OK)
@@ -157,16 +198,18 @@ def layout(command, memory, rng):
     else:
         point_enc = point_of(command.enc, command.key_affine)
         batch = command.enc in BATCH_ENCS
-        address = memory.place(bytes(32 * len(command.items)))
+        address = memory.place(bytes(32 * len(command.items)), line_end=stall.get("records"))
         order = [k for k, item in enumerate(command.items) if item.shared is None]
         rng.shuffle(order)
         key_addr = {}
         for k in order:
-            key_addr[k] = memory.place(command.items[k].key, gap=64)
+            key_addr[k] = memory.place(command.items[k].key, gap=64,
+                                       line_end=stall.get("key") if k == last else None)
         sig_addr = {}
         if batch:
             for k in rng.sample(range(len(command.items)), len(command.items)):
-                sig_addr[k] = memory.place(command.items[k].sig, gap=64)
+                sig_addr[k] = memory.place(command.items[k].sig, gap=64,
+                                           line_end=stall.get("sig") if k == last else None)
         segments = []  # (stream offset, address, length, record index, is key or signature)
         base = 0
         for k, item in enumerate(command.items):
@@ -203,6 +246,18 @@ def layout(command, memory, rng):
                 status, fail_at = st, base + offset
                 break
             base += SIZE[point_enc]
+
+    if command.mode == MODE_STALL:
+        # param becomes the number of bytes that the deciding byte's beat carries after it, up to
+        # the end of its line or of its encoding or record
+        where = next(s for s in segments if s[0] <= fail_at < s[0] + s[2])
+        byte_address = where[1] + fail_at - where[0]
+        after = min(byte_address | 15, where[1] + where[2] - 1) - byte_address
+        if command.param == STALL_LAST or after == 0:
+            command.param = 0
+        else:
+            command.param = rng.randrange(1, after + 1)
+    if command.enc in RECORD_ENCS:
         reads = [(a, n) for _, a, n, _, _ in segments]
 
     if command.mode == MODE_FLUSH:
@@ -212,7 +267,7 @@ def layout(command, memory, rng):
         # The reads stop at the segment of the failing beat. A record is reported when its own
         # segment came before it.
         writes = [w[:4] + (0,) + w[5:] for w in writes]
-        if segments is not None:
+        if command.enc in RECORD_ENCS:
             hit = max(i for i, s in enumerate(segments) if s[0] <= command.param)
             reads = reads[:hit + 1]
             if command.enc == BATCH_RECORD:
@@ -223,6 +278,12 @@ def layout(command, memory, rng):
             writes = [w for w in writes if w[5] < reported]
     if not command.pass2:
         writes = []
+    reads = [part for a, n in reads for part in split_read(a, n)]
+    # A fault decided in the head of a split read leaves the rest of it unread.
+    if command.enc in RECORD_ENCS and status != OK:
+        base, segment_address = segments[-1][:2]
+        if fail_at - base < -segment_address % 16:
+            reads = reads[:-1]
     return address, first_slot, status, fail_at, writes, records, reads
 
 
@@ -504,7 +565,8 @@ def main():
 
     memory = Memory(rng)
     lines = []
-    for command in commands:
+
+    def add_lines(command):
         address, slot, status, fail_at, writes, recs, reads = layout(command, memory, rng)
         lines.append(f"{command.enc} {command.pass2} {len(command.items)} {slot} {address:x} "
                      f"{command.mode} {command.param} {status} {fail_at} {command.key_affine} "
@@ -514,8 +576,8 @@ def main():
         lines.extend(f"{msg_addr:x} {msg_len} {required}" for msg_addr, msg_len, required in recs)
         lines.extend(f"{addr:x} {length}" for addr, length in reads)
 
-    with open(args.out / "commands.txt", "w") as f:
-        f.write(f"{len(commands)}\n" + "\n".join(lines) + "\n")
+    for command in commands:
+        add_lines(command)
 
     # result encoder: the canonical words STOREd and the bytes expected at out_addr, from the
     # model's encoder. A G1 result has two words (x, y) and the bytes of 96, padded to 192, and
@@ -560,6 +622,74 @@ def main():
                 address = rng.randrange(1 << 40)
             words = " ".join(f"{v:096x}" for v in values)
             f.write(f"{address:x} {int(rng.randrange(5) == 0)} {g1} {words} {expected.hex()}\n")
+
+    # STALLED BEATS
+    # Each fault is decided by one byte, and the beat that carries it is followed by a long stall
+    # of its read. That beat ends on the byte, or runs on to the end of its 16-byte line. These
+    # cases come last, so that the commands above keep their order and places.
+    p_bytes = P.to_bytes(48, "big")
+
+    def beyond_p(k):
+        # a coordinate equal to p up to byte k and above it there
+        limit = 0x1F if k == 0 else 0xFF
+        while p_bytes[k] >= limit:
+            k = rng.randrange(48)
+            limit = 0x1F if k == 0 else 0xFF
+        top = bytes([rng.randrange(p_bytes[k] + 1, limit + 1)])
+        return int.from_bytes(p_bytes[:k] + top + rng.randbytes(47 - k), "big")
+
+    def flag_fault(enc):
+        size = SIZE[enc]
+        data = bytearray([FLAG_I if enc == G1_AFFINE else FLAG_C | FLAG_I]) + bytearray(size - 1)
+        choice = rng.randrange(3)
+        if choice == 0:
+            data[0] |= 1 << rng.randrange(5)  # 0xC4 and the like
+        elif choice == 1:
+            data[rng.randrange(1, size)] = rng.randrange(1, 256)
+        else:
+            data = bytearray(good(enc))
+            data[0] ^= FLAG_S if enc == G1_AFFINE else FLAG_C
+        return bytes(data)
+
+    def range_fault(enc, coordinate):
+        values = [coord() for _ in range(SIZE[enc] // 48)]
+        values[coordinate] = beyond_p(rng.randrange(48))
+        flags = 0 if enc == G1_AFFINE else FLAG_C | rng.choice([0, FLAG_S])
+        return encode(enc, flags, values)
+
+    stall_cases = []
+    for enc in (G1_COMPRESSED, G1_AFFINE, G2_COMPRESSED):
+        faults = [flag_fault(enc)] + [range_fault(enc, k) for k in range(SIZE[enc] // 48)]
+        for data in faults:
+            for position in (STALL_LAST, STALL_OTHER):
+                encodings = [good(enc) for _ in range(rng.randrange(3))] + [data]
+                stall_cases.append(Command(enc, rng.randrange(2), encodings, MODE_STALL,
+                                           position))
+    for enc in RECORD_ENCS:
+        for key_affine in ((0, 1) if enc == PAIR_RECORD else (rng.randrange(2),)):
+            point = point_of(enc, key_affine)
+            for kind in ["length"] + ([] if point is None else ["flags", "range"]):
+                for position in (STALL_LAST, STALL_OTHER):
+                    items = batch_records(key_affine, rng.randrange(1, 4))
+                    if kind == "length":
+                        items.append(batch_record(key_affine,
+                                                  rng.randrange(MSG_MAX_BYTES + 1, 1 << 16)))
+                    else:
+                        data = (flag_fault(point) if kind == "flags"
+                                else range_fault(point, rng.randrange(SIZE[point] // 48)))
+                        if point == G2_COMPRESSED:
+                            items.append(batch_record(key_affine, sig=data))
+                        else:
+                            items.append(batch_record(key_affine, key=data))
+                    stall_cases.append(Command(enc, rng.randrange(2), items, MODE_STALL,
+                                               position, key_affine))
+    rng.shuffle(stall_cases)
+    for command in stall_cases:
+        add_lines(command)
+    commands += stall_cases
+
+    with open(args.out / "commands.txt", "w") as f:
+        f.write(f"{len(commands)}\n" + "\n".join(lines) + "\n")
 
     with open(args.out / "mem.hex", "w") as f:
         f.write("\n".join(f"{b:02x}" for b in memory.data) + "\n")

@@ -15,6 +15,9 @@ module tb_parse;
   localparam int RejectLimit = 1000;  // cycles from the offending byte to the failure
   localparam int ModeFlush = 1;
   localparam int ModeError = 2;
+  localparam int ModeStall = 3;  // the read is held back after the deciding byte's beat
+  localparam int StallCycles = 2000;
+  localparam string StallKinds[3] = '{"BAD_FLAGS", "X_OUT_OF_RANGE", "BAD_LENGTH"};
   localparam int ParseContexts = 14;  // the last two contexts run the result encoder
   localparam int CmdCycles = 3000;  // cycles of a command, memory stalls included
   localparam int ReadCycles = 250;  // cycles added by each read of a command
@@ -237,6 +240,7 @@ module tb_parse;
   int outs_done;
   bit flush_busy;  // one flush per cycle
   int memory_hold;
+  int ready_reqs[$];
   int phase;  // 0 main run, 1 traffic before the reset, 2 after it
   int run_cmds;
   int reset_at;
@@ -262,6 +266,8 @@ module tb_parse;
   bit cmd_err_sent[MaxCmds];
   bit cmd_raced[MaxCmds];
   int cmd_start[MaxCmds];  // first read request
+  bit cmd_stalled[MaxCmds];  // the deciding byte's beat was sent
+  bit cmd_held[MaxCmds];  // and the rest of its read held back
   int cmd_nreq[MaxCmds];  // read requests taken
   int cmd_recs[MaxCmds];  // records reported
 
@@ -270,6 +276,7 @@ module tb_parse;
   int req_cmd[$];
   int req_stream[$];  // offset of the request's next byte among the command's reads
   bit req_err[$];
+  int req_hold[$];  // cycle from which the request's beats may go again
   logic [CTX_W-1:0] req_ctx[$];
   logic [GEN_W-1:0] req_gen[$];
 
@@ -331,11 +338,12 @@ module tb_parse;
       int'(ENC_BATCH_RECORD):  bytes = 32 * cmd_count[j];
       default:                 bytes = 96 * cmd_count[j];
     endcase
-    if (cmd_enc[j] == int'(ENC_BATCH_RECORD)) reads = cmd_count[j];
-    else if (is_record(cmd_enc[j])) reads = 2 * cmd_count[j];
-    else if (cmd_pass2[j] != 0) reads = cmd_count[j];
-    else reads = 1 + bytes / 4096;
-    return CmdCycles + ReadCycles * reads + 2 * bytes;
+    // A read from inside a 16-byte line is asked for in two parts.
+    if (is_record(cmd_enc[j])) reads = cmd_nreads[j];
+    else reads = (cmd_pass2[j] != 0) ? cmd_count[j] : 1 + bytes / 4096;
+    if (!is_record(cmd_enc[j]) && (cmd_addr[j] % 16 != 0)) reads *= 2;
+    return CmdCycles + ReadCycles * reads + 2 * bytes
+        + ((cmd_mode[j] == ModeStall) ? StallCycles : 0);
   endfunction
 
   int record_cycles[2];
@@ -344,6 +352,9 @@ module tb_parse;
   int batch_done[3][2];  // batch commands done, by encoding and pass
   int batch_latency;  // worst rejection of a batch command from its byte
   int batch_worst_cmd;
+  int stall_latency[3];  // flags, range and length faults whose read stalls after the byte
+  int stall_count[3];
+  int stall_held[3];
 
   task automatic finish_cmd(int j);
     finished++;
@@ -384,6 +395,9 @@ module tb_parse;
     batch_latency = 0;
     batch_worst_cmd = -1;
     batch_done = '{default: 0};
+    stall_latency = '{default: 0};
+    stall_count = '{default: 0};
+    stall_held = '{default: 0};
     phase = 0;
     memory_hold = 0;
     reset_at = -1;
@@ -421,6 +435,7 @@ module tb_parse;
       req_gen.delete();
       req_stream.delete();
       req_err.delete();
+      req_hold.delete();
       credits  = RD_CREDITS;
       next_cmd = 0;
       finished = 0;
@@ -458,6 +473,8 @@ module tb_parse;
           cmd_start[j] = -1;
           cmd_nreq[j] = 0;
           cmd_recs[j] = 0;
+          cmd_stalled[j] = 1'b0;
+          cmd_held[j] = 1'b0;
           for (int w = cmd_wbase[j]; w < cmd_wbase[j] + cmd_nwrites[j]; w++) wr_seen[w] = 1'b0;
           cmd_flush_at[j] = (cmd_mode[j] == ModeFlush) ? cycle + cmd_param[j] : -1;
           cmd_valid <= 1'b1;
@@ -538,6 +555,10 @@ module tb_parse;
                        || (rd_req.len == 0) || (rd_req.len > 4096)) begin
             fail($sformatf("command %0d request addr %0h len %0d", j, rd_req.addr, rd_req.len));
           end
+          // The memory master would hold back the tail of a line that a request starts inside.
+          if ((rd_req.addr[3:0] != 4'd0) && (int'(rd_req.addr[3:0]) + int'(rd_req.len) > 16))
+            fail($sformatf("command %0d read at %h of %0d bytes runs on from inside a line", j,
+                           rd_req.addr, rd_req.len));
           req_addr.push_back(longint'(rd_req.addr));
           req_left.push_back(int'(rd_req.len));
           req_cmd.push_back(j);
@@ -545,6 +566,7 @@ module tb_parse;
           req_gen.push_back(rd_req.gen);
           req_stream.push_back(cmd_requested[j]);
           req_err.push_back(1'b0);
+          req_hold.push_back(0);
           cmd_requested[j] += int'(rd_req.len);
           cmd_nreq[j]++;
           if (cmd_start[j] < 0) cmd_start[j] = cycle;
@@ -558,21 +580,42 @@ module tb_parse;
       // the memory stalls now and then for a few hundred cycles
       if (memory_hold > 0) memory_hold--;
       else if ($urandom_range(0, 999) == 0) memory_hold = $urandom_range(100, 700);
-      if ((memory_hold == 0) && (req_addr.size() > 0) && (credits > 0) && ($urandom_range(
+      // the oldest four requests that are not held back
+      ready_reqs.delete();
+      foreach (req_addr[i]) begin
+        if ((req_hold[i] <= cycle) && (ready_reqs.size() < 4)) ready_reqs.push_back(i);
+      end
+      if ((memory_hold == 0) && (ready_reqs.size() > 0) && (credits > 0) && ($urandom_range(
               0, 2
           ) != 0)) begin
         int q;
         int n;
         int j;
         int offset;
-        q = $urandom_range(0, (req_addr.size() > 4) ? 3 : req_addr.size() - 1);
+        q = ready_reqs[$urandom_range(0, ready_reqs.size() - 1)];
         j = req_cmd[q];
         n = ($urandom_range(0, 1) == 0) ? 16 : $urandom_range(1, 16);
-        if (n > req_left[q]) n = req_left[q];
         offset = req_stream[q];
-        if ((cmd_fail_at[j] >= offset) && (cmd_fail_at[j] < offset + n)) cmd_byte_at[j] = cycle;
-        // Every read of a command is a whole number of 16-byte words, so the word that holds the
-        // offending byte ends at the next stream offset of 15 modulo 16.
+        // A stall case ends the deciding byte's beat param bytes after that byte, and the beats
+        // before it stop short of the byte.
+        if ((cmd_mode[j] == ModeStall) && !cmd_stalled[j] && (offset <= cmd_fail_at[j])) begin
+          if (cmd_fail_at[j] + cmd_param[j] + 1 - offset <= 16)
+            n = cmd_fail_at[j] + cmd_param[j] + 1 - offset;
+          else if (n > cmd_fail_at[j] - offset) n = cmd_fail_at[j] - offset;
+        end
+        if (n > req_left[q]) n = req_left[q];
+        if ((cmd_fail_at[j] >= offset) && (cmd_fail_at[j] < offset + n)) begin
+          cmd_byte_at[j] = cycle;
+          if ((cmd_mode[j] == ModeStall) && !cmd_stalled[j]) begin
+            cmd_stalled[j] = 1'b1;
+            if (n < req_left[q]) begin
+              cmd_held[j] = 1'b1;
+              req_hold[q] = cycle + StallCycles;
+            end
+          end
+        end
+        // Every encoding and record is a whole number of 16-byte words, so the word that holds
+        // the offending byte ends at the next stream offset of 15 modulo 16.
         if ((cmd_fail_at[j] >= 0) && ((cmd_fail_at[j] | 15) >= offset)
             && ((cmd_fail_at[j] | 15) < offset + n))
           cmd_word_at[j] = cycle;
@@ -605,6 +648,7 @@ module tb_parse;
           req_gen.delete(q);
           req_stream.delete(q);
           req_err.delete(q);
+          req_hold.delete(q);
         end
       end
 
@@ -707,7 +751,18 @@ module tb_parse;
           end
           if ((cmd_word_at[j] >= 0) && (cycle - cmd_word_at[j] > max_word_latency))
             max_word_latency = cycle - cmd_word_at[j];
-          if (cmd_mode[j] == 0) check_complete(j, "failed");
+          if (cmd_mode[j] == ModeStall) begin
+            int kind;
+            case (fail_report.status)
+              ST_BAD_FLAGS:      kind = 0;
+              ST_X_OUT_OF_RANGE: kind = 1;
+              default:           kind = 2;
+            endcase
+            stall_count[kind]++;
+            if (cmd_held[j]) stall_held[kind]++;
+            if (latency > stall_latency[kind]) stall_latency[kind] = latency;
+          end
+          if (cmd_mode[j] inside {0, ModeStall}) check_complete(j, "failed");
           cmd_failed[j]   = 1'b1;
           cmd_flush_at[j] = cycle + $urandom_range(1, 30);
         end
@@ -761,6 +816,13 @@ module tb_parse;
                  record_cycles[1] / ((record_count[1] > 0) ? record_count[1] : 1), limit_use);
         $display("batch rejection at most %0d cycles after the byte (command %0d)", batch_latency,
                  batch_worst_cmd);
+        $display("stalled read (%0d cycles) after the deciding byte, rejection at most:",
+                 StallCycles);
+        foreach (stall_count[k]) begin
+          $display("  %-14s %4d cycles after the byte, %0d cases, %0d held", StallKinds[k],
+                   stall_latency[k], stall_count[k], stall_held[k]);
+          if (stall_held[k] == 0) fail($sformatf("no stalled %s case", StallKinds[k]));
+        end
         if ((record_count[0] == 0) || (record_count[1] == 0)) fail("no record command finished");
         for (int e = 0; e < 3; e++) begin
           $display("%s done in pass 1 and 2: %0d %0d", hbv_enc_e'(int'(ENC_BATCH_KEY) + e),
