@@ -189,6 +189,7 @@ module hbv_parse_engine #(
   logic [ 15:0][7:0] left_q;
   logic [127:0]      word_q;
   logic              beat_use;
+  logic              beat_seen_q;  // a beat was taken in the last cycle
 
   assign beat_bytes = bytes16_t'(beat_data_i);
   assign total = 6'(have_q) + 6'(beat_bytes_i);
@@ -206,11 +207,14 @@ module hbv_parse_engine #(
     if (!rst_ni) begin
       have_q       <= '0;
       word_valid_q <= 1'b0;
+      beat_seen_q  <= 1'b0;
     end else if (start_i) begin
       have_q       <= '0;
       word_valid_q <= 1'b0;
+      beat_seen_q  <= 1'b0;
     end else begin
       word_valid_q <= beat_use && (total >= 6'd16);
+      beat_seen_q  <= beat_use;
       if (beat_use) have_q <= (total >= 6'd16) ? 4'(total - 6'd16) : total[3:0];
     end
   end
@@ -227,92 +231,136 @@ module hbv_parse_engine #(
   end
 
   // BYTE CHECKS
-  // A word still waiting for bytes is checked in the cycles without a whole word, so a fault
-  // that its bytes already settle is not held up by a memory stall. The missing bytes read as
-  // zero, which can only make a length or coordinate look smaller.
-  logic         partial_valid;
-  logic [127:0] check_word;
-  logic         check_valid;
-  logic [127:0] word_be;
-  logic [127:0] coord_word;
-  logic [127:0] p_part;
-  logic [  1:0] part;
-  logic         second;  // second coordinate of the encoding
-  logic         first;
-  logic flag_c, flag_i, flag_s;
-  logic        compressed;
-  logic        inf_now;
-  logic        eq_before;
-  logic        word_lt;
-  logic        word_eq;
-  logic        bad_flags;
-  logic        bad_range;
-  logic        bad_length;
-  logic        infinity;
-  logic        enc_end;
-  logic        range_eq_q;
-  logic        inf_q;
-  logic        sign_q;
-  fp_t         coord_q;
-  hbv_status_e check_status;
+  // Each beat is checked in the next cycle, both the word that it completes and the bytes of the
+  // next word that it leaves in left_q, so that a fault settled by bytes already here never waits
+  // for the memory. The missing bytes of a part word read as zero, which can only make a length
+  // or a coordinate look smaller. Only one engine takes a beat in a cycle, so at most one engine
+  // fails in a cycle.
+  typedef struct packed {
+    logic bad_flags;
+    logic bad_range;
+    logic bad_length;
+  } faults_t;
 
-  assign partial_valid = active_q && !word_valid_q && (have_q != '0);
-  assign check_word = word_valid_q ? word_q : 128'(left_q);
-  assign check_valid = (word_valid_q || partial_valid) && !draining_q;
+  function automatic logic [1:0] part_of(logic [2:0] index);
+    return (index >= 3'd3) ? 2'(index - 3'd3) : index[1:0];
+  endfunction
 
-  for (genvar b = 0; b < 16; b++) begin : g_word_be
-    assign word_be[127-8*b-:8] = check_word[8*b+:8];
-  end
+  // Big-endian coordinate bytes of a word, without the flag bits of an encoding's first byte.
+  function automatic logic [127:0] coord_of(logic [127:0] word, logic [2:0] index);
+    logic [127:0] coord;
+    for (int unsigned b = 0; b < 16; b++) coord[127-8*b-:8] = word[8*b+:8];
+    if (index == '0) coord[127:125] = 3'b000;
+    return coord;
+  endfunction
+
+  function automatic logic [127:0] p_part_of(logic [1:0] which);
+    case (which)
+      2'd0:    return P[383:256];
+      2'd1:    return P[255:128];
+      default: return P[127:0];
+    endcase
+  endfunction
+
+  // eq_in and inf_in carry the range state and the I flag of the words before this one. Only a
+  // whole word can show a last part equal to p.
+  function automatic faults_t faults_of(logic [127:0] word, hbv_enc_e enc, logic [2:0] index,
+                                        logic eq_in, logic inf_in, logic whole);
+    faults_t         faults;
+    logic            compressed;
+    logic            leading;
+    logic            c_bit;
+    logic            i_bit;
+    logic            s_bit;
+    logic            eq_before;
+    logic    [127:0] coord;
+    logic    [127:0] p_part;
+
+    compressed = (enc != ENC_G1_AFFINE);
+    leading = (index == '0);
+    {c_bit, i_bit, s_bit} = word[7:5];
+    eq_before = (part_of(index) == 2'd0) || eq_in;
+    coord = coord_of(word, index);
+    p_part = p_part_of(part_of(index));
+    faults = '0;
+    if (enc == ENC_PAIR_RECORD) begin
+      faults.bad_length = (index == 3'd1) && (word[15:0] > MaxMsgLen);
+    end else begin
+      if (leading) begin
+        faults.bad_flags = (c_bit != compressed) || (!compressed && s_bit)
+            || (i_bit && (s_bit || (word[4:0] != '0) || (word[127:8] != '0)));
+      end else begin
+        faults.bad_flags = inf_in && (word != '0);
+      end
+      faults.bad_range = !(leading ? i_bit : inf_in) && eq_before
+          && ((coord > p_part) || (whole && (part_of(index) == 2'd2) && (coord == p_part)));
+    end
+    return faults;
+  endfunction
+
+  logic    [127:0] coord_word;
+  logic    [  1:0] part;
+  logic            second;  // second coordinate of the encoding
+  logic            first;
+  logic            flag_i;
+  logic            flag_s;
+  logic            inf_now;
+  logic            infinity;
+  logic            enc_end;
+  logic            range_eq_q;
+  logic            inf_q;
+  logic            sign_q;
+  fp_t             coord_q;
+  faults_t         word_faults;
+  logic            word_fail;
+  logic            word_p_equal;  // the coordinate up to this word equals p
 
   assign first = (word_index_q == '0);
   assign second = (word_index_q >= 3'd3);
-  assign part = second ? 2'(word_index_q - 3'd3) : word_index_q[1:0];
-  assign {flag_c, flag_i, flag_s} = check_word[7:5];
-  assign compressed = (enc_q != ENC_G1_AFFINE);
+  assign part = part_of(word_index_q);
+  assign flag_i = word_q[6];
+  assign flag_s = word_q[5];
   assign inf_now = first ? flag_i : inf_q;
-  assign eq_before = (part == 2'd0) ? 1'b1 : range_eq_q;
-
-  always_comb begin
-    coord_word = word_be;
-    if (first) coord_word[127:125] = 3'b000;
-    case (part)
-      2'd0:    p_part = P[383:256];
-      2'd1:    p_part = P[255:128];
-      default: p_part = P[127:0];
-    endcase
-  end
-
-  assign word_lt = (coord_word < p_part);
-  assign word_eq = (coord_word == p_part);
-
-  always_comb begin
-    bad_flags = 1'b0;
-    if (enc_q != ENC_PAIR_RECORD) begin
-      if (first) begin
-        bad_flags = (flag_c != compressed) || (!compressed && flag_s)
-            || (flag_i && (flag_s || (check_word[4:0] != '0) || (check_word[127:8] != '0)));
-      end else begin
-        bad_flags = inf_q && (check_word != '0);
-      end
-    end
-  end
-
-  assign bad_range = (enc_q != ENC_PAIR_RECORD) && !inf_now && eq_before
-      && ((!word_lt && !word_eq) || (word_valid_q && (part == 2'd2) && word_eq));
-  assign bad_length = (enc_q == ENC_PAIR_RECORD) && (word_index_q == 3'd1)
-      && (check_word[15:0] > MaxMsgLen);
+  assign coord_word = coord_of(word_q, word_index_q);
   assign enc_end = (word_index_q == enc_words - 3'd1);
+  assign word_faults = faults_of(word_q, enc_q, word_index_q, range_eq_q, inf_q, 1'b1);
+  assign word_p_equal = ((part == 2'd0) || range_eq_q) && (coord_word == p_part_of(part));
 
   // A canonical infinity fails in either pass once its last byte is known to be zero. The
   // side bits still go out with any coordinate written before that.
-  assign infinity = word_valid_q && (enc_q != ENC_PAIR_RECORD) && inf_now && enc_end;
-  assign check_fail = check_valid && (bad_flags || bad_range || bad_length || infinity);
+  assign infinity = (enc_q != ENC_PAIR_RECORD) && inf_now && enc_end;
+  assign word_fail = word_valid_q
+      && (word_faults.bad_flags || word_faults.bad_range || word_faults.bad_length || infinity);
+
+  // Bytes of the next word
+  logic              part_valid;
+  logic        [2:0] part_index;
+  logic              part_eq;
+  logic              part_inf;
+  faults_t           part_faults;
+  logic              part_fail;
+  hbv_status_e       check_status;
+
+  assign part_valid = beat_seen_q && (have_q != '0);
+  assign part_index = !word_valid_q ? word_index_q : (enc_end ? 3'd0 : word_index_q + 3'd1);
+  assign part_eq = word_valid_q ? word_p_equal : range_eq_q;
+  assign part_inf = word_valid_q ? inf_now : inf_q;
+  assign part_faults = faults_of(128'(left_q), enc_q, part_index, part_eq, part_inf, 1'b0);
+  assign part_fail = part_valid
+      && (part_faults.bad_flags || part_faults.bad_range || part_faults.bad_length);
+  assign check_fail = !draining_q && (word_fail || part_fail);
 
   always_comb begin
-    if (bad_flags) check_status = ST_BAD_FLAGS;
-    else if (bad_range) check_status = ST_X_OUT_OF_RANGE;
-    else if (infinity) check_status = ST_INFINITY;
-    else check_status = ST_BAD_LENGTH;
+    if (word_fail) begin
+      if (word_faults.bad_flags) check_status = ST_BAD_FLAGS;
+      else if (word_faults.bad_range) check_status = ST_X_OUT_OF_RANGE;
+      else if (infinity) check_status = ST_INFINITY;
+      else check_status = ST_BAD_LENGTH;
+    end else begin
+      if (part_faults.bad_flags) check_status = ST_BAD_FLAGS;
+      else if (part_faults.bad_range) check_status = ST_X_OUT_OF_RANGE;
+      else check_status = ST_BAD_LENGTH;
+    end
   end
 
   // COORDINATES
@@ -346,7 +394,7 @@ module hbv_parse_engine #(
         inf_q  <= flag_i;
         sign_q <= flag_s;
       end
-      range_eq_q <= eq_before && word_eq;
+      range_eq_q <= word_p_equal;
     end
   end
 
@@ -527,9 +575,9 @@ module hbv_parse_engine #(
   a_request_in_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       req_want_o && line_inside |-> 32'(req_len_o) <= 32'(line_left));
-  a_partial_zero_filled :
+  a_part_zero_filled :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      partial_valid |-> (128'(left_q) >> {have_q, 3'b000}) == '0);
+      part_valid |-> (128'(left_q) >> {have_q, 3'b000}) == '0);
 `endif
 
 endmodule
