@@ -255,11 +255,13 @@ module hbv_parse_engine #(
   endfunction
 
   function automatic logic [127:0] p_part_of(logic [1:0] which);
+    logic [127:0] p_part;
     case (which)
-      2'd0:    return P[383:256];
-      2'd1:    return P[255:128];
-      default: return P[127:0];
+      2'd0:    p_part = P[383:256];
+      2'd1:    p_part = P[255:128];
+      default: p_part = P[127:0];
     endcase
+    return p_part;
   endfunction
 
   // eq_in and inf_in carry the range state and the I flag of the words before this one. Only a
