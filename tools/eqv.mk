@@ -27,7 +27,7 @@ EQV_ELAB_fmul = yes
 # with every unit and hbv_fmul boxed. A unit job takes its parameters and the name of its box from
 # the glue's reference, and its netlist is written under that name, so that layout can take the
 # proved netlists as they are.
-TOP_UNITS = csr dma jobs parse xmd map g2 g1 pair sched orf rst_sync
+TOP_UNITS = csr dma jobs parse xmd map g2 g1 pair sched orf drbg rst_sync
 TOP_BOXES = hbv_fmul $(addprefix hbv_,$(TOP_UNITS))
 define top_unit
 EQV_TOP_top_$(1) = hbv_$(1)
