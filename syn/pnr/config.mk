@@ -24,12 +24,14 @@ export PDN_TCL          = $(dir $(DESIGN_CONFIG))pdn_top.tcl
 # Every macro placed by script: hbv_fmul in the lower left corner, its pins facing the core, the
 # operand store to its right and the pair store above it
 export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))macro_top.tcl
-# The core holds hbv_fmul (445 um square), 156 register files in lines with their gaps and
+# The core holds hbv_fmul (454 um square), 156 register files in lines with their gaps and
 # channels (some 110,000 um2) and the standard cells, about 34,000 um2 after synthesis and some
 # 60,000 um2 after repair, clock tree and hold buffers. The cells then fill about a third of the
-# 190,000 um2 left to them, which leaves the router room for the wide buses.
-export DIE_AREA  = 0 0 760 668
-export CORE_AREA = 2.16 2.16 757.84 665.84
+# 190,000 um2 left to them, which leaves the router room for the wide buses. The die grew by 10 um
+# each way with hbv_fmul's eight Jacobi engines, because macro_top.tcl keeps its channels and the
+# operand store and the third line of the pair store then ran past the core of 760 by 668 um.
+export DIE_AREA  = 0 0 770 678
+export CORE_AREA = 2.16 2.16 767.84 675.84
 # Rows stop 3.24 um from a macro, so that the pin gaps of the register files keep no rows
 export MACRO_ROWS_HALO_X = 3.24
 # Ports on the top edge alone, over the host side's units
