@@ -57,6 +57,8 @@ export CORE_UTILIZATION  = 45
 # lower left corner (macro_top.tcl). With pins on all four edges, those facing the die's
 # edges went round the macro, over 2 ns of wire at the top's placement.
 export PLACE_PINS_ARGS   = -exclude left:* -exclude bottom:*
+# Each bus on the edge that faces its partner in the top (see the file)
+export PRE_IO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))pins_fmul.tcl
 endif
 
 export MACRO_PLACE_HALO = 2 2
