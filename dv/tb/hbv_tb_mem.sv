@@ -74,14 +74,15 @@ module hbv_tb_mem
   endfunction
 
   // Oldest burst of a randomly chosen ID, so responses never pass each other within one ID. A
-  // held read burst also holds the later bursts of its ID.
+  // held or stalled read burst also holds the later bursts of its ID.
   function automatic int pick(ref burst_t queue[$], input bit reads);
     int candidates[$];
     bit seen[16];
     foreach (queue[i]) begin
       if (!seen[queue[i].id]) begin
         seen[queue[i].id] = 1;
-        if (!(reads && read_held(queue[i].addr, queue[i].beats))) candidates.push_back(i);
+        if (reads && beat_stalled(beat_address(queue[i].addr, queue[i].done))) stall_held = 1;
+        else if (!(reads && read_held(queue[i].addr, queue[i].beats))) candidates.push_back(i);
       end
     end
     if (candidates.size() == 0) return -1;
@@ -128,6 +129,8 @@ module hbv_tb_mem
       r_current = -1;
       b_current = -1;
       read_hold = 0;
+      stall_armed = 0;
+      stall_until = -1;
     end else begin
       bit go;
       go = take_cycle();
@@ -231,6 +234,7 @@ module hbv_tb_mem
         logic [63:0] beat;
         beat = beat_address(read_bursts[r_current].addr, read_bursts[r_current].done);
         if (!read_cycle_of.exists(beat)) read_cycle_of[beat] = cycle;
+        stall_taken(beat);
         rvalid <= 1'b0;
         read_bursts[r_current].done++;
         if (read_bursts[r_current].done == read_bursts[r_current].beats) begin
@@ -244,11 +248,15 @@ module hbv_tb_mem
         if (r_current >= 0) begin
           logic [63:0] addr;
           addr = beat_address(read_bursts[r_current].addr, read_bursts[r_current].done);
-          rvalid <= 1'b1;
-          rid <= read_bursts[r_current].id;
-          rdata <= read_beat(addr);
-          rresp <= beat_resp(addr, 0);
-          rlast <= read_bursts[r_current].done + 1 == read_bursts[r_current].beats;
+          if (beat_stalled(addr)) begin
+            stall_held = 1;
+          end else begin
+            rvalid <= 1'b1;
+            rid <= read_bursts[r_current].id;
+            rdata <= read_beat(addr);
+            rresp <= beat_resp(addr, 0);
+            rlast <= read_bursts[r_current].done + 1 == read_bursts[r_current].beats;
+          end
         end
       end
 

@@ -208,6 +208,33 @@ package hbv_tb_pkg;
     return read_hold && first + 64'(beats * BEAT_BYTES) > read_hold_lo && first < read_hold_hi;
   endfunction
 
+  // BEAT STALL
+  // Once the beat that holds a chosen byte has been taken, the beat after it is held back for a
+  // number of cycles with RVALID low. One shot, armed again by each call.
+  bit          stall_armed = 0;
+  logic [63:0] stall_beat = 0;
+  int unsigned stall_cycles = 0;
+  longint      stall_until = -1;  // first cycle the following beat may be offered
+  bit          stall_held = 0;  // a beat waited on the stall
+
+  function automatic void stall_after(logic [63:0] addr, int unsigned cycles);
+    stall_armed  = 1;
+    stall_beat   = addr & ~64'hF;
+    stall_cycles = cycles;
+    stall_until  = -1;
+  endfunction
+
+  function automatic void stall_taken(logic [63:0] beat);
+    if (stall_armed && beat == stall_beat) begin
+      stall_armed = 0;
+      stall_until = cycle + longint'(stall_cycles);
+    end
+  endfunction
+
+  function automatic bit beat_stalled(logic [63:0] beat);
+    return stall_until >= 0 && beat == stall_beat + 64'(BEAT_BYTES) && cycle < stall_until;
+  endfunction
+
   // MEMORY TIMING
   typedef enum int {
     READY_ALWAYS,
