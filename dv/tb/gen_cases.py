@@ -1474,6 +1474,215 @@ def batch_127_cases(cases):
     cases.close(case, Status.INVALID)
 
 
+
+# REJECTIONS BEHIND A STALLED BEAT
+STALL_POSITIONS = (15, 7, 0)  # offset of the deciding byte in its beat
+STALL_LATE_BYTE = 20  # nonzero byte of an infinity encoding, or where x first exceeds p
+STALL_RECORDS = 3
+STALL_FAULT_RECORD = 1
+STALL_MOVED_KEY = 0x6000
+STALL_MOVED_SIG = 0x7000
+LENGTH_HIGH_BYTE = 17  # high byte of a record's msg_len, which decides a length above 4096
+
+
+def deciding_byte(data, compressed):
+    """Index of the byte that decides a flag or range rejection: the flag byte, the first nonzero
+    byte after it in an infinity encoding, or the first byte at which a coordinate, in the order
+    written, exceeds p (its last byte when it equals p)."""
+    flags = data[0] & enc.FLAG_MASK
+    if bool(flags & enc.FLAG_C) != compressed or (not compressed and flags & enc.FLAG_S):
+        return 0
+    if flags & enc.FLAG_I:
+        if flags & enc.FLAG_S or data[0] & 0x1F:
+            return 0
+        return next(k for k in range(1, len(data)) if data[k])
+    body = bytearray(data)
+    body[0] &= 0x1F
+    limit = P.to_bytes(48, "big")
+    for start in range(0, len(data), 48):
+        for k in range(48):
+            if body[start + k] != limit[k]:
+                if body[start + k] > limit[k]:
+                    return start + k
+                break
+        else:
+            return start + 47
+    return None
+
+
+def above_p_at(byte, rng):
+    """48 bytes that match p up to byte, exceed it there and are random after it."""
+    limit = P.to_bytes(48, "big")
+    assert limit[byte] < 0xFF
+    return limit[:byte] + bytes([limit[byte] + 1]) + bytes(rng.randrange(256) for _ in range(47 - byte))
+
+
+def relocate(case, addr, length, new_addr):
+    data = case.memory.read(addr, length)
+    for k in range(length):
+        del case.memory.data[addr + k]
+    case.memory.write(new_addr, data)
+    return new_addr
+
+
+def stall_encodings(cases):
+    """Faulty encodings by kind: (bytes, compressed, status)."""
+    rng = cases.rng
+    key = enc.g1_compress(G1.mul(G1_GEN, cases.secret()))
+    affine = enc.g1_uncompressed(G1.mul(G1_GEN, cases.secret()))
+    signature = cases.valid_signature()
+    late = STALL_LATE_BYTE
+    g1_infinity = bytearray(cn.INFINITY_G1)
+    g1_infinity[late] = 0x01
+    g2_infinity = bytearray(cn.INFINITY_G2)
+    g2_infinity[late] = 0x01
+    g2_infinity_c0 = bytearray(cn.INFINITY_G2)
+    g2_infinity_c0[48 + late] = 0x80
+    return {
+        "g1_i_with_x_bit": (b"\xC4" + key[1:], True, Status.BAD_FLAGS),
+        "g1_c_clear": (cn.with_flags(key, 0, enc.FLAG_C), True, Status.BAD_FLAGS),
+        "g1_infinity_late_bit": (bytes(g1_infinity), True, Status.BAD_FLAGS),
+        "g1_x_above_p": (cn.with_flags(above_p_at(late, rng), enc.FLAG_C), True, Status.X_OUT_OF_RANGE),
+        "g2_i_with_x_bit": (b"\xC4" + signature[1:], True, Status.BAD_FLAGS),
+        "g2_c_clear": (cn.with_flags(signature, 0, enc.FLAG_C), True, Status.BAD_FLAGS),
+        "g2_infinity_late_bit": (bytes(g2_infinity), True, Status.BAD_FLAGS),
+        "g2_infinity_x_c0_bit": (bytes(g2_infinity_c0), True, Status.BAD_FLAGS),
+        "g2_x_c1_above_p": (cn.with_flags(above_p_at(late, rng) + signature[48:], enc.FLAG_C), True,
+                            Status.X_OUT_OF_RANGE),
+        "g2_x_c0_above_p": (signature[:48] + above_p_at(late, rng), True, Status.X_OUT_OF_RANGE),
+        "affine_c_set": (cn.with_flags(affine, enc.FLAG_C), False, Status.BAD_FLAGS),
+        "affine_y_above_p": (affine[:48] + above_p_at(late, rng), False, Status.X_OUT_OF_RANGE),
+    }
+
+
+def stall_reject_cases(cases, verify=True):
+    """Flag, range and length rejections whose deciding byte sits at each offset of
+    STALL_POSITIONS in its beat, for CHECK_G1 and CHECK_G2 and, with verify, for a key of
+    VERIFY_FAST, the key and the length of a VERIFY_AGG record and the key, signature and length
+    of a VERIFY_BATCH record."""
+    encodings = stall_encodings(cases)
+    affine = txn.KFMT_AFFINE_TRUSTED
+    compressed = txn.KFMT_COMPRESSED
+    fault = STALL_FAULT_RECORD
+
+    def shift_for(addr, position):
+        return (position - addr) % txn.BEAT_BYTES
+
+    def close(case, deciding, status):
+        assert deciding % txn.BEAT_BYTES == int(case.name.rsplit("_", 1)[1]), case.name
+        OFFENDING_AT[case.name] = deciding
+        cases.close(case, status)
+
+    def check(kind, opcode, label, position):
+        data, _, status = encodings[label]
+        byte = deciding_byte(data, True)
+        case = cases.new(f"stall_{kind}_at_{position}", opcode)
+        offset = cs.SIG_OFFSET if opcode == txn.OPC_CHECK_G2 else cs.KEY_OFFSET
+        addr = case.put(offset + shift_for(case.base + offset + byte, position), data)
+        if opcode == txn.OPC_CHECK_G2:
+            case.desc.sig_addr = addr
+        else:
+            case.desc.key_addr = addr
+        close(case, addr + byte, status)
+
+    def fast_key(kind, label, kfmt, position):
+        data, _, status = encodings[label]
+        size = len(data)
+        byte = deciding_byte(data, kfmt == compressed)
+        overrides = {fault: data}
+        case = cases.verify_fast(f"stall_{kind}_at_{position}", [cases.secret() for _ in range(STALL_RECORDS)],
+                                 kfmt=kfmt, key_override=overrides)
+        table = case.desc.key_addr
+        moved = table + shift_for(table + size * fault + byte, position)
+        case.desc.key_addr = relocate(case, table, size * STALL_RECORDS, moved)
+        close(case, moved + size * fault + byte, status)
+
+    def record_key(kind, builder, label, kfmt, position):
+        data, _, status = encodings[label]
+        byte = deciding_byte(data, kfmt == compressed)
+        case = builder(f"stall_{kind}_at_{position}", STALL_RECORDS, kfmt=kfmt, key_override={fault: data})
+        record = case.desc.key_addr + txn.PAIR_RECORD_BYTES * fault
+        old = int.from_bytes(case.memory.read(record, 8), "little")
+        target = case.base + STALL_MOVED_KEY
+        moved = relocate(case, old, len(data), target + shift_for(target + byte, position))
+        case.memory.write(record, moved.to_bytes(8, "little"))
+        close(case, moved + byte, status)
+
+    def batch_signature(kind, label, position):
+        data, _, status = encodings[label]
+        byte = deciding_byte(data, True)
+        case = cases.verify_batch(f"stall_{kind}_at_{position}", STALL_RECORDS, sig_override={fault: data})
+        record = case.desc.key_addr + txn.PAIR_RECORD_BYTES * fault
+        old = int.from_bytes(case.memory.read(record + 24, 8), "little")
+        target = case.base + STALL_MOVED_SIG
+        moved = relocate(case, old, len(data), target + shift_for(target + byte, position))
+        case.memory.write(record + 24, moved.to_bytes(8, "little"))
+        close(case, moved + byte, status)
+
+    def record_length(kind, builder, position):
+        case = builder(f"stall_{kind}_at_{position}", STALL_RECORDS, record_override={fault: txn.MSG_MAX_BYTES + 1})
+        table = case.desc.key_addr
+        byte = txn.PAIR_RECORD_BYTES * fault + LENGTH_HIGH_BYTE
+        moved = table + shift_for(table + byte, position)
+        case.desc.key_addr = relocate(case, table, txn.PAIR_RECORD_BYTES * STALL_RECORDS, moved)
+        close(case, moved + byte, Status.BAD_LENGTH)
+
+    for position in STALL_POSITIONS:
+        for label in ("g1_i_with_x_bit", "g1_c_clear", "g1_infinity_late_bit", "g1_x_above_p"):
+            check(f"check_{label}", txn.OPC_CHECK_G1, label, position)
+        for label in ("g2_i_with_x_bit", "g2_c_clear", "g2_infinity_late_bit", "g2_infinity_x_c0_bit",
+                      "g2_x_c1_above_p", "g2_x_c0_above_p"):
+            check(f"check_{label}", txn.OPC_CHECK_G2, label, position)
+        if not verify:
+            continue
+        fast_key("fast_key_i_with_x_bit", "g1_i_with_x_bit", compressed, position)
+        fast_key("fast_key_x_above_p", "g1_x_above_p", compressed, position)
+        fast_key("fast_affine_c_set", "affine_c_set", affine, position)
+        fast_key("fast_affine_y_above_p", "affine_y_above_p", affine, position)
+        record_key("agg_key_c_clear", cases.verify_agg, "g1_c_clear", compressed, position)
+        record_key("agg_key_x_above_p", cases.verify_agg, "g1_x_above_p", compressed, position)
+        record_key("agg_affine_y_above_p", cases.verify_agg, "affine_y_above_p", affine, position)
+        record_length("agg_record_length", cases.verify_agg, position)
+        record_key("batch_key_i_with_x_bit", cases.verify_batch, "g1_i_with_x_bit", compressed, position)
+        batch_signature("batch_sig_x_c0_above_p", "g2_x_c0_above_p", position)
+        record_length("batch_record_length", cases.verify_batch, position)
+
+
+# NOT_ON_CURVE OF A TRUSTED KEY WITHOUT G1
+NO_G1_BUSY_HASHES = 12
+NO_G1_OFF_CURVE_RECORDS = {"last": txn.MAX_PAIRS - 1, "first": 0, "middle": txn.MAX_PAIRS // 2}
+
+
+def affine_off_curve(cases):
+    """An affine key encoding with flags clear and both coordinates below p, off the curve."""
+    while True:
+        key = enc.g1_uncompressed(G1.mul(G1_GEN, cases.secret()))
+        data = key[:95] + bytes([key[95] ^ 1])
+        point = (int.from_bytes(data[:48], "big"), int.from_bytes(data[48:], "big"))
+        if data[0] & enc.FLAG_MASK == 0 and max(point) < P and not G1.on_curve(point):
+            return data
+
+
+def no_g1_curve_cases(cases, places=tuple(NO_G1_OFF_CURVE_RECORDS), followers=True):
+    """Busy HASH_G2 jobs, VERIFY_AGG jobs of 127 trusted keys with one key off the curve, and a job
+    to follow them, of 127 valid trusted keys whose first message read fails."""
+    affine = txn.KFMT_AFFINE_TRUSTED
+    key_size = txn.G1_AFFINE_BYTES
+    for k in range(NO_G1_BUSY_HASHES):
+        cases.close(*cases.hash_job(f"busy_hash_{k}"))
+    for place in places:
+        record = NO_G1_OFF_CURVE_RECORDS[place]
+        case = cases.verify_agg(f"agg_off_curve_{place}", txn.MAX_PAIRS, kfmt=affine,
+                                key_override={record: affine_off_curve(cases)})
+        OFFENDING_AT[case.name] = case.base + cs.KEY_OFFSET + key_size * record + key_size - 1
+        cases.close(case, Status.NOT_ON_CURVE)
+    if not followers:
+        return
+    case = cases.verify_agg("agg_127_message_error", txn.MAX_PAIRS, kfmt=affine)
+    case.memory.read_errors.append((cs.unpack_record(case, 0)[1], txn.BEAT_BYTES))
+    cases.close(case, Status.BUS_ERROR)
+
+
 def add_abort_points(path):
     """An abort_after line ahead of each spread case's end."""
     lines = []
@@ -1557,6 +1766,12 @@ def main(argv=None):
         ("top_batch_no_pairing.cases", cs.CaseList(args.seed + 30, build="no_pairing"), batch_absent_cases),
         ("top_batch_no_g1.cases", cs.CaseList(args.seed + 31, build="no_g1"), batch_absent_cases),
         ("top_batch_127.cases", cs.CaseList(args.seed + 32), batch_127_cases),
+        ("top_stall_reject.cases", cs.CaseList(args.seed + 33), stall_reject_cases),
+        ("top_stall_reject_no_pairing.cases", cs.CaseList(args.seed + 34, build="no_pairing"),
+         lambda c: stall_reject_cases(c, verify=False)),
+        ("top_no_g1_curve.cases", cs.CaseList(args.seed + 35, build="no_g1"), no_g1_curve_cases),
+        ("top_no_g1_curve_default.cases", cs.CaseList(args.seed + 36),
+         lambda c: no_g1_curve_cases(c, ("last",), followers=False)),
     ]
     for name, cases, fill in lists:
         if args.only and name not in args.only:
