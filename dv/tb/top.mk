@@ -2,7 +2,7 @@
 TB_FILES := dv/tb/hbv_tb_pkg.sv dv/tb/hbv_tb_mem.sv dv/tb/hbv_tb_host.sv dv/tb/hbv_tb_checker.sv \
 	dv/tb/hbv_tb_top.sv
 TB_INCLUDES := dv/tb/hbv_tb_tests.svh dv/tb/hbv_tb_tests_transport.svh dv/tb/hbv_tb_tests_hash_g1.svh \
-	dv/tb/hbv_tb_drbg.svh dv/tb/hbv_tb_tests_batch.svh
+	dv/tb/hbv_tb_drbg.svh dv/tb/hbv_tb_tests_batch.svh dv/tb/hbv_tb_tests_stall.svh
 # The pool write checker reaches into the pair store, which the build without pairing lacks.
 TB_PAIR_FILES = dv/tb/hbv_tb_pool_writes.sv
 # The scalar checker reaches into the DRBG, which only the default build has. It is compiled into
@@ -289,3 +289,24 @@ test-top-batch-127-invalid: $(TB_LONG)
 	$(TB_LONG) $(SIM_ARGS) +test=batch_127 +case=invalid_127
 
 -include dv/tb/drbg.mk
+
+# REJECTION LATENCY
+TOP_TESTS += test-top-stall-reject test-top-no-g1-curve
+
+# Flag, range and length rejections one job at a time, each with the beat after its deciding byte
+# held for 2,000 cycles, in the default build and the build without pairing
+COV_RUNS_test-top-stall-reject = 2
+test-top-stall-reject: $(TB_DEFAULT) $(TB_NO_PAIRING)
+	status=0; \
+	$(TB_DEFAULT) $(SIM_ARGS) +test=stall_reject || status=1; \
+	$(TB_NO_PAIRING) $(SIM_ARGS) +test=stall_reject +pairing=0 || status=1; \
+	exit $$status
+
+# NOT_ON_CURVE of a trusted key among 127 behind 12 HASH_G2 jobs, in the build without G1 and,
+# for the last record alone, in the default build
+COV_RUNS_test-top-no-g1-curve = 2
+test-top-no-g1-curve: $(TB_NO_G1) $(TB_DEFAULT)
+	status=0; \
+	$(TB_NO_G1) $(SIM_ARGS) +test=no_g1_curve +g1=0 || status=1; \
+	$(TB_DEFAULT) $(SIM_ARGS) +test=no_g1_curve || status=1; \
+	exit $$status
