@@ -555,6 +555,9 @@ task automatic test_abort();
 endtask
 
 // PERFORMANCE
+localparam real PERF_MUL_USE_TARGET = 80.0;  // percent of cycles
+localparam longint PERF_PER_JOB_TARGET = 14_000;
+
 // Every case of the loaded file, kept at most 48 posted ahead of the completions, measured by the
 // performance counters from the first post to the last completion
 task automatic perf_batch(output longint cycles, output longint mul, output longint lin,
@@ -617,9 +620,14 @@ task automatic test_perf();
   lin_use = 100.0 * real'(lin) / real'(cycles);
   per_job = real'(cycles) / real'(jobs);
   $display("perf: %0d jobs, %0d cycles, PERF_COMPLETIONS %0d", jobs, cycles, done);
-  $display("perf: multiplier issue slots used %.1f%% (target at least 80%%)", mul_use);
-  $display("perf: cycles per completion %.0f (target at most 14000)", per_job);
+  $display("perf: multiplier issue slots used %.1f%% (target at least %.0f%%)", mul_use,
+           PERF_MUL_USE_TARGET);
+  $display("perf: cycles per completion %.0f (target at most %0d)", per_job, PERF_PER_JOB_TARGET);
   $display("perf: linear lane issue slots used %.1f%% (no target)", lin_use);
+  check(mul_use >= PERF_MUL_USE_TARGET, $sformatf(
+        "multiplier issue slots used %.1f%%, target at least %.0f%%", mul_use, PERF_MUL_USE_TARGET));
+  check(per_job <= real'(PERF_PER_JOB_TARGET), $sformatf(
+        "%.0f cycles per HASH_G2 completion, target at most %0d", per_job, PERF_PER_JOB_TARGET));
 endtask
 
 // ROBUSTNESS
