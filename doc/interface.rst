@@ -214,6 +214,7 @@ Byte strobes are ignored, so every write is a full-word write.
      - RO
      - 0
      - 64-bit counters, low word first. Reading the low word latches the high word.
+       PERF_CYCLES counts every clock cycle since reset.
    * - 0x100 to 0x12C
      - DRBG_SEED0 to DRBG_SEED11
      - WO, read as 0
@@ -249,29 +250,34 @@ Rings
 The submission ring has 256 entries of 64 bytes and the completion ring 256
 entries of 16 bytes. A ring is empty when its head equals its tail. The host
 writes descriptors at ``SQ_TAIL`` and then advances ``SQ_TAIL``. It may keep at
-most 255 descriptors outstanding. The block fetches a descriptor from
-``SQ_HEAD`` when ``CTRL.ENABLE`` is set and the submission queue is not stopped,
-and advances ``SQ_HEAD`` once the descriptor has been read. It holds at most one
-fetched descriptor ahead of admission, which waits there until a context is
-free. Descriptors are admitted one at a time in ring order, and a descriptor is
-admitted or rejected only after every descriptor ahead of it in the ring.
+most 255 descriptors outstanding. The block reads each descriptor once, so the
+host may write a new descriptor into an entry once ``SQ_HEAD`` has passed it.
+The block fetches a descriptor from ``SQ_HEAD`` when ``CTRL.ENABLE`` is set and
+the submission queue is not stopped, and advances ``SQ_HEAD`` once the
+descriptor has been read. It holds at most one fetched descriptor ahead of
+admission, which waits there until a context is free. Descriptors are admitted
+one at a time in ring order, and a descriptor is admitted or rejected only after
+every descriptor ahead of it in the ring.
 
 The block writes each completion at ``CQ_TAIL`` and advances ``CQ_TAIL`` only
-after the write response of that entry. The completion ring is full when
-``CQ_TAIL + 1 == CQ_HEAD`` (modulo 256). While it is full, the block queues at
-most two completions of its own. Jobs that finish after that keep their
-contexts and wait, so admission stops once every context holds a finished job.
-A descriptor rejected at admission takes no context. It waits in admission until
-its completion can be queued, and admission stops behind it. While the ring is
-full, the block therefore takes at most the number of contexts plus four
-descriptors beyond those whose completions it has written.
+after the write response of that entry. Either pointer (``SQ_HEAD`` or
+``CQ_TAIL``) may move a few cycles after that transfer, and the delay is not
+specified. The completion ring is full when ``CQ_TAIL + 1 == CQ_HEAD`` (modulo
+256). While it is full, the block queues at most two completions of its own.
+Jobs that finish after that keep their contexts and wait, so admission stops
+once every context holds a finished job. A descriptor rejected at admission
+takes no context. It waits in admission until its completion can be queued, and
+admission stops behind it. While the ring is full, the block therefore takes at
+most the number of contexts plus four descriptors beyond those whose completions
+it has written.
 
 Every descriptor that the block has read gets exactly one completion.
 
 Descriptor
 ----------
 
-All fields are little-endian. Reserved bytes are ignored.
+All fields are little-endian. Reserved bytes are ignored. Every address in a
+descriptor or a record may lie at any byte and may cross a 4 KiB boundary.
 
 .. list-table::
    :header-rows: 1
@@ -530,8 +536,8 @@ inputs hold more than one fault may complete with the status of any of them.
 
 Descriptor fields are checked at admission, in the order of the table below,
 and only where the opcode uses them. A count or kfmt out of range gives
-INVALID. An opcode that the build lacks also gives INVALID, ahead of the DST
-and constant checks. The build without the pairing lacks VERIFY_FAST,
+INVALID. An opcode that the build lacks also gives INVALID, ahead of every
+other field check. The build without the pairing lacks VERIFY_FAST,
 VERIFY_AGG and VERIFY_BATCH. The build without G1 lacks CHECK_G1, VERIFY_FAST,
 VERIFY_BATCH and HASH_G1, and it takes
 VERIFY_AGG only with AFFINE_TRUSTED keys, so a VERIFY_AGG with COMPRESSED keys
@@ -668,29 +674,33 @@ word of an entry below 64 or above 191 is refused in the same way, and a fixed
 entry keeps its value. Writing 1 to CONST_CTRL.LOCK locks the table. Writing 0
 unlocks it, which is refused (STICKY.UNLOCK_REFUSED) while a job is in flight
 or a descriptor is being validated, or while a fetched descriptor waits for
-admission. An unlock and an admission in the same cycle resolve in favor of
-the admission, so the unlock is refused.
+admission. Here and in the refusals of a DST commit and an UNINSTANTIATE, a
+descriptor rejected at admission counts until its completion is queued. A
+write of 0 to an unlocked table changes nothing and is never refused. An
+unlock and an admission in the same cycle resolve in favor of the admission,
+so the unlock is refused.
 
 Each loaded entry has a written bit. A reset and every accepted unlock of a
-locked table clear all of them (a write of 0 to an unlocked table changes
-nothing), and the accepted twelfth word of an entry sets its bit. An entry
-whose index was written but whose twelfth word was not stays unwritten. When
-the table is locked, CONST_CTRL.G2_COMPLETE records whether every entry of the
-G2 part is written, and CONST_CTRL.G1_COMPLETE whether every entry of the G1
-part is written. Both read 0 while the table is unlocked. A job that uses the
-loaded constants completes with NO_CONSTANTS if it is admitted while the table
-is unlocked, or while the part it uses is incomplete. HASH_G2, VERIFY_FAST and
-VERIFY_AGG use the G2 part and HASH_G1 the G1 part, so a table locked with only
-the G2 part written serves every job but HASH_G1.
+locked table clear all of them, and the accepted twelfth word of an entry sets
+its bit. An entry whose index was written but whose twelfth word was not stays
+unwritten. When the table is locked, CONST_CTRL.G2_COMPLETE records whether
+every entry of the G2 part is written, and CONST_CTRL.G1_COMPLETE whether every
+entry of the G1 part is written. Both read 0 while the table is unlocked. A job
+that uses the loaded constants completes with NO_CONSTANTS if it is admitted
+while the table is unlocked, or while the part it uses is incomplete. HASH_G2,
+VERIFY_FAST and VERIFY_AGG use the G2 part and HASH_G1 the G1 part, so a table
+locked with only the G2 part written serves every job but HASH_G1.
 
 Domain-separation tags
 ----------------------
 
 The host writes the length to DST_STAGE_LEN, the bytes to DST_STAGE_DATA and
 then a slot number to DST_COMMIT, which copies the whole staging buffer into
-the slot in one step. A commit is refused (STICKY.DST_COMMIT_REFUSED) while any
-job is in flight or being validated, while a fetched descriptor waits for
-admission, or while the staged length is 0. The write response of DST_COMMIT
+the slot in one step. A write to DST_STAGE_LEN starts DST_STAGE_DATA again at
+byte 0. The staged bytes remain after a commit, accepted or refused. A commit
+is refused (STICKY.DST_COMMIT_REFUSED) while any job is in flight or being
+validated, while a fetched descriptor waits for admission, or while the staged
+length is 0. The write response of DST_COMMIT
 returns once the copy is done, and no descriptor is admitted during the copy.
 Bytes of a slot beyond its committed length are undefined.
 
@@ -719,7 +729,7 @@ A write to DRBG_CTRL gives a command, which is accepted or refused at once.
      - The known-answer test, then Instantiate with the entropy input and nonce
    * - RESEED
      - the 8 entropy words written, INSTANTIATED, not BUSY
-     - Reseed with the entropy input
+     - Reseed with the entropy input, RESEED_REQUIRED clear
    * - UNINSTANTIATE
      - not BUSY, no job in flight, no descriptor being validated or waiting for
        admission
@@ -763,7 +773,8 @@ Interrupt
 IRQ_STATUS & IRQ_ENABLE is set until the cycle after none is.
 IRQ_STATUS.COMPLETION is set when the completions written since it was last set
 reach the count threshold, or when the timer has run for its number of cycles
-since the first such completion. IRQ_STATUS.ERROR is set by every error-log
+since the first such completion. It may be set a few cycles after the write
+response that completes its count. IRQ_STATUS.ERROR is set by every error-log
 event.
 
 Error log
