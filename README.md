@@ -147,7 +147,7 @@ given for release 1.0, most of them of hash to G1, which came after it.
 | NOT_ON_CURVE in CHECK_G1 / CHECK_G2, idle and behind 15 HASH_G2 | 581 to 745 cycles | 583 to 746 cycles | 60,000 | `make test-top-check-g1`, `make test-top-check-g2` |
 | NOT_ON_CURVE in VERIFY_FAST / VERIFY_AGG: signature, last compressed key (128th of VERIFY_FAST, 127th of VERIFY_AGG), last trusted affine key, idle and busy | 560 to 2,446 cycles | 559 to 2,348 cycles | 60,000 | `make test-top-verify-rejections` |
 | BAD_FLAGS, X_OUT_OF_RANGE of a signature or key, BAD_LENGTH of a message or record, in both verify commands, idle | 11 to 20 cycles | 11 to 20 cycles | 1,000 | `make test-top-verify-rejections` |
-| Good-job throughput with half the jobs malformed, both runs in one `make perf-robust`: cycles per good completion for the 256 good jobs alone, then with a malformed job after each good one | 9,379 alone (2,401,015 cycles from the start to the last completion write, the same by the performance counters as `make perf` reads them), 10,201 with the malformed jobs, 8.1% lower | 9,379 alone (2,401,006 cycles, the same by the counters), 10,210 with the malformed jobs, 8.1% lower | at most 10% lower | `make perf-robust` |
+| Good-job throughput with half the jobs malformed, both runs in one `make perf-robust`: cycles per good completion for the 256 good jobs alone, then with a malformed job after each good one. The 256 malformed jobs are 35 HASH_G2 (BAD_DST, BAD_LENGTH with a 4,097-byte message, BUS_ERROR from an error response to the message read or the result write), 65 VERIFY_FAST and 59 VERIFY_AGG (each of the error statuses INVALID to BUS_ERROR, from a bad descriptor field, signature, key, length or DST slot or an error response, and among them a VERIFY_AGG of 127 records whose last key lies outside the subgroup), 49 CHECK_G1 and 38 CHECK_G2 (BAD_FLAGS, X_OUT_OF_RANGE, NOT_ON_CURVE, NOT_IN_SUBGROUP, INFINITY and BUS_ERROR), and ten descriptors that end INVALID at admission: nine of the undefined opcodes 0x00, 0x7F and 0xFF and a VERIFY_BATCH with a count of 0 | 9,379 alone (2,401,015 cycles from the start to the last completion write, the same by the performance counters as `make perf` reads them), 10,201 with the malformed jobs, 8.1% lower | 9,379 alone (2,401,006 cycles, the same by the counters), 10,210 with the malformed jobs, 8.1% lower | at most 10% lower | `make perf-robust` |
 | VERIFY_AGG of 127 records plus the signature, every pool page granted | Both jobs pass with the model's status (OK, and INVALID for the one changed message; the log gives the pass count, not the status), 51 ms of simulated time each (about 20.4 million cycles with bring-up), 624,572 and 624,574 checks, 4,943 and 5,174 s of CPU at -O2 with coverage on, run side by side on a shared machine (the cause of the rise over release 1.0 was not looked into) | Both jobs complete with the model's status (OK, and INVALID for the one changed message), 51 ms of simulated time each (about 20.4 million cycles with bring-up), 3,673 and 3,702 s of CPU at -O2 | none | `make test-top-verify-agg-127`, `make test-top-verify-agg-127-invalid` |
 | One HASH_G2 of 32 bytes, idle, doorbell to completion | 73,435 cycles, the same in the four-context build | 73,427 cycles, the same in the four-context build | none | `make test-top-hash`, `make test-top-layout-hash` |
 | 16 HASH_G2 of 32 bytes in flight, idle engine, doorbell to the last completion | 178,965 cycles | — | none | `make test-top-hash` |
