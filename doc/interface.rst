@@ -595,12 +595,20 @@ Abort
 
 Writing a tag to ABORT aborts every job in flight with that tag that has not
 reached its point of no return. Such a job completes with ABORTED, and no later
-error changes that. A job reaches its point of no return when its field work
-has finished and the block starts the write of its result (only HASH_G2 and
-HASH_G1 write a result). After that the abort has no effect, and the job completes with OK
-or, if a write response is SLVERR or DECERR, with BUS_ERROR. An abort of a tag that matches no such job logs
-ABORT_UNKNOWN_TAG and has no other effect. An abort also reaches the one
-descriptor that has been fetched and waits in admission for a free context,
+error changes that. Only HASH_G2 and HASH_G1 have a point of no return, which a
+job reaches when its field work has finished and the block starts the write of
+its result. An ABORT reaches such a job only if its write (address and data) is
+taken at least 10 cycles before the cycle in which the first AWVALID of the
+result is asserted. When the job runs alone and the responses of all earlier
+register writes have been taken, this bound is exact, and an ABORT taken 10 or
+more cycles ahead aborts the job. An ABORT taken later has no effect on the job,
+which completes with OK or, if a write response is SLVERR or DECERR, with
+BUS_ERROR.
+
+A job that has finished and waits for space in the completion ring keeps its
+status, and an abort does not reach it. An abort of a tag that matches no such
+job logs ABORT_UNKNOWN_TAG and has no other effect. An abort also reaches the
+one descriptor that has been fetched and waits in admission for a free context,
 which then completes with ABORTED. It does not reach a descriptor that the ring
 fetcher holds behind that one. The error-log entry of an abort may appear a few
 cycles after the write response of ABORT. An abort and a completion of the same
