@@ -748,7 +748,8 @@ accepted command copies the seed words it uses and then clears all 12 words and
 their written bits. A reset clears them too, and leaves the DRBG
 uninstantiated. A command is BUSY from its acceptance until it has taken
 effect. INSTANTIATE and RESEED are accepted while jobs run, and take effect
-between two generate calls.
+between two generate calls. A VERIFY_BATCH descriptor validated after an
+UNINSTANTIATE has been accepted completes with NO_SEED.
 
 Every INSTANTIATE first runs a known-answer test: Instantiate with a built-in
 entropy input (the bytes 0x00 to 0x1F) and nonce (0x20 to 0x2F), then one
