@@ -223,6 +223,11 @@ module hbv_tb_mem
         read_bursts.push_back(b);
         reads_outstanding++;
         if (read_held(araddr, b.beats) && read_hold_ar < 0) read_hold_ar = cycle;
+        for (int unsigned k = 0; k < b.beats; k++) begin
+          if (stall_beat != 0 && beat_address(araddr, k) == stall_beat + 64'(BEAT_BYTES)) begin
+            stall_asked = 1;
+          end
+        end
         burst_events.push_back('{addr: araddr, cycle: cycle, is_write: 0});
         if (trace) $display("[%0d] AR id %0d addr %h len %0d", cycle, arid, araddr, arlen);
         if (reads_outstanding > MaxReads) $error("more than %0d read bursts outstanding", MaxReads);

@@ -216,6 +216,7 @@ package hbv_tb_pkg;
   int unsigned stall_cycles = 0;
   longint      stall_until = -1;  // first cycle the following beat may be offered
   bit          stall_held = 0;  // a beat waited on the stall
+  bit          stall_asked = 0;  // a read burst covered the beat after the stalled one
 
   function automatic void stall_after(logic [63:0] addr, int unsigned cycles);
     stall_armed  = 1;

@@ -28,6 +28,7 @@ task automatic test_stall_reject();
   int unsigned measured[string];
   string kinds[$];
   int unsigned held = 0;
+  int unsigned unasked = 0;
   int unsigned done = 0;
 
   load_cases(has_pairing ? "dv/tests/cases/top_stall_reject.cases"
@@ -51,17 +52,18 @@ task automatic test_stall_reject();
 
     stall_after(job.offending, STALL_CYCLES);
     stall_held = 0;
+    stall_asked = 0;
     submit(unsigned'(i));
     wait_all(STALL_CASE_LIMIT);
     done++;
 
-    // A deciding byte at the start of a beat can end its record in that beat, so nothing after
-    // it need be read. Elsewhere the rest of its word or record is in the held beat.
+    // A job may end before it asks for the line after its deciding byte, when that byte ends
+    // its record or its read burst. A read of that line must meet the stall.
     if (stall_held) held++;
-    else if (job.offending[3:0] != 0) begin
-      check(0, $sformatf("%s: no beat was held after the deciding byte at %h", job.name,
-                         job.offending));
-    end
+    else if (stall_asked) begin
+      check(0, $sformatf("%s: the line after the deciding byte at %h was read but not held",
+                         job.name, job.offending));
+    end else unasked++;
 
     latency = deciding_latency(job);
     if (latency < 0) begin
@@ -80,8 +82,8 @@ task automatic test_stall_reject();
     $display("figure: %s, worst %0d cycles of %0d placements from the deciding byte to the completion write (target %0d)",
              kinds[k], worst[kinds[k]], measured[kinds[k]], STALL_REJECT_TARGET);
   end
-  $display("%0d of %0d jobs had the beat after the deciding byte held for %0d cycles", held, done,
-           STALL_CYCLES);
+  $display("%0d of %0d jobs had the beat after the deciding byte held for %0d cycles, %0d ended without reading it",
+           held, done, STALL_CYCLES, unasked);
   expect_no_error("rejections behind a stalled beat");
   if (has_pairing && has_g1) batch_checker_finish("rejections behind a stalled beat");
 endtask
