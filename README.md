@@ -425,17 +425,16 @@ Runs of earlier trees:
 | Layout removes unread registers | the floorplan step removes logic that nothing reads, 4,166 registers of hbv_fmul and 753 of hbv_top in release 1.1 (767 in release 1.0). Each unit is synthesized alone, so it keeps logic for outputs that the block never reads. The routed proofs list these registers unpaired, each with its reason (read only by cells that layout removed), and fail if one of them is read by a kept cell or an output |
 | The throughput figures of `make perf` and `make perf-robust` are of different jobs | `make perf` (9,372 cycles per completion in release 1.1) runs the 256 HASH_G2 jobs of its own case file, and `make perf-robust` the 256 good jobs of another (9,379 alone, the same by its counters and by its start and last completion write). Both run with memory ready half of the time on the same seed |
 | A long run's log grows only every 10,000 cycles | the top-level testbench flushes its output every 10,000 cycles and prints the cycle and the completions seen every million cycles, so a line that a test prints can reach the log up to 10,000 cycles late. Its binary is instrumented for coverage, as every simulator build is unless `COVERAGE=0` is given |
-| The build without G1 runs in CI only in a mutant copy | `make test-top-no-g1` is outside `make test`. CI runs it on the copy of mutant row M33 alone, built without coverage, whose change is proved equivalent to the design. No coverage of that build is measured |
+| The build without G1 runs in CI only in part | `make test-top-no-g1`, its full top-level test, is outside `make test`. CI runs it only on the copy of mutant row M33, built without coverage, whose change is proved equivalent to the design. `make test` runs that build in `make test-top-batch-absent`, `make test-top-no-g1-curve` and `make test-top-drain-idle` |
 | A hash result at infinity is not reached at the top level | no message is known to hash to infinity, for either hash. The infinity encoding (0x40, then zeros) is checked in `make test-parse` for results of two and four words, with single zero words that must not count as infinity. u1 = −u0 is checked in two halves: `make test-map` checks that the map's two images are opposite points, and `make test-g1` that opposite images give two zero result words; no run takes one u pair through both units |
 | HASH_G1 in the build without G1 runs only in a mutant copy | its refusal (INVALID, also with a bad DST and with 4,097 bytes) is a case of `make test-top-no-g1`, which CI runs only on the copy of M33 and which passed alone on tree fa7d24f (11,836 checks). The job table's unit test runs the refusal in that build (`make test-jobs`) |
 | HASH_G1 rules checked below the top level only | an `out_addr` that is not aligned to a beat is tried at unit level only, because the top-level checker counts whole beats, and so is an abort against a failing HASH_G1 result write. An abort of a HASH_G1 during its result write is not shown to come before the last write response. The abort phases of HASH_G1 are placed by a share of the timed run, and the cover points tell apart only the first two phase rows. A write to a locked table is tried at the top only at entry 70, and in the register block's unit test at entry 80, both in the G2 part, so no locked write to a G1 entry is tried, and a table whose entry 128 is left short is never tried. The BAD_LENGTH latency of HASH_G1 is not timed, BAD_DST with slot 8 is not tried, the message read errors are SLVERR only, and a reserved entry shows only through a wrong result |
-| A rejection waits for the rest of its 16-byte word | the parser checks a flag, range or length byte once the whole 16-byte word that holds it has arrived, 5 cycles later. The specification counts the 1,000 cycles from the offending byte's arrival, so a memory that held back the rest of the word for about 995 cycles or more would break that rule although the parser adds only its 5 cycles. `make test-parse` injects such stalls (100 to 700 cycles) and saw 451 cycles on seed 1 and 24 to 41 on seeds 2 to 8. The RTL and the measurement are those of release 1.0, where no stall fell inside a word (30 cycles at most) |
 
 | Batch verification figures not yet measured | `make perf-batch` (throughput against VERIFY_AGG, and with malformed batches), `make figure-batch-rejections` (NOT_ON_CURVE of the last key of 127-record compressed batches, idle, busy and the second of two) and `make test-top-batch-127` / `-invalid` are built but were not run to the end, so none of their targets is shown met yet. The Legendre lane's 256 symbols in 14,501 cycles (`make test-fmul`) is the unit figure behind the NOT_ON_CURVE target |
 | Release 1.2 closure not run | synthesis, layout, the equivalence chains and the gate-level runs were not run on the tree with hbv_drbg. hbv_fmul changed (eight Jacobi engines in the Legendre lane, about 3,100 more registers by unit synthesis), so its layout is stale. The DRBG has assertions but no formal properties yet, and the job table's proof admits no VERIFY_BATCH (its harness answers no scalar request) |
 | DRBG commands take longer than the plan's estimate | RESEED takes 2,070 cycles and INSTANTIATE with its known-answer test 2,331 (`make test-drbg`), against the architecture's estimates of about 900 and 2,700, because each Hash_df output block of a reseed takes two compressions on the one round pipeline. No target is set for them; the scalar latency target excludes a running command |
 | The DRBG's known-answer test does not exercise C | the compared Hashgen block depends on V alone. The stream comparison of `make test-drbg` and the top-level scalar checker do exercise C |
-| An UNINSTANTIATE races a descriptor by one cycle | the register block decides an UNINSTANTIATE one cycle before its command reaches the DRBG, so a descriptor offered in between can pass validation while the DRBG still reads instantiated. It then ends NO_SEED at its first scalar request rather than at validation, the status the specification gives for either |
+| A RESTART in the cycle of a completion write's error response can hang the completion queue | found by a sweep of RESTART against a failing completion write on the ring, which is not in the tests: with RESTART[1] taken one cycle before the error response, CQ_WRITE_ERROR is logged but CQ_STOPPED reads 0 and CQ_TAIL does not move, and a second RESTART does not recover it, so the queue waits until reset. RESTARTs 2 to 7 cycles before or 0 to 3 after behaved as the interface specification (Rings) says. By reading, the submission side has the same race, but there the queue does not stop and fetches the same entry again. Not mended, and the specification does not yet say that a RESTART of a queue that is not stopped has no effect |
 | The DRBG tests run in the default build only | the four-context layout build has no scalar checker, so `make test-top-drbg-*` and the batch tests are not run there |
 | Batch aborts and NO_CONSTANTS aimed only in part | the top-level tests abort a VERIFY_BATCH only in its per-record rows (waiting for its scalar, during a generate, mid-ladder), so the cover points of an abort in its other eleven phase rows are listed as unhit in the coverage exclusions, and NO_CONSTANTS of a VERIFY_BATCH is reached only in the job table's unit test |
 | Mutant M51 is waived | its fault changes the reset value of a DRBG flag that the idle state clears before any use (dv/mutants/known_survivors.txt); no proof was run |
