@@ -257,7 +257,8 @@ branch waits on a flag only for rejections and loop exits.
      - Cofactor clearing by the ψ method, affine conversion by one inversion,
        output or STORE as Q of a pair. Signature screen, decompression and
        subgroup check, with (−g1, signature) stored as pair 0. In the build
-       without G1, the curve check of trusted keys and their STORE as P
+       without G1, the first-pass screen of trusted keys, and their curve
+       check and STORE as P
    * - hbv_g1
      - Key screen of either format, decompression, subgroup check, tree
        aggregation of up to 128 keys, affine conversion, STORE as P of a pair.
@@ -397,6 +398,11 @@ once, and the flush withdraws anything the DRBG still holds for the context.
 
 A malformed job therefore costs almost no multiplier slots. A VERIFY_AGG checks
 every key before it takes pair-pool pages or hashes any message.
+
+In the build without G1, the screen row of a VERIFY_AGG with trusted keys
+runs on hbv_g2. Its routine makes the same check as the G1 unit's affine
+screen, y² = x³ + 4 on the raw keys as they reach the load buffer, so an
+off-curve or infinity key fails in the first pass, as in the default build.
 
 The pairing of a VERIFY_FAST is budgeted at about 35,000 cycles for the Miller
 loop of its 2 pairs and about 45,000 for the final exponentiation.
