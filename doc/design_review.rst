@@ -328,16 +328,20 @@ and the change alone.
      - The specification now states the new rule. Trusted keys are never
        subgroup-checked in any build, and the G2 unit checks them on the curve
        and stores them in the build without G1.
-     - ``test-jobs`` (reduced builds), ``test-map`` (trusted key on G2).
-       Top-level test of that build is outside CI.
+     - ``test-jobs`` (reduced builds), ``test-map`` (trusted key on G2),
+       ``test-top-no-g1-curve`` and ``test-top-batch-absent`` in that build.
+       Its full top-level test (``test-top-no-g1``) is outside CI.
    * - P9
      - An off-curve trusted key in record 126 of a VERIFY_AGG was found only in
        pass 2, far beyond the 60,000-cycle NOT_ON_CURVE target.
      - medium
-     - The first-pass G1 screen checks trusted keys on the curve and fails at
-       the first bad key.
+     - The first-pass screen checks trusted keys on the curve and fails at
+       the first bad key. It runs on the G1 unit, and on the G2 unit in the
+       build without G1.
      - ``test-g1`` (affine screen, an off-curve key first of 21 and last of
-       128).
+       128), ``test-g2`` (the G2 unit's screen, runs of up to 127 keys),
+       ``test-top-no-g1-curve`` (record 0, a middle record and record 126
+       of 127 behind 12 HASH_G2 jobs, without G1 and in the default build).
    * - P10
      - The phase budgets left out the key aggregation and the aggregate's
        inversion, and the signature square root was too low.
@@ -828,9 +832,13 @@ seed sizes, stale generations and the reduced builds sound.
      - UNINSTANTIATE is refused while any job is in flight or a descriptor is
        validated or waits for admission. While the DRBG is not instantiated,
        every waiting and new request is answered with a failure, and the job
-       commits NO_SEED.
-     - ``test-top-drbg-commands``: UNINSTANTIATE swept across the admission
-       of a VERIFY_BATCH. ``test-top-drbg-selftest``: a forced known-answer
+       commits NO_SEED. Admission sees the DRBG uninstantiated from the cycle
+       an UNINSTANTIATE is accepted until the DRBG has taken it, so a
+       descriptor validated in between ends NO_SEED without reading memory.
+     - ``test-top-uninst-race``: UNINSTANTIATE swept from 10 cycles before to
+       10 after the last beat of a VERIFY_BATCH descriptor, each point ending
+       in one of the two orders. ``test-top-drbg-commands``: UNINSTANTIATE
+       against the admission of a VERIFY_BATCH. ``test-top-drbg-selftest``: a forced known-answer
        failure while 16 batch jobs wait, each ends NO_SEED, then VERIFY_AGG
        jobs that need the pages complete OK. Unit: ``test-csr`` (refusal
        against a job, validation and the admission race), ``test-drbg``
