@@ -195,18 +195,25 @@ last key lies outside the subgroup, which is posted halfway through the phase
 and checks its compressed keys one after another (see Known issues) before it
 ends NOT_IN_SUBGROUP.
 
-### Batch verification
+### Main tree after release 1.1
 
-Measured on the main tree after release 1.1, with the batch verification RTL.
-The figures of `make perf-batch`, `make figure-batch-rejections` and the
-127-record runs have not been measured yet (see Known issues).
+Measured on the main tree after release 1.1, with the batch verification RTL
+and the mends of the memory master's BUS_IDLE, the DRBG's UNINSTANTIATE
+against admission, the parser's decision from a partial word and the trusted-key
+screen of the build without G1. The figures of `make perf-batch`, `make
+figure-batch-rejections` and the 127-record runs have not been measured yet
+(see Known issues).
 
 | Figure | Measured | Target | Measured by |
 |---|---|---|---|
 | Scalar with no other request waiting and no command running, request to scalar | 785 cycles | at most 2,000 | `make figure-scalar-latency`, `make test-drbg` |
 | Scalars back to back, INSTANTIATE with its known-answer test, RESEED | 784 cycles each, 2,331, 2,070 | none | `make test-drbg` |
 | Legendre symbols: 128, 256 | 7,252 and 14,501 cycles (eight engines) | 256 within 30,000 | `make test-fmul` |
-| Parser rejection of a bad byte of a batch record, key or signature, from the byte's word | at most 35 cycles, seeds 1 to 7 | 1,000 | `make test-parse` |
+| Parser rejection of a bad flag, range or length byte of every encoding and record, the read held for 2,000 cycles after the beat that carries the byte: that beat to the parser's failure report | at most 5 cycles, seeds 1 to 8 | 1,000 from the offending byte | `make test-parse` |
+| The same faults at the top level in CHECK_G1, CHECK_G2, VERIFY_FAST, VERIFY_AGG and VERIFY_BATCH, the beat after the deciding byte held for 2,000 cycles (63 placements in the default build, 30 without pairing): deciding byte's beat to the completion's AWVALID | at most 25 cycles | 1,000 | `make test-top-stall-reject` |
+| NOT_ON_CURVE of a trusted key in record 0, a middle record and record 126 of a 127-record VERIFY_AGG behind 12 HASH_G2, build without G1: last byte of the key to the completion write | 282, 985 and 987 cycles; 958 for record 126 in the default build | 60,000 | `make test-top-no-g1-curve` |
+| Trusted-key screen on the G2 unit (build without G1), ideal field engine | 127 keys in 8,933 cycles, about 70 a key | none | `make test-g2` |
+| 256 HASH_G2 of 32 bytes, 16 in flight, memory ready 50% random: multiplier issue slots used, cycles per completion (the run fails below 80% or above 14,000) | 83.8%, 9,372 (2,399,251 cycles for the 256), linear lane 42.0% | at least 80%, at most 14,000 | `make perf` |
 | [r]pk with affine conversion, multiplier slots, on the ideal field engine | 1,009 (r = 2^63) to 1,412 (2^64 − 1) | about 1,450 (architecture budget) | `make test-g1` |
 | [r]σ into the sum, multiplier slots, on the ideal field engine | 1,458 (r = 2^63) to 2,574 (2^64 − 1), about 2,295 for a random scalar | about 2,500 (architecture budget) | `make test-g2` |
 | Signature check of a record (decompression, subgroup check, STORE), multiplier slots | 3,484 | about 3,300 (architecture budget) | `make test-g2` |
