@@ -257,7 +257,8 @@ branch waits on a flag only for rejections and loop exits.
      - Cofactor clearing by the ψ method, affine conversion by one inversion,
        output or STORE as Q of a pair. Signature screen, decompression and
        subgroup check, with (−g1, signature) stored as pair 0. In the build
-       without G1, the curve check of trusted keys and their STORE as P
+       without G1, the first-pass screen of trusted keys, and their curve
+       check and STORE as P
    * - hbv_g1
      - Key screen of either format, decompression, subgroup check, tree
        aggregation of up to 128 keys, affine conversion, STORE as P of a pair.
@@ -317,7 +318,12 @@ number, and every load-buffer write, report and burst carries the context and
 generation, so stale ones are dropped.
 
 ``hbv_parse`` checks every encoding byte by byte as beats arrive, before any
-field work, and writes accepted coordinates to the load buffer. It also
+field work, and writes accepted coordinates to the load buffer. A fault is
+decided from the bytes received so far, in the cycle after the beat that
+brings its deciding byte, even when the rest of its 16-byte word has not
+arrived. hbv_dma packs a read from its first byte and holds a partial line
+until the next one arrives, so a read that starts inside a 16-byte line first
+asks for the rest of that line alone. It also
 encodes the result of HASH_G2 (four words, 192 bytes) or HASH_G1 (two words,
 96 bytes) and writes it once the job's field work is done. A zero flag is kept
 for each buffered result word as it is stored, and when every word of the job
@@ -397,6 +403,11 @@ once, and the flush withdraws anything the DRBG still holds for the context.
 
 A malformed job therefore costs almost no multiplier slots. A VERIFY_AGG checks
 every key before it takes pair-pool pages or hashes any message.
+
+In the build without G1, the screen row of a VERIFY_AGG with trusted keys
+runs on hbv_g2. Its routine makes the same check as the G1 unit's affine
+screen, y² = x³ + 4 on the raw keys as they reach the load buffer, so an
+off-curve or infinity key fails in the first pass, as in the default build.
 
 The pairing of a VERIFY_FAST is budgeted at about 35,000 cycles for the Miller
 loop of its 2 pairs and about 45,000 for the final exponentiation.
@@ -479,7 +490,11 @@ instantiated, every request is answered with a failure, so no job waits on it,
 and the job ends NO_SEED. Commands from the registers take effect between two
 generate calls. Every INSTANTIATE runs a known-answer test first, against a
 constant in a generated package. UNINSTANTIATE is refused while any job is in
-flight or being admitted, as the unlock of the constant table is.
+flight or being admitted, as the unlock of the constant table is. The DRBG
+takes the command two cycles after the register block accepts it, and only then
+clears INSTANTIATED, so the register block shows admission INSTANTIATED low
+while an accepted UNINSTANTIATE is BUSY. A descriptor validated after the
+acceptance then ends NO_SEED at validation and reads no memory.
 
 The Legendre lane is provisioned for 256 symbols within 30,000 cycles, because
 a batch of 127 records with compressed keys screens 254 points in its first
