@@ -14,6 +14,7 @@ set pin_gap 6.48        ;# between the pin edges of two macros
 set back_gap 0.864      ;# between the backs of two macros
 set group_gap 8.64      ;# between two memories in a line
 set line_gap 30.24      ;# between two lines: registers and muxes of both
+set operand_gap 34.56   ;# between two lines of the operand store
 
 # Macros snap to 0.432 um across (site and M5 pitch) and 2.16 um up (row and M4 pitch), so that
 # their pins lie on the tracks.
@@ -142,8 +143,7 @@ proc line_width {groups} {
 }
 
 # Lines stacked upward from y with a channel between each two. Returns the top of the last.
-proc place_lines {lines x y} {
-  global line_gap
+proc place_lines {lines x y gap} {
   foreach line $lines {
     place_line $line $x $y
     set top $y
@@ -152,7 +152,7 @@ proc place_lines {lines x y} {
         set top [expr {max($top, [lindex [box_of $inst] 3])}]
       }
     }
-    set y [expr {$top + $line_gap}]
+    set y [expr {$top + $gap}]
   }
   return $top
 }
@@ -161,8 +161,7 @@ proc place_lines {lines x y} {
 # Right of hbv_fmul, which takes its operands and gives its write-backs on its right edge. The
 # multiply copy of each bank lies under its linear copy, so that one register of the bank's
 # write, in the channel between them, reaches both. The constant table's two ports follow the
-# same split, and the load buffer ends the third line. The lines are centred on hbv_fmul's
-# right edge.
+# same split, and the load buffer ends the third line.
 set mul_copies {}
 set lin_copies {}
 foreach bank {0 1 2 3} {
@@ -175,10 +174,30 @@ set load_buffer [take_memory {^u_orf\.u_lb\.}]
 set operand_lines [list [lrange $mul_copies 0 2] [lrange $lin_copies 0 2] \
   [list [lindex $mul_copies 3] $const_mul $load_buffer] [list [lindex $lin_copies 3] $const_lin]]
 
-set operand_height [expr {4 * 33.6 + 3 * $line_gap}]
+# The lines are centred on the mean height of hbv_fmul's signal pins on its right edge, not on
+# the edge itself. Its pins lie in the lower half of that edge, and with the lines centred on the
+# edge the buses ran up beside it and into the channel over the first line, where detailed
+# routing left 337 violations and open nets.
+set pin_sum 0.0
+set pin_count 0
+foreach iterm [$fmul getITerms] {
+  if {[[$iterm getMTerm] getSigType] ne "SIGNAL"} {
+    continue
+  }
+  set box [$iterm getBBox]
+  if {[$box xMax] / double($dbu) >= $fmul_right - 1.0} {
+    set pin_sum [expr {$pin_sum + ([$box yMin] + [$box yMax]) / (2.0 * $dbu)}]
+    incr pin_count
+  }
+}
+if {$pin_count == 0} {
+  utl::error FLW 907 "macro placement: hbv_fmul has no signal pins on its right edge"
+}
+set operand_height [expr {4 * 33.6 + 3 * $operand_gap}]
 set x [expr {$fmul_right + $halo_x + $right_channel}]
-set y [expr {($fmul_bottom + $fmul_top - $operand_height) / 2}]
-set operand_top [place_lines $operand_lines $x $y]
+set y [expr {min(max($pin_sum / $pin_count - $operand_height / 2, $core_bottom + $halo_y), \
+  $fmul_top - $operand_height)}]
+set operand_top [place_lines $operand_lines $x $y $operand_gap]
 set operand_right [expr {$x + [line_width [lindex $operand_lines 0]]}]
 
 # PAIR STORE
@@ -214,7 +233,7 @@ if {[llength $line] > 0} {
 }
 set pair_width [line_width [lindex $pair_lines 0]]
 set x [expr {max($core_left, $fmul_right - $pair_width)}]
-set pair_top [place_lines $pair_lines $x [expr {$fmul_top + $halo_y + $top_channel}]]
+set pair_top [place_lines $pair_lines $x [expr {$fmul_top + $halo_y + $top_channel}] $line_gap]
 
 # OTHER REGISTER FILES
 # The host side's memories, in one line under the top edge of the core, right-aligned, near
