@@ -34,8 +34,10 @@ export DIE_AREA  = 0 0 770 678
 export CORE_AREA = 2.16 2.16 767.84 675.84
 # Rows stop 3.24 um from a macro, so that the pin gaps of the register files keep no rows
 export MACRO_ROWS_HALO_X = 3.24
-# Ports on the top edge alone, over the host side's units
-export PLACE_PINS_ARGS = -exclude left:* -exclude bottom:* -exclude right:*
+# Ports on the top edge alone, over the host side's units, at least 0.5 um apart. At the default
+# of two tracks the pin placer packed the AXI data buses, some 400 ports, into 45 um over the
+# host side's register files, and detailed routing stalled below them with 2,100 violations.
+export PLACE_PINS_ARGS = -exclude left:* -exclude bottom:* -exclude right:* -min_distance 0.5
 # The lane muxes and transport registers beside the operand store spread a little wider than
 # the default, where the router found the channels between the lines full
 export PLACE_DENSITY = 0.55
