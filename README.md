@@ -214,6 +214,14 @@ figure-batch-rejections` and the 127-record runs have not been measured yet
 | NOT_ON_CURVE of a trusted key in record 0, a middle record and record 126 of a 127-record VERIFY_AGG behind 12 HASH_G2, build without G1: last byte of the key to the completion write | 282, 985 and 987 cycles; 958 for record 126 in the default build | 60,000 | `make test-top-no-g1-curve` |
 | Trusted-key screen on the G2 unit (build without G1), ideal field engine | 127 keys in 8,933 cycles, about 70 a key | none | `make test-g2` |
 | 256 HASH_G2 of 32 bytes, 16 in flight, memory ready 50% random: multiplier issue slots used, cycles per completion (the run fails below 80% or above 14,000) | 83.8%, 9,372 (2,399,251 cycles for the 256), linear lane 42.0% | at least 80%, at most 14,000 | `make perf` |
+| Whole default build, synthesis, built with 150 ps held back, slack against 2.5 ns | 839,020 cells, 150,188 registers, 183,849.3 um², 222 fakeregfile_128x64 macros, slack 153 ps | 2.5 ns | `make synth` |
+| Units alone, synthesis, slack at 2.5 ns with 150 ps held back | csr 271, dma 199, drbg 157, fmul 188, g1 186, g2 277, jobs 194, map 269, orf 178, pair 231, pair_pages 264, parse 160, sched 178, xmd 166 ps (csr, dma, g2, jobs and parse after the mends, the others on the tree before them) | at least 150 ps | `make synth-<unit>` |
+| hbv_fmul laid out alone (eight Jacobi engines, pins of each bus on the edge facing its partner): cells, area, utilisation; WC and BC setup / hold after detailed routing and extraction, router DRC, unrouted nets | 765,301 cells without fill, 102,416.0 um², 50.6%; WC +115.40 / +41.10 ps, BC +938.47 / +5.47 ps, 0 DRC, 0 unrouted | no negative slack, 0, 0 | `make pnr-fmul` |
+| hbv_top at four contexts with hbv_drbg, hbv_fmul as a macro, die 770 by 678 um: cells, area, utilisation; WC and BC setup / hold after detailed routing and extraction, router DRC, unrouted nets | 588,391 cells without fill and 157 macros, 315,833.0 um², 61.2%; WC +7.36 / +26.32 ps, BC +584.28 / +14.09 ps, 0 DRC, 0 unrouted. The worst WC setup path ends at the port `m_axi_awaddr[39]`, the worst register end at `u_dma` (+12.27 ps). Met at the third attempt, with the operand store centred on hbv_fmul's pins and the ports at least 0.5 um apart | no negative slack, 0, 0 | `make pnr-top` |
+| Equivalence of the units of both layout builds (19 jobs, hbv_drbg among them), then the routed netlists against the joined netlists | 19 of 19 unit jobs, 21 of 21 in `make eqv-routed`: routed hbv_fmul 72,333 registers paired and 4,166 unpaired, routed hbv_top 57,289 paired and 745 unpaired, each unpaired register read only by cells that layout removed | every job proved | `make eqv`, `make eqv-routed` |
+| Gate-level runs: reset from unknown state, one HASH_G2, one HASH_G1, on the stitched four-context netlists and on the default netlist of `make synth` | all six pass; HASH_G2 73,434 cycles, HASH_G1 34,720 cycles, every control output known after reset | pass | `make gl-reset`, `make gl-hash`, `make gl-hash-g1`, `make gl-reset-default`, `make gl-hash-default`, `make gl-hash-g1-default` |
+| Mutants | 48 rows: 41 killed, 6 proved equivalent, 1 waived (M51) | every row killed, proved or waived (at most two) | `make mutants` |
+| Line / branch coverage of `rtl/` over the runs of `make test` | 2,061 of 2,062 lines, 1,387 of 1,387 branches; 36 cover points listed with their reason, every other point hit | at least 90% / 90% | `make coverage` |
 | [r]pk with affine conversion, multiplier slots, on the ideal field engine | 1,009 (r = 2^63) to 1,412 (2^64 − 1) | about 1,450 (architecture budget) | `make test-g1` |
 | [r]σ into the sum, multiplier slots, on the ideal field engine | 1,458 (r = 2^63) to 2,574 (2^64 − 1), about 2,295 for a random scalar | about 2,500 (architecture budget) | `make test-g2` |
 | Signature check of a record (decompression, subgroup check, STORE), multiplier slots | 3,484 | about 3,300 (architecture budget) | `make test-g2` |
@@ -409,6 +417,7 @@ Runs of earlier trees:
 
 | Issue | Reason |
 |---|---|
+| The top's layout meets WC setup by 7 ps | the worst path of the routed four-context top ends at the output port `m_axi_awaddr[39]` (+7.36 ps), and the worst register end at +12.27 ps. A change that lengthens the memory master's address path may need the layout again |
 | Sign-off of the layouts uses one RC model for both corners | the platform's extraction rules hold a single model, so the BC hold figures of `make pnr` are not checked on minimum capacitance. Timing is not repaired after detailed routing, as the flow has no such step. Both layouts met without it. The top keeps 40 ps of hold in hand through the clock tree's repair, and BC hold of the top is 4.6 ps after routing in release 1.1 (14.4 ps in release 1.0), on that single RC model |
 | The routed chains compare hbv_fmul and the golden of its wrapper as stand-ins | the routed hbv_top's job compares hbv_fmul at the pins of its abstract's Liberty model. The inside of hbv_fmul is proved by its own chain, not in the same job, and the timing of the model is part of neither proof. The golden of hbv_fmul's wrapper (3 cells) is the synthesis tool's elaboration rather than the RTL, because the wrapper passes type parameters to its lanes, which a netlist cannot pass on to a black box |
 | Synthesis for layout unit by unit makes hbv_fmul larger | the joined netlist has 625,068 cells and 73,403 registers against 431,482 and 64,844 of one flat synthesis, because each Karatsuba product is built for free inputs (the halves of `u_m` and `u_mp` that their constant input leaves unused are no longer trimmed) and no logic is shared across the lanes. Layout removes 36,467 unread instances, and the routed block takes 97,680 um² against 72,680 um² before |
@@ -438,7 +447,7 @@ Runs of earlier trees:
 | HASH_G1 rules checked below the top level only | an `out_addr` that is not aligned to a beat is tried at unit level only, because the top-level checker counts whole beats, and so is an abort against a failing HASH_G1 result write. An abort of a HASH_G1 during its result write is not shown to come before the last write response. The abort phases of HASH_G1 are placed by a share of the timed run, and the cover points tell apart only the first two phase rows. A write to a locked table is tried at the top only at entry 70, and in the register block's unit test at entry 80, both in the G2 part, so no locked write to a G1 entry is tried, and a table whose entry 128 is left short is never tried. The BAD_LENGTH latency of HASH_G1 is not timed, BAD_DST with slot 8 is not tried, the message read errors are SLVERR only, and a reserved entry shows only through a wrong result |
 
 | Batch verification figures not yet measured | `make perf-batch` (throughput against VERIFY_AGG, and with malformed batches), `make figure-batch-rejections` (NOT_ON_CURVE of the last key of 127-record compressed batches, idle, busy and the second of two) and `make test-top-batch-127` / `-invalid` are built but were not run to the end, so none of their targets is shown met yet. The Legendre lane's 256 symbols in 14,501 cycles (`make test-fmul`) is the unit figure behind the NOT_ON_CURVE target |
-| Release 1.2 closure not run | synthesis, layout, the equivalence chains and the gate-level runs were not run on the tree with hbv_drbg. hbv_fmul changed (eight Jacobi engines in the Legendre lane, about 3,100 more registers by unit synthesis), so its layout is stale. The DRBG has assertions but no formal properties yet, and the job table's proof admits no VERIFY_BATCH (its harness answers no scalar request) |
+| Release 1.2 is not named | the main tree after release 1.1 passes synthesis, both layouts, both equivalence chains and the gate-level runs (Measured results), but the targets of batch verification (`make perf-batch`, `make figure-batch-rejections`, the 127-record batch runs) are not measured, the DRBG has assertions but no formal properties, the job table's proof admits no VERIFY_BATCH (its harness answers no scalar request), and the gate-level runs hold no VERIFY_BATCH |
 | DRBG commands take longer than the plan's estimate | RESEED takes 2,070 cycles and INSTANTIATE with its known-answer test 2,331 (`make test-drbg`), against the architecture's estimates of about 900 and 2,700, because each Hash_df output block of a reseed takes two compressions on the one round pipeline. No target is set for them; the scalar latency target excludes a running command |
 | The DRBG's known-answer test does not exercise C | the compared Hashgen block depends on V alone. The stream comparison of `make test-drbg` and the top-level scalar checker do exercise C |
 | A RESTART in the cycle of a completion write's error response can hang the completion queue | found by a sweep of RESTART against a failing completion write on the ring, which is not in the tests: with RESTART[1] taken one cycle before the error response, CQ_WRITE_ERROR is logged but CQ_STOPPED reads 0 and CQ_TAIL does not move, and a second RESTART does not recover it, so the queue waits until reset. RESTARTs 2 to 7 cycles before or 0 to 3 after behaved as the interface specification (Rings) says. By reading, the submission side has the same race, but there the queue does not stop and fetches the same entry again. Not mended, and the specification does not yet say that a RESTART of a queue that is not stopped has no effect |
@@ -479,10 +488,13 @@ With them `make test-top-hash-g1-consts` grew from 26,985 to 50,138 checks
 checks.
 
 The commits after the release tree also add randomized batch verification
-with hbv_drbg and version 1.2 of the interface specification. Release 1.2 is
-not named: its figures of `make perf-batch`, the batch rejections and the
-127-record runs, and its synthesis, layout, equivalence and gate-level runs,
-have not been run (Known issues).
+with hbv_drbg, version 1.2 of the interface specification, and mends of the
+memory master's BUS_IDLE, the DRBG's UNINSTANTIATE against admission, the
+parser's rejection from a partial word and the trusted-key screen of the build
+without G1. Synthesis, both layouts, both equivalence chains and the six
+gate-level runs pass on that tree (27e62b5), with its figures under Measured
+results. Release 1.2 is not named, because the figures of batch verification
+are not yet measured (Known issues).
 
 ## Conformance
 
