@@ -452,7 +452,7 @@ Runs of earlier trees:
 | The DRBG's known-answer test does not exercise C | the compared Hashgen block depends on V alone. The stream comparison of `make test-drbg` and the top-level scalar checker do exercise C |
 | A RESTART in the cycle of a completion write's error response can hang the completion queue | found by a sweep of RESTART against a failing completion write on the ring, which is not in the tests: with RESTART[1] taken one cycle before the error response, CQ_WRITE_ERROR is logged but CQ_STOPPED reads 0 and CQ_TAIL does not move, and a second RESTART does not recover it, so the queue waits until reset. RESTARTs 2 to 7 cycles before or 0 to 3 after behaved as the interface specification (Rings) says. By reading, the submission side has the same race, but there the queue does not stop and fetches the same entry again. Not mended, and the specification does not yet say that a RESTART of a queue that is not stopped has no effect |
 | The DRBG tests run in the default build only | the four-context layout build has no scalar checker, so `make test-top-drbg-*` and the batch tests are not run there |
-| Batch aborts and NO_CONSTANTS aimed only in part | the top-level tests abort a VERIFY_BATCH only in its per-record rows (waiting for its scalar, during a generate, mid-ladder), so the cover points of an abort in its other eleven phase rows are listed as unhit in the coverage exclusions, and NO_CONSTANTS of a VERIFY_BATCH is reached only in the job table's unit test |
+| Batch aborts and NO_CONSTANTS aimed only in part | the top-level tests abort a VERIFY_BATCH only in its per-record rows (waiting for its scalar, during a generate, mid-ladder), so the cover points of an abort in ten of its other phase rows are listed as unhit (`make test-top-uninst-race` aborts one in its signature pass) in the coverage exclusions, and NO_CONSTANTS of a VERIFY_BATCH is reached only in the job table's unit test |
 | Mutant M51 is waived | its fault changes the reset value of a DRBG flag that the idle state clears before any use (dv/mutants/known_survivors.txt); no proof was run |
 
 ## Release
