@@ -161,9 +161,7 @@ module tb_g2;
           sig.sign = sign[0];
           sig.infinity = infinity[0];
           sigs.push_back(sig);
-          run = runs.pop_back();
-          run.num_sigs++;
-          runs.push_back(run);
+          runs[runs.size()-1].num_sigs++;
         end
         // a trusted key takes the place of a signature, x and y in its two slots
         "key": begin
@@ -173,9 +171,7 @@ module tb_g2;
           sig.sign = 1'b0;
           sig.infinity = infinity[0];
           sigs.push_back(sig);
-          run = runs.pop_back();
-          run.num_sigs++;
-          runs.push_back(run);
+          runs[runs.size()-1].num_sigs++;
         end
         "scalar": begin
           void'($sscanf(line, "scalar %h", runs[runs.size()-1].scalar));
