@@ -321,9 +321,9 @@ generation, so stale ones are dropped.
 field work, and writes accepted coordinates to the load buffer. A fault is
 decided from the bytes received so far, in the cycle after the beat that
 brings its deciding byte, even when the rest of its 16-byte word has not
-arrived. hbv_dma packs a read from its first byte and holds a partial line
-until the next one arrives, so a read that starts inside a 16-byte line first
-asks for the rest of that line alone. It also
+arrived. hbv_dma packs each read from its first byte and holds a partial line
+until the next line arrives, so a parser read that starts inside a 16-byte line
+first asks for the rest of that line alone. The parser also
 encodes the result of HASH_G2 (four words, 192 bytes) or HASH_G1 (two words,
 96 bytes) and writes it once the job's field work is done. A zero flag is kept
 for each buffered result word as it is stored, and when every word of the job
