@@ -222,7 +222,11 @@ Second review
      - ``test-top-reset-drain``: DRAIN and BUS_IDLE with reads and writes
        outstanding, the block alone reset while the memory keeps running, then
        jobs of every kind, and the same with the fabric reset in
-       mid-traffic.
+       mid-traffic. ``test-top-drain-idle``: DRAIN swept across the
+       completion writes of three CHECK_G2, each point followed by a reset of
+       the block alone, with and without G1. ``test-dma``: requests taken
+       under DRAIN leave BUS_IDLE set, and the memory master's proof checks
+       that BUS_IDLE follows the bursts at the port.
    * - S6
      - A linear operation into a bank that other contexts' products kept busy
        was held without bound, because aging ranks contexts only within a
