@@ -266,12 +266,12 @@ the first forward read of a multiply result at step 16 (`sched.reach`,
 7.5 min) and reaches a VERIFY_AGG commit of the job table at step 61 (10 min
 under load).
 
-`make mutants` applies each of the 38 rows of `dv/mutants/mutants.tsv` to a
-copy of the tree and runs the row's test, while the equivalence proofs of the
-four surviving mutants run beside the rows. A survivor passes only if its row
-says it is proved equivalent (or waived, which no row is), and the target fails
-when a proof fails. Rows can be run alone by naming them
-in `MUTANT_ROWS` (for example `make mutants MUTANT_ROWS="M17 M32"`). Only the
+`make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the
+tree and runs the row's test, while the equivalence proofs of the surviving
+mutants run beside the rows. A survivor passes only if its row says it is
+proved equivalent or waived, and the target fails when a proof fails. Rows can
+be run alone by naming them in `MUTANT_ROWS` (for example `make mutants
+MUTANT_ROWS="M17 M32"`). Only the
 proofs of the chosen rows then run, and a name that is not a row of the table
 stops the target before anything is built.
 
@@ -342,20 +342,17 @@ What keeps it short:
 - `make mutants` starts its rows longest first and gives each row's time. A
   top-level target that `dv/mutants/run.sh` does not rank starts after the
   ranked top-level ones and ahead of every unit target. Most rows find their
-  objects in the cache that `make test` filled. The copy of M33, the only row
-  whose testbench `make test` does not build, is built without coverage.
+  objects in the cache that `make test` filled. The copy of M33 is built
+  without coverage, unlike the testbench without G1 that `make test` builds.
 - A row of a top-level target builds on half the slots (`MUTANT_TOP_JOBS`,
   four jobs on eight cores, one on two or three), because the last top-level
   row sets the end of `make mutants`. M33 verilates in 43 s, compiles 221 s of
-  C++ at -O0 when the cache holds none of its objects, and runs for 235 s. Only
-  4 of its 149 C++ files differ from those of the unchanged build without G1,
-  so building that testbench in `make test` would save its compile, but it
-  would add about 270 s of CPU to `make test`, more than the four jobs save on
-  eight cores, so it is not done. With the cache of one `make test`, M33 took
-  506 s on one job beside M32 (its build 275 s) and 410 s on two jobs alone
-  (its build 157 s), and M32 took 128 s and 107 s.
+  C++ at -O0 when the cache holds none of its objects, and runs for 235 s. With
+  the cache of one `make test`, M33 took 506 s on one job beside M32 (its build
+  275 s) and 410 s on two jobs alone (its build 157 s), and M32 took 128 s and
+  107 s.
 - The equivalence proofs of the surviving rows run beside the rows rather than
-  before them. All four took 56 s on one core.
+  before them. The proofs of M13, M22, M32 and M33 took 56 s on one core.
 - Two top-level tests run part of their batch in CI, and their full forms are
   targets of their own.
 
