@@ -458,8 +458,9 @@ Release 1.1 of the block is tree fa7d24f. It adds hash to G1 and follows
 version 1.1 of the interface specification (BUILD reads VERSION_MAJOR 1 and
 VERSION_MINOR 1). It meets every target of release 1.0 again, and its
 synthesis, both layouts, both equivalence chains and the gate-level runs,
-HASH_G1 among them, pass. None of the known issues is a data corruption or a
-hang.
+HASH_G1 among them, pass. None of the known issues is a data corruption. One
+is a hang, the RESTART race of the completion queue, which was found after the
+release.
 
 Release 1.0 of the block is tree 05db8d7. hbv_fmul and the four-context
 hbv_top of that tree meet every layout figure of `make pnr` after detailed
@@ -467,8 +468,15 @@ routing and extraction, and the chains of both from the RTL through the unit
 netlists and the joined netlist to the routed netlist are proved (`make eqv`,
 `make eqv-routed`).
 
-The commits that follow the release tree on main change the tests, their case
-files and the documents, not the RTL. `make test-top-layout-hash` now also runs
+The commits that follow the release tree on main add randomized batch
+verification with hbv_drbg, version 1.2 of the interface specification, and
+mends of the memory master's BUS_IDLE, the DRBG's UNINSTANTIATE against
+admission, the parser's rejection from a partial word and the trusted-key
+screen of the build without G1. Synthesis, both layouts, both equivalence
+chains and the six gate-level runs pass on tree 27e62b5 (Main tree after
+release 1.1). Release 1.2 is not named (Known issues).
+
+The same commits extend the tests. `make test-top-layout-hash` now also runs
 the HASH_G1 test in the four-context build, and `make test-parse` names the
 command of its longest rejection and gives the time from the end of the
 offending byte's word. They add top-level checks of:
@@ -483,15 +491,6 @@ offending byte's word. They add top-level checks of:
 With them `make test-top-hash-g1-consts` grew from 26,985 to 50,138 checks
 (about 92 s to 171 s of CPU) and `make test-top-hash-g1` from 8,754 to 11,404
 checks.
-
-The commits after the release tree also add randomized batch verification
-with hbv_drbg, version 1.2 of the interface specification, and mends of the
-memory master's BUS_IDLE, the DRBG's UNINSTANTIATE against admission, the
-parser's rejection from a partial word and the trusted-key screen of the build
-without G1. Synthesis, both layouts, both equivalence chains and the six
-gate-level runs pass on that tree (27e62b5), with its figures under Measured
-results. Release 1.2 is not named, because the figures of batch verification
-are not yet measured (Known issues).
 
 ## Conformance
 
