@@ -414,12 +414,11 @@ Runs of earlier trees:
 
 | Issue | Reason |
 |---|---|
-| The top's layout meets WC setup by 7 ps | the worst path of the routed four-context top ends at the output port `m_axi_awaddr[39]` (+7.36 ps), and the worst register end at +12.27 ps. A change that lengthens the memory master's address path may need the layout again |
-| Sign-off of the layouts uses one RC model for both corners | the platform's extraction rules hold a single model, so the BC hold figures of `make pnr` are not checked on minimum capacitance. Timing is not repaired after detailed routing, as the flow has no such step. Both layouts met without it. The top keeps 40 ps of hold in hand through the clock tree's repair, and BC hold of the top is 4.6 ps after routing in release 1.1 (14.4 ps in release 1.0), on that single RC model |
+| The top's layout has little WC setup margin | the routed four-context top has its least WC setup slack on the memory master's write address (Main tree after release 1.1). A change that lengthens the memory master's address path may need the layout again |
+| Sign-off of the layouts uses one RC model for both corners | the platform's extraction rules hold a single model, so the BC hold figures of `make pnr` are not checked on minimum capacitance. Timing is not repaired after detailed routing, as the flow has no such step. Both layouts met without it. The top keeps 40 ps of hold in hand through the clock tree's repair, and its BC hold figures after routing rest on that single RC model |
 | The routed chains compare hbv_fmul and the golden of its wrapper as stand-ins | the routed hbv_top's job compares hbv_fmul at the pins of its abstract's Liberty model. The inside of hbv_fmul is proved by its own chain, not in the same job, and the timing of the model is part of neither proof. The golden of hbv_fmul's wrapper (3 cells) is the synthesis tool's elaboration rather than the RTL, because the wrapper passes type parameters to its lanes, which a netlist cannot pass on to a black box |
 | Synthesis for layout unit by unit makes hbv_fmul larger | the joined netlist has 625,068 cells and 73,403 registers against 431,482 and 64,844 of one flat synthesis, because each Karatsuba product is built for free inputs (the halves of `u_m` and `u_mp` that their constant input leaves unused are no longer trimmed) and no logic is shared across the lanes. Layout removes 36,467 unread instances, and the routed block takes 97,680 um² against 72,680 um² before |
-| Synthesis for layout holds 150 ps of the period back | at the full period synthesis judged 2.5 ns out of reach for hbv_fmul alone (807 ps short by its estimate) and built for a longer period, which layout could not repair. The layout's constraint file is the same for both runs, and synthesis reads it with the margin added (`syn/pnr/synth_margin.sdc`) |
-| Whole-chip synthesis meets 2.5 ns only when built with the margin held back | built at the full period, an earlier flat run judged the clock out of reach and missed by 673 ps. Built with 150 ps held back, as the unit runs are, it meets 2.5 ns with 156 ps to spare by the layout estimate (167 ps in release 1.0), and hbv_fmul laid out alone from its unit netlists meets it with 177.5 ps to spare |
+| Synthesis meets 2.5 ns only with 150 ps of the period held back | at the full period synthesis judged 2.5 ns out of reach for hbv_fmul alone (807 ps short by its estimate) and built for a longer period, which layout could not repair, and an earlier flat run of the whole chip missed by 673 ps. The whole chip, the units and the layout netlists are therefore built with the margin held back. Synthesis reads the layout's constraint file with the margin added (`syn/pnr/synth_margin.sdc`) |
 | The whole-chip report files hbv_g1 and hbv_pair paths under `top` | they sit in generate blocks, so their instance names start with `g_g1` and `g_pair`. Their slack is in the `top` row (135.5 ps in release 1.0, ideal clocks before repair) |
 | Formal depths and sizes | the memory master's outstanding limits are proved at 2 reads and 2 writes, not at the product's 8 and 4, and its routing of read data and write responses is bounded at 11 cycles. The scheduler's progress bound (26 and 27 cycles in the proofs) is beyond every proof depth, and its operand proofs are bounded, without induction. `make formal` reaches reads of linear results and Legendre operands in flight at a linear lane of 2 and a multiply lane of 8 cycles (first linear read checked at step 12 of 13). `make formal-deep` reaches reads of multiply results in flight on one register only (`sched.deep`, 20 cycles, first forward read issued at step 16 and checked at step 19). On two registers a run by hand passed step 16 and was stopped on step 17. A multiply lane shorter than the linear lane + 5 cycles (7 at a linear lane of 2) cannot be built, because the bank reservation window then reaches past the multiply write-back table. An elaboration check of the scheduler names that limit and stops such a build (seen at a multiply lane of 6 with a linear lane of 2, and on the default build with a multiply lane of 8). The lane arbiter's aging bound is proved at 16 requesters or at age limit 8, not both, and the proved bound (age limit + requesters − 1 passes) is not tight: a 20-cycle run at 4 requesters and age limit 3 found no case reaching one less. The job table's proof is a full proof of the default build at 2 contexts and 8 ring indices, under a host that reuses a ring index only after its completion, not at sixteen contexts, the 256-entry ring or the builds without G1 or pairing. At the product's sizes these are checked by the simulator runs only (Formal checks, Limits) |
 | A verify job checks compressed keys one after another | about 38,000 cycles per compressed key and 180,000 per VERIFY_AGG pair at the top level; no target is set for it, but a 128-key VERIFY_FAST with compressed keys takes about 5.2 million cycles |
@@ -435,21 +434,17 @@ Runs of earlier trees:
 | Host-visible rules without a top-level test | the high-word latch of the 64-bit counters needs 2^32 cycles. An unlock and an admission in one cycle, and the DST commit's copy window, cannot be timed at the ports. An opcode that a build lacks, ahead of BAD_DST, is run by `make test-top-no-g1`, which is outside `make test`. INVALID ahead of NO_CONSTANTS is checked by the job table's unit test only. PERF_CYCLES after reset is bounded from above only |
 | Specification checks that assume what the specification leaves open | the admission group of `make test-top-spec` expects two queued completions and a descriptor held behind admission (SQ_HEAD 20 entries ahead), which the specification gives only as upper bounds. RESTART of a running queue is expected to do nothing. Reads of write-only registers are checked for their response only |
 | An abort in the cycle a read error ends its job | the interface specification (Abort) gives the rule: an ABORT whose write response first becomes valid before the job ends (two cycles after its first error beat) aborts it, with one in that cycle the job still ends with BUS_ERROR and the abort logs nothing, and a later one logs ABORT_UNKNOWN_TAG. A host cannot tell that an abort of the middle case was seen. The aborts group checks only that its abort came after the failing beat, so an abort two cycles after it would fail there with a message about the missing log entry. The aborts group of `make test-top-spec` holds the failing read until the abort is in, and aborts after the error beat, but no top-level test reaches the two cycles between, which only the job table's unit testbench does with its same-cycle collisions |
-| Layout removes unread registers | the floorplan step removes logic that nothing reads, 4,166 registers of hbv_fmul and 753 of hbv_top in release 1.1 (767 in release 1.0). Each unit is synthesized alone, so it keeps logic for outputs that the block never reads. The routed proofs list these registers unpaired, each with its reason (read only by cells that layout removed), and fail if one of them is read by a kept cell or an output |
-| The throughput figures of `make perf` and `make perf-robust` are of different jobs | `make perf` (9,372 cycles per completion in release 1.1) runs the 256 HASH_G2 jobs of its own case file, and `make perf-robust` the 256 good jobs of another (9,379 alone, the same by its counters and by its start and last completion write). Both run with memory ready half of the time on the same seed |
-| A long run's log grows only every 10,000 cycles | the top-level testbench flushes its output every 10,000 cycles and prints the cycle and the completions seen every million cycles, so a line that a test prints can reach the log up to 10,000 cycles late. Its binary is instrumented for coverage, as every simulator build is unless `COVERAGE=0` is given |
-| The build without G1 runs in CI only in part | `make test-top-no-g1`, its full top-level test, is outside `make test`. CI runs it only on the copy of mutant row M33, built without coverage, whose change is proved equivalent to the design. `make test` runs that build in `make test-top-batch-absent`, `make test-top-no-g1-curve` and `make test-top-drain-idle` |
+| Layout removes unread registers | each unit is synthesized alone, so it keeps logic for outputs that the block never reads, and the floorplan step removes it. The routed proofs list these registers unpaired (Measured results), each with its reason (read only by cells that layout removed), and fail if one of them is read by a kept cell or an output |
+| The throughput figures of `make perf` and `make perf-robust` are of different jobs | `make perf` runs the 256 HASH_G2 jobs of its own case file, and `make perf-robust` the 256 good jobs of another. Both run with memory ready half of the time on the same seed |
+| The build without G1 runs in CI only in part | `make test` runs that build in `make test-top-batch-absent`, `make test-top-no-g1-curve` and `make test-top-drain-idle`, and `make test-jobs` runs its refusal of HASH_G1. Its full top-level test, `make test-top-no-g1`, is outside `make test`, and CI runs it only on the copy of mutant row M33, built without coverage, whose change is proved equivalent to the design. The refusal of HASH_G1 at the top level (INVALID, also with a bad DST and with 4,097 bytes) is a case of that test alone |
 | A hash result at infinity is not reached at the top level | no message is known to hash to infinity, for either hash. The infinity encoding (0x40, then zeros) is checked in `make test-parse` for results of two and four words, with single zero words that must not count as infinity. u1 = −u0 is checked in two halves: `make test-map` checks that the map's two images are opposite points, and `make test-g1` that opposite images give two zero result words; no run takes one u pair through both units |
-| HASH_G1 in the build without G1 runs only in a mutant copy | its refusal (INVALID, also with a bad DST and with 4,097 bytes) is a case of `make test-top-no-g1`, which CI runs only on the copy of M33 and which passed alone on tree fa7d24f (11,836 checks). The job table's unit test runs the refusal in that build (`make test-jobs`) |
 | HASH_G1 rules checked below the top level only | an `out_addr` that is not aligned to a beat is tried at unit level only, because the top-level checker counts whole beats, and so is an abort against a failing HASH_G1 result write. An abort of a HASH_G1 during its result write is not shown to come before the last write response. The abort phases of HASH_G1 are placed by a share of the timed run, and the cover points tell apart only the first two phase rows. A write to a locked table is tried at the top only at entry 70, and in the register block's unit test at entry 80, both in the G2 part, so no locked write to a G1 entry is tried, and a table whose entry 128 is left short is never tried. The BAD_LENGTH latency of HASH_G1 is not timed, BAD_DST with slot 8 is not tried, the message read errors are SLVERR only, and a reserved entry shows only through a wrong result |
-
-| Batch verification figures not yet measured | `make perf-batch` (throughput against VERIFY_AGG, and with malformed batches), `make figure-batch-rejections` (NOT_ON_CURVE of the last key of 127-record compressed batches, idle, busy and the second of two) and `make test-top-batch-127` / `-invalid` are built but were not run to the end, so none of their targets is shown met yet. The Legendre lane's 256 symbols in 14,501 cycles (`make test-fmul`) is the unit figure behind the NOT_ON_CURVE target |
-| Release 1.2 is not named | the main tree after release 1.1 passes synthesis, both layouts, both equivalence chains and the gate-level runs (Measured results), but the targets of batch verification (`make perf-batch`, `make figure-batch-rejections`, the 127-record batch runs) are not measured, the DRBG has assertions but no formal properties, the job table's proof admits no VERIFY_BATCH (its harness answers no scalar request), and the gate-level runs hold no VERIFY_BATCH |
-| DRBG commands take longer than the plan's estimate | RESEED takes 2,070 cycles and INSTANTIATE with its known-answer test 2,331 (`make test-drbg`), against the architecture's estimates of about 900 and 2,700, because each Hash_df output block of a reseed takes two compressions on the one round pipeline. No target is set for them; the scalar latency target excludes a running command |
+| Release 1.2 is not named | `make perf-batch` (throughput against VERIFY_AGG, and with malformed batches), `make figure-batch-rejections` (NOT_ON_CURVE of the last key of 127-record compressed batches, idle, busy and the second of two) and `make test-top-batch-127` / `-invalid` are built but were not run to the end, so no target of batch verification is shown met yet. The unit figure behind the NOT_ON_CURVE target is the 256 Legendre symbols of `make test-fmul`. The DRBG has assertions but no formal properties, the job table's proof admits no VERIFY_BATCH (its harness answers no scalar request), and the gate-level runs hold no VERIFY_BATCH |
+| RESEED takes longer than estimated | it takes more than twice the 900 cycles first estimated (Measured results, `make test-drbg`), because each Hash_df output block of a reseed takes two compressions on the one round pipeline. No target is set for the DRBG commands, and the scalar latency target excludes a running command |
 | The DRBG's known-answer test does not exercise C | the compared Hashgen block depends on V alone. The stream comparison of `make test-drbg` and the top-level scalar checker do exercise C |
 | A RESTART in the cycle of a completion write's error response can hang the completion queue | found by a sweep of RESTART against a failing completion write on the ring, which is not in the tests: with RESTART[1] taken one cycle before the error response, CQ_WRITE_ERROR is logged but CQ_STOPPED reads 0 and CQ_TAIL does not move, and a second RESTART does not recover it, so the queue waits until reset. RESTARTs 2 to 7 cycles before or 0 to 3 after behaved as the interface specification (Rings) says. By reading, the submission side has the same race, but there the queue does not stop and fetches the same entry again. Not mended, and the specification does not yet say that a RESTART of a queue that is not stopped has no effect |
 | The DRBG tests run in the default build only | the four-context layout build has no scalar checker, so `make test-top-drbg-*` and the batch tests are not run there |
-| Batch aborts and NO_CONSTANTS aimed only in part | the top-level tests abort a VERIFY_BATCH only in its per-record rows (waiting for its scalar, during a generate, mid-ladder), so the cover points of an abort in ten of its other phase rows are listed as unhit (`make test-top-uninst-race` aborts one in its signature pass) in the coverage exclusions, and NO_CONSTANTS of a VERIFY_BATCH is reached only in the job table's unit test |
+| Batch aborts and NO_CONSTANTS aimed only in part | the top-level tests aim their aborts of a VERIFY_BATCH at its per-record rows (waiting for its scalar, during a generate, mid-ladder), and `make test-top-uninst-race` also aborts one in its signature pass. The cover points of an abort in its ten other phase rows are listed as unhit in the coverage exclusions, and NO_CONSTANTS of a VERIFY_BATCH is reached only in the job table's unit test |
 | Mutant M51 is waived | its fault changes the reset value of a DRBG flag that the idle state clears before any use (dv/mutants/known_survivors.txt); no proof was run |
 
 ## Release
