@@ -38,8 +38,8 @@ make lint test elab coverage formal mutants
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each shipped build, waivers in `rtl/lint.vlt` and the Makefile with reasons |
-| `make test` | every unit test and top-level test on fixed seeds with assertions on, each simulator run writing its own coverage file, the check of the C register header against the register map and `make sim4-hash`; listed known failures run and are reported without failing the target |
-| `make sim4-hash` | the RTL of the default build in the four-state simulator from unknown state, through reset and one HASH_G2, every assertion on (part of `make test`, no coverage file) |
+| `make test` | every unit test and top-level test on fixed seeds with assertions on, each simulator run writing its own coverage file, the check of the C register header against the register map, `make sim4-hash` and `make sim4-drbg`; listed known failures run and are reported without failing the target |
+| `make sim4-hash`, `make sim4-drbg` | the RTL of the default build in the four-state simulator from unknown state, through reset and one HASH_G2, and the DRBG unit testbench there with its forced self-test failure and resets, every assertion on (part of `make test`, no coverage file) |
 | `make elab` | the synthesis tool reads every build and refuses latches, loops, undriven and multiply driven nets |
 | `make coverage` | merges the coverage files of the last `make test` and reports lines, branches and cover points (no simulation of its own) |
 | `make formal` | the proofs of `dv/formal` and the same properties as concurrent SVA in simulator runs |
@@ -421,7 +421,7 @@ Runs of earlier trees:
 | Synthesis meets 2.5 ns only with 150 ps of the period held back | at the full period synthesis judged 2.5 ns out of reach for hbv_fmul alone (807 ps short by its estimate) and built for a longer period, which layout could not repair, and an earlier flat run of the whole chip missed by 673 ps. The whole chip, the units and the layout netlists are therefore built with the margin held back. Synthesis reads the layout's constraint file with the margin added (`syn/pnr/synth_margin.sdc`) |
 | The whole-chip report files hbv_g1 and hbv_pair paths under `top` | they sit in generate blocks, so their instance names start with `g_g1` and `g_pair`. Their slack is in the `top` row (135.5 ps in release 1.0, ideal clocks before repair) |
 | Formal depths and sizes | the memory master's outstanding limits are proved at 2 reads and 2 writes, not at the product's 8 and 4, and its routing of read data and write responses is bounded at 11 cycles. The scheduler's progress bound (26 and 27 cycles in the proofs) is beyond every proof depth, and its operand proofs are bounded, without induction. `make formal` reaches reads of linear results and Legendre operands in flight at a linear lane of 2 and a multiply lane of 8 cycles (first linear read checked at step 12 of 13). `make formal-deep` reaches reads of multiply results in flight on one register only (`sched.deep`, 20 cycles, first forward read issued at step 16 and checked at step 19). On two registers a run by hand passed step 16 and was stopped on step 17. A multiply lane shorter than the linear lane + 5 cycles (7 at a linear lane of 2) cannot be built, because the bank reservation window then reaches past the multiply write-back table. An elaboration check of the scheduler names that limit and stops such a build (seen at a multiply lane of 6 with a linear lane of 2, and on the default build with a multiply lane of 8). The lane arbiter's aging bound is proved at 16 requesters or at age limit 8, not both, and the proved bound (age limit + requesters − 1 passes) is not tight: a 20-cycle run at 4 requesters and age limit 3 found no case reaching one less. The job table's proof is a full proof of the default build at 2 contexts and 8 ring indices, under a host that reuses a ring index only after its completion, not at sixteen contexts, the 256-entry ring or the builds without G1 or pairing. At the product's sizes these are checked by the simulator runs only (Formal checks, Limits) |
-| A verify job checks compressed keys one after another | about 38,000 cycles per compressed key and 180,000 per VERIFY_AGG pair at the top level; no target is set for it, but a 128-key VERIFY_FAST with compressed keys takes about 5.2 million cycles |
+| A verify job checks compressed keys one after another | about 38,000 cycles per compressed key and 180,000 per VERIFY_AGG pair at the top level (`make test-top-verify-full`); no target is set for it, but a 128-key VERIFY_FAST with compressed keys takes about 5.2 million cycles |
 | The job-table unit test has no run with its arrays in macros | none of its arrays is above 4,096 bits in that test's configuration, so such a run would be the run in flops. `make test-jobs-macros` exists outside `make test` |
 | Microcode tables and the simulator's constant evaluation | Verilator 5.052 gives stale words when a helper function of a constant function assigns to its own argument, so the helpers of the sequencer package change a copy. Each unit compares its whole table with run-time calls of its listing at time zero (`a_table_word`) |
 | Top-level tests that infer what the ports cannot show | the context-reuse test infers the new job's context from the other 15 being busy; the stale-pair test relies on the message being read only in the hash phase; the pool test's two 16-page jobs end BUS_ERROR on their first message and their grants are inferred from that read; for a rewrite other than to infinity the test accepts the status of either reading, as the specification allows; the page holder abort test takes a holder's request from the second reading of its last key and its grant from its first message read, and knows that the waiting job's page was the holder's only because the holder held all 16; the pairing abort test places its aborts by the completion timed for the same position in an earlier round, which a later round misses by up to about 1,000 cycles, so it cannot name the cycle of a job's last STORE; the multi-pairing abort test takes the end of a link's hashing as its second message read plus the gap between its two message reads, so it cannot tell whether an abort fell in the Miller loop or the final exponentiation, and it knows that the waiting link took the aborted link's page only because the blocker held the other 15 |
