@@ -213,7 +213,7 @@ measured yet (Known issues).
 | The same faults at the top level in CHECK_G1, CHECK_G2, VERIFY_FAST, VERIFY_AGG and VERIFY_BATCH, the beat after the deciding byte held for 2,000 cycles (63 placements in the default build, 30 without pairing): deciding byte's beat to the completion's AWVALID | at most 25 cycles | 1,000 | `make test-top-stall-reject` |
 | NOT_ON_CURVE of a trusted key in record 0, a middle record and record 126 of a 127-record VERIFY_AGG behind 12 HASH_G2, build without G1: last byte of the key to the completion write | 282, 985 and 987 cycles; 958 for record 126 in the default build | 60,000 | `make test-top-no-g1-curve` |
 | Trusted-key screen on the G2 unit (build without G1), ideal field engine | 127 keys in 8,933 cycles, about 70 a key | none | `make test-g2` |
-| 256 HASH_G2 of 32 bytes, 16 in flight, memory ready 50% random: multiplier issue slots used, cycles per completion, linear-lane slots used | the release 1.1 figures | at least 80%, at most 14,000 | `make perf` |
+| 256 HASH_G2 of 32 bytes, 16 in flight, memory ready 50% random: multiplier issue slots used, cycles per completion, linear-lane slots used | 83.8%, 9,372 (2,399,251 cycles for the 256), 42.0% | at least 80%, at most 14,000 | `make perf` |
 | Whole default build, synthesis, built with 150 ps held back, slack against 2.5 ns | 839,020 cells, 150,188 registers, 183,849.3 um², 222 fakeregfile_128x64 macros, slack 153 ps | 2.5 ns | `make synth` |
 | Units alone, synthesis, slack at 2.5 ns with 150 ps held back | csr 271, dma 199, drbg 157, fmul 188, g1 186, g2 277, jobs 194, map 269, orf 178, pair 231, pair_pages 264, parse 160, sched 178, xmd 166 ps (csr, dma, g2, jobs and parse after the mends, the others on the tree before them) | at least 150 ps | `make synth-<unit>` |
 | hbv_fmul laid out alone (eight Jacobi engines, pins of each bus on the edge facing its partner): cells, area, utilisation; WC and BC setup / hold after detailed routing and extraction, router DRC, unrouted nets | 765,301 cells without fill, 102,416.0 um², 50.6%; WC +115.40 / +41.10 ps, BC +938.47 / +5.47 ps, 0 DRC, 0 unrouted | no negative slack, 0, 0 | `make pnr-fmul` |
