@@ -39,7 +39,8 @@ run_one() {
   local limit=${MUTANT_TIMEOUT:-900}
   [[ $target == test-top-* ]] && limit=${MUTANT_TOP_TIMEOUT:-3600}
   # Copies of the testbench without G1 are built without coverage, whose counters slow the build
-  # and the run. No run of make test builds that testbench, so the cache holds none of its objects.
+  # and the run. The cache then holds none of their objects, as make test builds that testbench
+  # with coverage.
   local coverage=1
   [[ $target == test-top-no-g1 ]] && coverage=0
   local jobs=$build_jobs
