@@ -588,7 +588,10 @@ infinity (I set and every other bit clear, with C as the format requires)
 completes the job with INFINITY, whether it is a signature or a key, decided
 from its bytes before any field work and on either reading of it. BAD_FLAGS,
 X_OUT_OF_RANGE and BAD_LENGTH are reported within 1,000 cycles of the offending
-byte's arrival, plus the completion write.
+byte's arrival, plus the completion write. A descriptor's ``msg_len`` is
+checked at admission (Rings), so for that field the 1,000 cycles count from the
+arrival of the descriptor's last beat or from the admission or rejection of the
+descriptor ahead of it, whichever comes later.
 
 Abort
 -----
