@@ -445,7 +445,7 @@ Runs of earlier trees:
 | A RESTART in the cycle of a completion write's error response can hang the completion queue | found by a sweep of RESTART against a failing completion write on the ring, which is not in the tests: with RESTART[1] taken one cycle before the error response, CQ_WRITE_ERROR is logged but CQ_STOPPED reads 0 and CQ_TAIL does not move, and a second RESTART does not recover it, so the queue waits until reset. RESTARTs 2 to 7 cycles before or 0 to 3 after behaved as the interface specification (Rings) says. By reading, the submission side has the same race, but there the queue does not stop and fetches the same entry again. Not mended, and the specification does not yet say that a RESTART of a queue that is not stopped has no effect |
 | The DRBG tests run in the default build only | the four-context layout build has no scalar checker, so `make test-top-drbg-*` and the batch tests are not run there |
 | Batch aborts and NO_CONSTANTS aimed only in part | the top-level tests aim their aborts of a VERIFY_BATCH at its per-record rows (waiting for its scalar, during a generate, mid-ladder), and `make test-top-uninst-race` also aborts one in its signature pass. The cover points of an abort in its ten other phase rows are listed as unhit in the coverage exclusions, and NO_CONSTANTS of a VERIFY_BATCH is reached only in the job table's unit test |
-| BAD_LENGTH of a descriptor's `msg_len` is timed from admission | the requirements count 1,000 cycles from the offending byte, but a descriptor is validated whole and in ring order, and a fetch error on its last beat leaves it without a completion (interface specification, Rings and Error log). A memory that holds the rest of the descriptor, or a descriptor ahead of it that waits for a free context, delays the rejection beyond 1,000 cycles from the byte. The interface specification (Status) therefore counts from the later of the descriptor's last beat and the admission or rejection of the descriptor ahead of it. Found by reading the RTL; no test times it |
+| BAD_LENGTH of a descriptor's `msg_len` is timed from admission | the rejection target counts 1,000 cycles from the offending byte, but a descriptor is validated whole and in ring order, and a fetch error on its last beat leaves it without a completion (interface specification, Rings and Error log). A memory that holds the rest of the descriptor, or a descriptor ahead of it that waits for a free context, delays the rejection beyond 1,000 cycles from the byte. The interface specification (Status) therefore counts from the later of the descriptor's last beat and the admission or rejection of the descriptor ahead of it. Found by reading the RTL; no test times it |
 | Mutant M51 is waived | its fault changes the reset value of a DRBG flag that the idle state clears before any use (dv/mutants/known_survivors.txt); no proof was run |
 
 ## Release
