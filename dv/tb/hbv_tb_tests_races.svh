@@ -101,10 +101,14 @@ localparam int unsigned DRAIN_LATE = 600;  // every completion written
 // stages between the port and STATUS.
 localparam longint BUS_IDLE_BOUND = 8;
 
-// A write has taken effect by its response, so no request may be offered after the response of
-// the CTRL write that sets DRAIN.
+// Limits on the STATUS poll after DRAIN and on one offset with its set-up
 localparam longint DRAIN_POLL_CYCLES = 2_000;
 localparam longint DRAIN_OFFSET_CYCLES = 8_000;  // about 1,200, and 3,300 when BUS_IDLE never sets
+
+task automatic drain_setup();
+  lock_consts();
+  ring_setup();
+endtask
 
 task automatic drain_offset(int unsigned offset);
   longint      doorbell_at;
@@ -141,7 +145,8 @@ task automatic drain_offset(int unsigned offset);
     host.read(REG_STATUS, status);
     @(negedge clk);
     if (status[STATUS_BUS_IDLE]) begin
-      check(lite_r_open == 0, $sformatf("%s: BUS_IDLE read with %0d bursts open", what, lite_r_open));
+      check(lite_r_open == 0, $sformatf("%s: BUS_IDLE read with %0d bursts open", what,
+                                        lite_r_open));
     end else if (quiet_late < 0 && lite_ar_open == 0
                  && lite_ar_cycle >= port_last_response + BUS_IDLE_BOUND) begin
       quiet_late   = lite_ar_cycle;
@@ -157,7 +162,8 @@ task automatic drain_offset(int unsigned offset);
         "%s: %0d reads and %0d writes open after %0d cycles of DRAIN", what, port_reads_open,
         port_writes_open, cycle - drain_at));
 
-  // nothing new under DRAIN, then the reset of the block alone
+  // A write has taken effect by its response, so no request may be offered after the response
+  // of the CTRL write that sets DRAIN. The reset of the block alone follows.
   wait_cycles(200);
   foreach (port_offers[i]) begin
     if (port_offers[i] > response) begin
@@ -168,9 +174,10 @@ task automatic drain_offset(int unsigned offset);
   end
   port_offers.delete();
   check(late_offers == 0, $sformatf("%s: %0d requests offered under DRAIN", what, late_offers));
-  $display("  %0d of 3 completions before the reset, BUS_IDLE %s", completions_seen - completed_before,
-           status[STATUS_BUS_IDLE] ? $sformatf("%0d cycles after the last response",
-           lite_ar_cycle - port_last_response) : "never read");
+  $display("  %0d of 3 completions before the reset, BUS_IDLE %s",
+           completions_seen - completed_before, status[STATUS_BUS_IDLE] ? $sformatf(
+           "%0d cycles after the last response", lite_ar_cycle - port_last_response) :
+           "never read");
   check(mem.reads_outstanding == 0 && mem.writes_outstanding == 0, $sformatf(
         "%s: the memory holds %0d reads and %0d writes at the reset", what,
         mem.reads_outstanding, mem.writes_outstanding));
@@ -180,7 +187,7 @@ task automatic drain_offset(int unsigned offset);
   check(status == STATUS_RESET, $sformatf(
         "%s: STATUS reads %h in the first cycle after reset", what, status));
   host.expect_reg(REG_CTRL, 32'h0, '1, what);
-  bring_up(1, 0);
+  drain_setup();
   submit_named("after_reset_bad_flags");
   wait_all();
   expect_no_error(what);
@@ -189,8 +196,7 @@ endtask
 task automatic test_drain_idle();
   load_cases("dv/tests/cases/top_drain_idle.cases", RESP_SLVERR);
   foreach (dst_present[i]) dst_present[i] = 0;
-  lock_consts();
-  ring_setup();
+  drain_setup();
   for (int unsigned offset = DRAIN_FIRST; offset <= DRAIN_LAST; offset++) drain_offset(offset);
   drain_offset(DRAIN_EARLY);
   drain_offset(DRAIN_LATE);
@@ -236,6 +242,7 @@ task automatic uninst_race_offset(int unsigned index, int offset);
   bit          refused;
   bit          cut = 0;
   longint      calls_before = 0;
+  string       order;
   string       outcome;
   string       what = $sformatf("%s, UNINSTANTIATE %0d cycles from the last descriptor beat",
                                 job.name, offset);
@@ -271,6 +278,7 @@ task automatic uninst_race_offset(int unsigned index, int offset);
   join
   start = cycle;
   while (read_end_of(slot) < 0 && cycle - start < 100) @(posedge clk);
+  @(negedge clk);
   last_beat = read_end_of(slot);
   check(last_beat >= 0 && lite_aw_cycle - last_beat == offset && lite_w_cycle - last_beat == offset,
         $sformatf("%s: DRBG_CTRL taken at %0d and %0d, last descriptor beat at %0d", what,
@@ -326,10 +334,11 @@ task automatic uninst_race_offset(int unsigned index, int offset);
   end
 `endif
 
+  order   = refused ? "refused" : "accepted";
   outcome = status_name(expected[job.tag].completed_status);
-  check(expected[job.tag].completed_status == (cut ? ST_ABORTED : refused ? job.status : job.alt_status),
-        $sformatf("%s: UNINSTANTIATE %s, job completed %s", what, refused ? "refused" : "accepted",
-                  outcome));
+  check(expected[job.tag].completed_status
+        == (cut ? ST_ABORTED : refused ? job.status : job.alt_status), $sformatf(
+        "%s: UNINSTANTIATE %s, job completed %s", what, order, outcome));
   if (refused) begin
     check(any_read(job.key_addr, BATCH_RECORD_BYTES) && any_read(key_addr, 96)
           && any_read(sig_addr, 96), $sformatf("%s: record, key or signature not read", what));
@@ -340,7 +349,7 @@ task automatic uninst_race_offset(int unsigned index, int offset);
           what, any_read(job.key_addr, BATCH_RECORD_BYTES), any_read(key_addr, 96),
           any_read(sig_addr, 96)));
   end
-  $display("  UNINSTANTIATE %s, job %s", refused ? "refused" : "accepted", outcome);
+  $display("  UNINSTANTIATE %s, job %s", order, outcome);
 endtask
 
 task automatic test_uninst_race();
