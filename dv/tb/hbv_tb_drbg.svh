@@ -79,17 +79,19 @@
   // cleared first, so a test that checks it must do so before the next command. The command is
   // queued for the scalar checker before the write, because an UNINSTANTIATE takes effect before
   // the STICKY read returns, and a refused one is taken off again.
-  task automatic drbg_command(int unsigned command);
-    logic [31:0] sticky;
+  function automatic void drbg_queue(int unsigned command);
     logic [32*DRBG_SEED_WORDS-1:0] seed = '0;
     for (int unsigned w = 0; w < DRBG_SEED_WORDS; w++) begin
       if (drbg_seed_written[w]) seed[32*w+:32] = drbg_seed_words[w];
     end
+    drbg_command_ops.push_back(command);
+    drbg_command_seeds.push_back(seed);
+  endfunction
+
+  task automatic drbg_command(int unsigned command);
+    logic [31:0] sticky;
     host.write(REG_STICKY, 32'h1 << STICKY_DRBG_REFUSED);
-    if (command != 0) begin
-      drbg_command_ops.push_back(command);
-      drbg_command_seeds.push_back(seed);
-    end
+    if (command != 0) drbg_queue(command);
     host.write(REG_DRBG_CTRL, command);
     host.read(REG_STICKY, sticky);
     drbg_last_accepted = command != 0 && !sticky[STICKY_DRBG_REFUSED];

@@ -16,6 +16,9 @@ int unsigned port_writes_open = 0;
 longint      port_last_response = 0;  // last R beat with RLAST or B response
 logic [63:0] port_read_addr[16][$];
 read_end_t   port_read_ends[$];
+read_end_t   port_read_starts[$];  // first beat of each read burst
+read_end_t   port_write_starts[$];  // address handshake of each write burst
+bit          port_read_begun[16];
 bit          port_ar_waiting = 0;
 bit          port_aw_waiting = 0;
 longint      port_offers[$];  // cycles at which a new AR or AW was offered
@@ -42,8 +45,16 @@ always @(posedge clk) begin
       port_reads_open++;
       port_read_addr[m_axi_arid].push_back(m_axi_araddr);
     end
-    if (m_axi_awvalid && m_axi_awready) port_writes_open++;
+    if (m_axi_awvalid && m_axi_awready) begin
+      port_writes_open++;
+      port_write_starts.push_back('{addr: m_axi_awaddr, cycle: port_edges});
+    end
+    if (m_axi_rvalid && m_axi_rready && !port_read_begun[m_axi_rid]) begin
+      port_read_starts.push_back('{addr: port_read_addr[m_axi_rid][0], cycle: port_edges});
+      port_read_begun[m_axi_rid] = 1;
+    end
     if (m_axi_rvalid && m_axi_rready && m_axi_rlast) begin
+      port_read_begun[m_axi_rid] = 0;
       port_reads_open--;
       port_read_ends.push_back('{addr: port_read_addr[m_axi_rid].pop_front(), cycle: port_edges});
       port_last_response = port_edges;
@@ -66,6 +77,24 @@ end
 // Last beat of the read burst that starts at addr, or -1
 function automatic longint read_end_of(logic [63:0] addr);
   foreach (port_read_ends[i]) if (port_read_ends[i].addr == addr) return port_read_ends[i].cycle;
+  return -1;
+endfunction
+
+// First beat of the read burst that starts at addr, or -1
+function automatic longint read_start_of(logic [63:0] addr);
+  foreach (port_read_starts[i]) begin
+    if (port_read_starts[i].addr == addr) return port_read_starts[i].cycle;
+  end
+  return -1;
+endfunction
+
+// Address handshake of the first write burst that starts in [lo, hi), or -1
+function automatic longint write_start_in(logic [63:0] lo, logic [63:0] hi);
+  foreach (port_write_starts[i]) begin
+    if (port_write_starts[i].addr >= lo && port_write_starts[i].addr < hi) begin
+      return port_write_starts[i].cycle;
+    end
+  end
   return -1;
 endfunction
 
@@ -225,16 +254,56 @@ localparam longint RACE_RELEASE_BEATS = 4;  // release to the last of the four d
 localparam longint RACE_HOLD_CYCLES = 1_000;  // doorbell to the held descriptor read
 localparam longint RACE_OFFSET_CYCLES = 30_000;  // about 3,000 with an INSTANTIATE
 
+// Post a case with its descriptor read held at the memory, then release the read so that its
+// last beat comes at a known cycle and have a register write taken offset cycles from that beat.
+// A write far ahead of the beat holds the descriptor for longer. A follower is posted behind the
+// case under the same doorbell, and a window given by hold_bytes is held from the release on, for
+// the caller to release. The caller forgets the reads it later checks before it calls.
+task automatic write_at_descriptor(int unsigned index, logic [11:0] addr, logic [31:0] data,
+                                   longint offset, string what, output longint last_beat,
+                                   input int follower = -1, logic [63:0] hold_addr = 0,
+                                   int unsigned hold_bytes = 0);
+  logic [63:0] slot = SQ_BASE + 64'(sq_tail * DESC_BYTES);
+  longint      start;
+  longint      release_at;
+
+  forget_reads(slot, DESC_BYTES * 2);
+  port_read_ends.delete();
+  port_read_starts.delete();
+  port_write_starts.delete();
+  hold_reads(slot, DESC_BYTES);
+  post(index);
+  if (follower >= 0) post(unsigned'(follower));
+  doorbell();
+  start = cycle;
+  while (read_hold_ar < 0 && cycle - start < RACE_HOLD_CYCLES) @(posedge clk);
+  check(read_hold_ar >= 0, $sformatf("%s: descriptor read not seen", what));
+  wait_cycles(16);
+
+  release_at = cycle + 16 + (offset < -RACE_RELEASE_BEATS ? -offset - RACE_RELEASE_BEATS : 0);
+  fork
+    begin
+      release_reads_at(release_at);
+      if (hold_bytes > 0) hold_reads(hold_addr, hold_bytes);
+    end
+    host.write_at(addr, data, release_at + RACE_RELEASE_BEATS + offset);
+  join
+  start = cycle;
+  while (read_end_of(slot) < 0 && cycle - start < 100) @(posedge clk);
+  @(negedge clk);
+  last_beat = read_end_of(slot);
+  check(last_beat >= 0 && lite_aw_cycle - last_beat == offset && lite_w_cycle - last_beat == offset,
+        $sformatf("%s: register %h taken at %0d and %0d, last descriptor beat at %0d", what, addr,
+                  lite_aw_cycle, lite_w_cycle, last_beat));
+endtask
+
 bit race_valid_ran = 0;  // the valid record has run to its completion once
 
 task automatic uninst_race_offset(int unsigned index, int offset);
   job_case_t   job = cases[index];
-  logic [63:0] slot = SQ_BASE + 64'(sq_tail * DESC_BYTES);
   logic [63:0] key_addr = batch_record_field(index, 0, 0);
   logic [63:0] sig_addr = batch_record_field(index, 0, 24);
   longint      start;
-  longint      release_at;
-  longint      write_at;
   longint      last_beat;
   logic [31:0] sticky;
   logic [31:0] drbg;
@@ -252,37 +321,14 @@ task automatic uninst_race_offset(int unsigned index, int offset);
   drbg_status(drbg);
   if (!drbg[DRBG_STATUS_INSTANTIATED]) drbg_instantiate(BATCH_ENTROPY, BATCH_NONCE);
   host.write(REG_STICKY, 32'h1 << STICKY_DRBG_REFUSED);
-  forget_reads(slot, DESC_BYTES);
   forget_reads(job.key_addr, BATCH_RECORD_BYTES);
   forget_reads(key_addr, 96);
   forget_reads(sig_addr, 96);
-  port_read_ends.delete();
-
-  // descriptor held at the memory
-  hold_reads(slot, DESC_BYTES);
-  post(index);
-  doorbell();
-  start = cycle;
-  while (read_hold_ar < 0 && cycle - start < RACE_HOLD_CYCLES) @(posedge clk);
-  check(read_hold_ar >= 0, $sformatf("%s: descriptor read not seen", what));
-  wait_cycles(16);
 
   // Queued for the scalar checker ahead of the write, as drbg_command does
-  release_at = cycle + 16;
-  write_at   = release_at + RACE_RELEASE_BEATS + longint'(offset);
   drbg_command_ops.push_back(DRBG_UNINSTANTIATE);
   drbg_command_seeds.push_back('0);
-  fork
-    release_reads_at(release_at);
-    host.write_at(REG_DRBG_CTRL, DRBG_UNINSTANTIATE, write_at);
-  join
-  start = cycle;
-  while (read_end_of(slot) < 0 && cycle - start < 100) @(posedge clk);
-  @(negedge clk);
-  last_beat = read_end_of(slot);
-  check(last_beat >= 0 && lite_aw_cycle - last_beat == offset && lite_w_cycle - last_beat == offset,
-        $sformatf("%s: DRBG_CTRL taken at %0d and %0d, last descriptor beat at %0d", what,
-                  lite_aw_cycle, lite_w_cycle, last_beat));
+  write_at_descriptor(index, REG_DRBG_CTRL, DRBG_UNINSTANTIATE, longint'(offset), what, last_beat);
 
   // which of the two came first
   host.read(REG_STICKY, sticky);

@@ -99,7 +99,11 @@ task automatic ring_lap(job_case_t jobs[3], string what, ref int unsigned filler
 endtask
 
 function automatic logic [63:0] first_input(job_case_t job);
-  return job.opcode == OPC_HASH_G2 ? job.msg_addr : job.sig_addr;
+  case (job.opcode)
+    OPC_HASH_G2, OPC_HASH_G1: return job.msg_addr;
+    OPC_VERIFY_BATCH: return job.key_addr;
+    default: return job.sig_addr;
+  endcase
 endfunction
 
 // A VERIFY_AGG takes its message address from its first pair record
