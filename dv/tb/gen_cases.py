@@ -1499,6 +1499,60 @@ def uninstantiate_race_cases(cases):
     race("race_valid", Status.OK)
 
 
+# HOST WRITES AGAINST ADMISSION
+RACE_STAGED_DST = 5  # slot whose bytes are staged and committed to the slot that a job names
+
+
+def admission_race_cases(cases):
+    """Jobs whose admission a register write can change, each with the status of the other order
+    as its second status. A read error ends a job that passed admission within a few cycles."""
+    def other_order(case, expected, **options):
+        cases.close(case, expected)
+        setting = dict(dst_table=cs.DST_TABLE, consts_locked=True)
+        setting.update(options)
+        other = txn.run_job(case.desc, case.memory, setting["dst_table"], setting["consts_locked"], cases.table,
+                            cases.build, scalars=setting.get("scalars", cases.scalars(case)))
+        ALT_STATUS[case.name] = other.status
+        assert other.status != case.outcome.status, case.name
+
+    def read_error(case, addr, length):
+        case.memory.read_errors.append((addr, length))
+        return case
+
+    # The table unlocked or locked
+    case, _ = cases.hash_job("unlock_hash", msg_len=32)
+    other_order(read_error(case, case.desc.msg_addr, 32), Status.BUS_ERROR, consts_locked=False)
+    case, _ = cs.hash_g1_job(cases, "unlock_hash_g1", msg_len=32)
+    other_order(read_error(case, case.desc.msg_addr, 32), Status.BUS_ERROR, consts_locked=False)
+    case = cases.verify_fast("unlock_fast", [cases.secret()])
+    other_order(read_error(case, case.desc.sig_addr, 96), Status.BUS_ERROR, consts_locked=False)
+    case = cases.verify_agg("unlock_agg", 1)
+    other_order(read_error(case, case.desc.sig_addr, 96), Status.BUS_ERROR, consts_locked=False)
+    case = cases.verify_batch("unlock_batch", 1, kfmt=txn.KFMT_AFFINE_TRUSTED)
+    other_order(read_error(case, case.desc.key_addr, txn.PAIR_RECORD_BYTES), Status.BUS_ERROR,
+                consts_locked=False)
+    assert case.outcome.scalars_drawn == 0
+
+    # An empty slot committed, and a committed slot rewritten under a job that hashes with it
+    staged = {**cs.DST_TABLE, cs.DST_UNCOMMITTED: cs.DST_TABLE[RACE_STAGED_DST]}
+    case, _ = cases.hash_job("commit_empty", msg_len=32, dst_slot=cs.DST_UNCOMMITTED)
+    other_order(read_error(case, case.desc.msg_addr, 32), Status.BAD_DST, dst_table=staged)
+    case, _ = cases.hash_job("rewrite_old", msg_len=32)
+    cases.close(case, Status.OK)
+    twin = cases.new("rewrite_new", txn.OPC_HASH_G2)
+    twin.desc = dataclasses.replace(case.desc)
+    twin.memory = case.memory
+    twin.outcome = txn.run_job(twin.desc, twin.memory, {**cs.DST_TABLE, cs.DST_MAIN: cs.DST_TABLE[RACE_STAGED_DST]},
+                               True, cases.table, cases.build)
+    assert twin.outcome.status == Status.OK and twin.outcome.writes != case.outcome.writes
+
+    # The DRBG instantiated or not at admission
+    case = cases.verify_batch("seed_bad_flags", 1, kfmt=txn.KFMT_AFFINE_TRUSTED,
+                              sig_override={0: cn.with_flags(cases.valid_signature(), 0, enc.FLAG_C)})
+    other_order(case, Status.BAD_FLAGS, scalars=None)
+    assert case.outcome.scalars_drawn == 0
+
+
 # REJECTIONS BEHIND A STALLED BEAT
 STALL_POSITIONS = (15, 7, 0)  # offset of the deciding byte in its beat
 STALL_LATE_BYTE = 20  # nonzero byte of an infinity encoding, or where x first exceeds p
@@ -1793,6 +1847,7 @@ def main(argv=None):
         ("top_drain_idle.cases", cs.CaseList(args.seed + 33), drain_cases),
         ("top_batch_uninst_race.cases", cs.CaseList(args.seed + 34), uninstantiate_race_cases),
         ("top_stall_reject.cases", cs.CaseList(args.seed + 33), stall_reject_cases),
+        ("top_admission_race.cases", cs.CaseList(args.seed + 37), admission_race_cases),
         ("top_stall_reject_no_pairing.cases", cs.CaseList(args.seed + 34, build="no_pairing"),
          lambda c: stall_reject_cases(c, verify=False)),
         ("top_no_g1_curve.cases", cs.CaseList(args.seed + 35, build="no_g1"), no_g1_curve_cases),
