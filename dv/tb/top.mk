@@ -2,7 +2,8 @@
 TB_FILES := dv/tb/hbv_tb_pkg.sv dv/tb/hbv_tb_mem.sv dv/tb/hbv_tb_host.sv dv/tb/hbv_tb_checker.sv \
 	dv/tb/hbv_tb_top.sv
 TB_INCLUDES := dv/tb/hbv_tb_tests.svh dv/tb/hbv_tb_tests_transport.svh dv/tb/hbv_tb_tests_hash_g1.svh \
-	dv/tb/hbv_tb_drbg.svh dv/tb/hbv_tb_tests_batch.svh dv/tb/hbv_tb_tests_stall.svh dv/tb/hbv_tb_tests_races.svh
+	dv/tb/hbv_tb_drbg.svh dv/tb/hbv_tb_tests_batch.svh dv/tb/hbv_tb_tests_stall.svh dv/tb/hbv_tb_tests_races.svh \
+	dv/tb/hbv_tb_tests_admission.svh
 # The pool write checker reaches into the pair store, which the build without pairing lacks.
 TB_PAIR_FILES = dv/tb/hbv_tb_pool_writes.sv
 # The scalar checker reaches into the DRBG, which only the default build has. It is compiled into
@@ -303,6 +304,18 @@ test-top-drain-idle: $(TB_DEFAULT) $(TB_NO_G1)
 
 test-top-uninst-race: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +test=uninst_race +ready=always
+
+# Host writes against the admission of one descriptor, each swept across its last beat: unlock,
+# lock and DST commits against the jobs that use the table or name the slot; INSTANTIATE taking
+# effect across admission, INSTANTIATE and RESEED of the instantiated DRBG, UNINSTANTIATE against
+# a HASH_G2 and CTRL.ENABLE cleared
+TOP_TESTS += test-top-admission-race test-top-seed-race
+
+test-top-admission-race: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=admission_race +ready=always
+
+test-top-seed-race: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=seed_race +ready=always
 
 -include dv/tb/drbg.mk
 
