@@ -837,7 +837,10 @@ seed sizes, stale generations and the reduced builds sound.
        descriptor validated in between ends NO_SEED without reading memory.
      - ``test-top-uninst-race``: UNINSTANTIATE swept from 10 cycles before to
        10 after the last beat of a VERIFY_BATCH descriptor, each point ending
-       in one of the two orders. ``test-top-drbg-commands``: UNINSTANTIATE
+       in one of the two orders. ``test-top-admission-race`` and
+       ``test-top-seed-race``: the same sweep for an unlock and a lock of the
+       constant table, DST commits, INSTANTIATE, RESEED, UNINSTANTIATE against
+       a HASH_G2 and a clear of CTRL.ENABLE. ``test-top-drbg-commands``: UNINSTANTIATE
        against the admission of a VERIFY_BATCH. ``test-top-drbg-selftest``: a forced known-answer
        failure while 16 batch jobs wait, each ends NO_SEED, then VERIFY_AGG
        jobs that need the pages complete OK. Unit: ``test-csr`` (refusal
