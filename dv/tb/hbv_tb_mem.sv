@@ -74,7 +74,7 @@ module hbv_tb_mem
   endfunction
 
   // Oldest burst of a randomly chosen ID, so responses never pass each other within one ID. A
-  // held or stalled read burst also holds the later bursts of its ID.
+  // held burst, or a stalled read burst, also holds the later bursts of its ID.
   function automatic int pick(ref burst_t queue[$], input bit reads);
     int candidates[$];
     bit seen[16];
@@ -82,7 +82,10 @@ module hbv_tb_mem
       if (!seen[queue[i].id]) begin
         seen[queue[i].id] = 1;
         if (reads && beat_stalled(beat_address(queue[i].addr, queue[i].done))) stall_held = 1;
-        else if (!(reads && read_held(queue[i].addr, queue[i].beats))) candidates.push_back(i);
+        else if (reads ? !read_held(queue[i].addr, queue[i].beats)
+                 : !write_held(queue[i].addr, queue[i].beats)) begin
+          candidates.push_back(i);
+        end
       end
     end
     if (candidates.size() == 0) return -1;
@@ -129,6 +132,7 @@ module hbv_tb_mem
       r_current = -1;
       b_current = -1;
       read_hold = 0;
+      write_hold = 0;
       stall_armed = 0;
       stall_until = -1;
     end else begin

@@ -208,6 +208,23 @@ package hbv_tb_pkg;
     return read_hold && first + 64'(beats * BEAT_BYTES) > read_hold_lo && first < read_hold_hi;
   endfunction
 
+  // WRITE RESPONSE HOLD
+  // Write bursts that touch the window get no response while the hold is on.
+  bit write_hold = 0;
+  logic [63:0] write_hold_lo = 0;
+  logic [63:0] write_hold_hi = 0;  // exclusive
+
+  function automatic void hold_writes(logic [63:0] addr, int unsigned bytes);
+    write_hold = 1;
+    write_hold_lo = addr;
+    write_hold_hi = addr + 64'(bytes);
+  endfunction
+
+  function automatic bit write_held(logic [63:0] addr, int unsigned beats);
+    logic [63:0] first = addr & ~64'hF;
+    return write_hold && first + 64'(beats * BEAT_BYTES) > write_hold_lo && first < write_hold_hi;
+  endfunction
+
   // BEAT STALL
   // Once the beat that holds a chosen byte has been taken, the beat after it is held back for a
   // number of cycles with RVALID low. One shot, armed again by each call.
