@@ -9,6 +9,12 @@ typedef struct {
   longint      cycle;
 } read_end_t;
 
+typedef struct {
+  logic [63:0] addr;
+  longint      cycle;
+  bit          is_write;
+} port_offer_t;
+
 /* verilator lint_off PROCASSINIT */
 longint      port_edges = 0;
 int unsigned port_reads_open = 0;
@@ -19,6 +25,7 @@ read_end_t   port_read_ends[$];
 bit          port_ar_waiting = 0;
 bit          port_aw_waiting = 0;
 longint      port_offers[$];  // cycles at which a new AR or AW was offered
+port_offer_t port_offer_log[$];  // the same offers with their addresses
 longint      lite_aw_cycle = -1;
 longint      lite_w_cycle = -1;
 longint      lite_b_cycle = -1;
@@ -35,6 +42,12 @@ always @(posedge clk) begin
     if ((m_axi_arvalid && !port_ar_waiting) || (m_axi_awvalid && !port_aw_waiting)) begin
       port_offers.push_back(port_edges);
       if (drain_watch) drain_requests++;
+    end
+    if (m_axi_arvalid && !port_ar_waiting) begin
+      port_offer_log.push_back('{addr: m_axi_araddr, cycle: port_edges, is_write: 0});
+    end
+    if (m_axi_awvalid && !port_aw_waiting) begin
+      port_offer_log.push_back('{addr: m_axi_awaddr, cycle: port_edges, is_write: 1});
     end
     port_ar_waiting = m_axi_arvalid && !m_axi_arready;
     port_aw_waiting = m_axi_awvalid && !m_axi_awready;
@@ -106,16 +119,81 @@ localparam longint BUS_IDLE_BOUND = 8;
 localparam longint DRAIN_POLL_CYCLES = 2_000;
 localparam longint DRAIN_OFFSET_CYCLES = 8_000;  // about 1,200, and 3,300 when BUS_IDLE never sets
 
+// Poll STATUS until BUS_IDLE reads 1 or the poll runs out. A read that shows BUS_IDLE with a burst
+// open fails, and so does one without it whose address was taken BUS_IDLE_BOUND cycles or more
+// after the last response with nothing open. Reads that showed it clear with a burst open are
+// counted for the caller.
+task automatic wait_bus_idle(string what, output logic [31:0] status,
+                             output int unsigned clear_while_open);
+  longint      start = cycle;
+  longint      quiet_late = -1;  // first read that had to show BUS_IDLE and did not
+  logic [31:0] quiet_status;
+  clear_while_open = 0;
+  do begin
+    host.read(REG_STATUS, status);
+    @(negedge clk);
+    if (status[STATUS_BUS_IDLE]) begin
+      check(lite_r_open == 0, $sformatf("%s: BUS_IDLE read with %0d bursts open", what, lite_r_open));
+    end else begin
+      if (lite_r_open > 0) clear_while_open++;
+      if (quiet_late < 0 && lite_ar_open == 0
+          && lite_ar_cycle >= port_last_response + BUS_IDLE_BOUND) begin
+        quiet_late   = lite_ar_cycle;
+        quiet_status = status;
+      end
+    end
+  end while (!status[STATUS_BUS_IDLE] && cycle - start < DRAIN_POLL_CYCLES);
+  check(quiet_late < 0, $sformatf(
+        "%s: STATUS reads %h %0d cycles after the last burst was answered, and BUS_IDLE is %s",
+        what, quiet_status, quiet_late - port_last_response, status[STATUS_BUS_IDLE] ?
+        $sformatf("set %0d cycles after it", lite_ar_cycle - port_last_response) :
+        $sformatf("still clear %0d cycles after it", cycle - port_last_response)));
+  check(port_reads_open == 0 && port_writes_open == 0, $sformatf(
+        "%s: %0d reads and %0d writes open after %0d cycles of polling", what, port_reads_open,
+        port_writes_open, cycle - start));
+endtask
+
+// No request may be offered after the response of the CTRL write that set DRAIN, and the memory
+// must hold nothing when the block alone is reset. The host then reads STATUS in the first cycle
+// after the reset and finds CTRL cleared.
+task automatic drain_and_reset(string what, longint response);
+  int unsigned late_offers = 0;
+  logic [31:0] status;
+
+  wait_cycles(200);
+  foreach (port_offers[i]) begin
+    if (port_offers[i] > response) begin
+      late_offers++;
+      $display("  request offered at cycle %0d, %0d cycles after the response of CTRL",
+               port_offers[i], port_offers[i] - response);
+    end
+  end
+  port_offers.delete();
+  check(late_offers == 0, $sformatf("%s: %0d requests offered under DRAIN", what, late_offers));
+  check(mem.reads_outstanding == 0 && mem.writes_outstanding == 0, $sformatf(
+        "%s: the memory holds %0d reads and %0d writes at the reset", what,
+        mem.reads_outstanding, mem.writes_outstanding));
+  reset_dut(8, 0);
+
+  host.read(REG_STATUS, status);
+  check(status == STATUS_RESET, $sformatf(
+        "%s: STATUS reads %h in the first cycle after reset", what, status));
+  host.expect_reg(REG_CTRL, 32'h0, '1, what);
+endtask
+
+task automatic after_reset_job(string what);
+  submit_named("after_reset_bad_flags");
+  wait_all();
+  expect_no_error(what);
+endtask
+
 task automatic drain_offset(int unsigned offset);
   longint      doorbell_at;
   longint      drain_at;
   longint      response;
-  longint      start;
-  longint      quiet_late = -1;  // first read that had to show BUS_IDLE and did not
   logic [31:0] status;
-  logic [31:0] quiet_status;
   int unsigned completed_before;
-  int unsigned late_offers = 0;
+  int unsigned clear_while_open;
   string       what = $sformatf("DRAIN %0d cycles after the doorbell", offset);
 
   step(what);
@@ -135,55 +213,13 @@ task automatic drain_offset(int unsigned offset);
         "%s: CTRL taken at cycles %0d and %0d, offered for %0d", what, lite_aw_cycle, lite_w_cycle,
         drain_at));
 
-  // BUS_IDLE once nothing is open
-  start = cycle;
-  do begin
-    host.read(REG_STATUS, status);
-    @(negedge clk);
-    if (status[STATUS_BUS_IDLE]) begin
-      check(lite_r_open == 0, $sformatf("%s: BUS_IDLE read with %0d bursts open", what, lite_r_open));
-    end else if (quiet_late < 0 && lite_ar_open == 0
-                 && lite_ar_cycle >= port_last_response + BUS_IDLE_BOUND) begin
-      quiet_late   = lite_ar_cycle;
-      quiet_status = status;
-    end
-  end while (!status[STATUS_BUS_IDLE] && cycle - start < DRAIN_POLL_CYCLES);
-  check(quiet_late < 0, $sformatf(
-        "%s: STATUS reads %h %0d cycles after the last burst was answered, and BUS_IDLE is %s",
-        what, quiet_status, quiet_late - port_last_response, status[STATUS_BUS_IDLE] ?
-        $sformatf("set %0d cycles after it", lite_ar_cycle - port_last_response) :
-        $sformatf("still clear %0d cycles after it", cycle - port_last_response)));
-  check(port_reads_open == 0 && port_writes_open == 0, $sformatf(
-        "%s: %0d reads and %0d writes open after %0d cycles of DRAIN", what, port_reads_open,
-        port_writes_open, cycle - drain_at));
-
-  // nothing new under DRAIN, then the reset of the block alone
-  wait_cycles(200);
-  foreach (port_offers[i]) begin
-    if (port_offers[i] > response) begin
-      late_offers++;
-      $display("  request offered at cycle %0d, %0d cycles after the response of CTRL",
-               port_offers[i], port_offers[i] - response);
-    end
-  end
-  port_offers.delete();
-  check(late_offers == 0, $sformatf("%s: %0d requests offered under DRAIN", what, late_offers));
+  wait_bus_idle(what, status, clear_while_open);
   $display("  %0d of 3 completions before the reset, BUS_IDLE %s", completions_seen - completed_before,
            status[STATUS_BUS_IDLE] ? $sformatf("%0d cycles after the last response",
            lite_ar_cycle - port_last_response) : "never read");
-  check(mem.reads_outstanding == 0 && mem.writes_outstanding == 0, $sformatf(
-        "%s: the memory holds %0d reads and %0d writes at the reset", what,
-        mem.reads_outstanding, mem.writes_outstanding));
-  reset_dut(8, 0);
-
-  host.read(REG_STATUS, status);
-  check(status == STATUS_RESET, $sformatf(
-        "%s: STATUS reads %h in the first cycle after reset", what, status));
-  host.expect_reg(REG_CTRL, 32'h0, '1, what);
+  drain_and_reset(what, response);
   bring_up(1, 0);
-  submit_named("after_reset_bad_flags");
-  wait_all();
-  expect_no_error(what);
+  after_reset_job(what);
 endtask
 
 task automatic test_drain_idle();
