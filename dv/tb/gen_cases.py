@@ -1486,6 +1486,36 @@ def drain_cases(cases):
     cases.close(*cases.hash_job("after_sweep_hash"))
 
 
+def drain_port_cases(cases):
+    """One job for each kind of memory request that DRAIN can find waiting in the build, results
+    split at a 4 KiB boundary among them, and the job run after each reset."""
+    build = cases.build
+    affine = txn.KFMT_AFFINE_TRUSTED
+    case = cases.new("port_check_g2", txn.OPC_CHECK_G2)
+    case.desc.sig_addr = case.put(cs.SIG_OFFSET, cn.INFINITY_G2)
+    cases.close(case, Status.INFINITY)
+    cases.close(*cases.hash_job("port_hash_g2"))
+    case, _ = cases.hash_job("port_hash_g2_split")
+    case.desc.out_addr = case.base + 0x3000 - txn.RESULT_BYTES // 2
+    cases.close(case, Status.OK)
+    cases.close(*cases.hash_job("port_hash_g2_long", msg_len=txn.MSG_MAX_BYTES))
+    if build != "no_g1":
+        hash_g1(cases, "port_hash_g1")
+        hash_g1(cases, "port_hash_g1_split", out_shift=48)
+        case = cases.new("port_check_g1", txn.OPC_CHECK_G1)
+        case.desc.key_addr = case.put(cs.KEY_OFFSET, enc.g1_compress(G1.mul(G1_GEN, cases.secret())))
+        cases.close(case, Status.OK)
+    if build == "default":
+        cases.close(cases.verify_fast("port_fast", [cases.secret() for _ in range(4)]), Status.OK)
+        cases.close(cases.verify_agg("port_agg", 2), Status.OK)
+        cases.close(cases.verify_batch("port_batch", 2), Status.OK)
+    if build == "no_g1":
+        cases.close(cases.verify_agg("port_agg", 2, kfmt=affine), Status.OK)
+    case = cases.new("after_reset_bad_flags", txn.OPC_CHECK_G2)
+    case.desc.sig_addr = case.put(cs.SIG_OFFSET, cn.with_flags(cases.valid_signature(), 0, enc.FLAG_C))
+    cases.close(case, Status.BAD_FLAGS)
+
+
 def uninstantiate_race_cases(cases):
     """One record with a trusted key, and the status of the same job with the DRBG uninstantiated
     at admission as its second status."""
@@ -1798,6 +1828,9 @@ def main(argv=None):
         ("top_no_g1_curve.cases", cs.CaseList(args.seed + 35, build="no_g1"), no_g1_curve_cases),
         ("top_no_g1_curve_default.cases", cs.CaseList(args.seed + 36),
          lambda c: no_g1_curve_cases(c, ("last",), followers=False)),
+        ("top_drain_ports.cases", cs.CaseList(args.seed + 37), drain_port_cases),
+        ("top_drain_ports_no_g1.cases", cs.CaseList(args.seed + 38, build="no_g1"), drain_port_cases),
+        ("top_drain_ports_no_pairing.cases", cs.CaseList(args.seed + 39, build="no_pairing"), drain_port_cases),
     ]
     for name, cases, fill in lists:
         if args.only and name not in args.only:

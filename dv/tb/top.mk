@@ -2,7 +2,8 @@
 TB_FILES := dv/tb/hbv_tb_pkg.sv dv/tb/hbv_tb_mem.sv dv/tb/hbv_tb_host.sv dv/tb/hbv_tb_checker.sv \
 	dv/tb/hbv_tb_top.sv
 TB_INCLUDES := dv/tb/hbv_tb_tests.svh dv/tb/hbv_tb_tests_transport.svh dv/tb/hbv_tb_tests_hash_g1.svh \
-	dv/tb/hbv_tb_drbg.svh dv/tb/hbv_tb_tests_batch.svh dv/tb/hbv_tb_tests_stall.svh dv/tb/hbv_tb_tests_races.svh
+	dv/tb/hbv_tb_drbg.svh dv/tb/hbv_tb_tests_batch.svh dv/tb/hbv_tb_tests_stall.svh dv/tb/hbv_tb_tests_races.svh \
+	dv/tb/hbv_tb_tests_drain.svh
 # The pool write checker reaches into the pair store, which the build without pairing lacks.
 TB_PAIR_FILES = dv/tb/hbv_tb_pool_writes.sv
 # The scalar checker reaches into the DRBG, which only the default build has. It is compiled into
@@ -303,6 +304,27 @@ test-top-drain-idle: $(TB_DEFAULT) $(TB_NO_G1)
 
 test-top-uninst-race: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +test=uninst_race +ready=always
+
+# DRAIN landed around each kind of memory request: descriptor fetches, message, key, signature and
+# record reads, result and completion writes, with and without the response held, each point
+# followed by a reset of the block alone, in each build with the commands it takes. The results
+# are swept in full only by test-top-drain-ports-wide, outside make test.
+TOP_TESTS += test-top-drain-ports
+COV_RUNS_test-top-drain-ports = 3
+test-top-drain-ports: $(TB_DEFAULT) $(TB_NO_G1) $(TB_NO_PAIRING)
+	status=0; \
+	$(TB_DEFAULT) $(SIM_ARGS) +test=drain_ports +ready=always || status=1; \
+	$(TB_NO_G1) $(SIM_ARGS) +test=drain_ports +ready=always +g1=0 || status=1; \
+	$(TB_NO_PAIRING) $(SIM_ARGS) +test=drain_ports +ready=always +pairing=0 || status=1; \
+	exit $$status
+
+.PHONY: test-top-drain-ports-wide
+test-top-drain-ports-wide: $(TB_DEFAULT) $(TB_NO_G1) $(TB_NO_PAIRING)
+	status=0; \
+	$(TB_DEFAULT) $(SIM_ARGS) +test=drain_ports +ready=always +drain_wide || status=1; \
+	$(TB_NO_G1) $(SIM_ARGS) +test=drain_ports +ready=always +g1=0 +drain_wide || status=1; \
+	$(TB_NO_PAIRING) $(SIM_ARGS) +test=drain_ports +ready=always +pairing=0 +drain_wide || status=1; \
+	exit $$status
 
 -include dv/tb/drbg.mk
 
