@@ -40,9 +40,11 @@ localparam int DRAIN_WIDE[8] = '{-12, -4, -3, -2, -1, 0, 1, 6};
 localparam longint DRAIN_HOLD_CYCLES = 60;
 localparam longint DRAIN_SETUP_CYCLES = 20_000;  // set-up, reset and the job after it
 localparam int unsigned DRAIN_DST_SLOT = 1;  // the only slot that the jobs use
-localparam longint DOORBELL_TO_CTRL = 2;
+localparam longint DOORBELL_TO_CTRL = 3;
 
-// Placements of each build, skipped where the case file lacks the job
+// Placements of each build, skipped where the case file lacks the job. The builds without G1 or
+// pairing are compiled without optimization, so their placements that wait for a hash or a key
+// check run in the wide sweep alone.
 placement_t drain_placements[$] = '{
     '{job: "port_check_g2", target: AT_SLOT, reading: 1, held: 0, sweep: SWEEP_NEAR},
     '{job: "port_check_g2", target: AT_SLOT, reading: 1, held: 1, sweep: SWEEP_NEAR},
@@ -55,7 +57,7 @@ placement_t drain_placements[$] = '{
     '{job: "port_fast", target: AT_KEY, reading: 1, held: 0, sweep: SWEEP_NEAR},
     '{job: "port_agg", target: AT_KEY, reading: 1, held: 0, sweep: SWEEP_NEAR},
     '{job: "port_batch", target: AT_KEY, reading: 1, held: 0, sweep: SWEEP_NEAR},
-    '{job: "port_agg", target: AT_KEY, reading: 2, held: 1, sweep: SWEEP_ONE},
+    '{job: "port_agg", target: AT_KEY, reading: 2, held: 1, sweep: SWEEP_LIVE},
     '{job: "port_hash_g2_split", target: AT_RESULT, reading: 1, held: 1, sweep: SWEEP_LIVE},
     '{job: "port_hash_g1", target: AT_RESULT, reading: 1, held: 0, sweep: SWEEP_ONE},
     '{job: "port_hash_g1_split", target: AT_RESULT, reading: 1, held: 1, sweep: SWEEP_LIVE},
@@ -122,6 +124,10 @@ always @(posedge clk) begin
     end
   end
 end
+
+function automatic bit is_result(port_target_e target);
+  return target inside {AT_RESULT, AT_RESULT_UPPER};
+endfunction
 
 function automatic int case_named(string name);
   foreach (cases[i]) if (cases[i].name == name) return i;
@@ -251,9 +257,9 @@ task automatic drain_point(placement_t place, bit live, int offset, inout longin
   string       what;
   setup_needs_t needs = '{default: 0};
 
-  // The host port takes the CTRL write two cycles after the doorbell at the earliest
+  // The host port takes the CTRL write three cycles after the doorbell at the earliest
   if (!live && anchor + longint'(offset) < DOORBELL_TO_CTRL) begin
-    $display("  %s: DRAIN %0d cycles from the offer would come ahead of the doorbell, not run",
+    $display("  %s: DRAIN %0d cycles from the offer falls within the doorbell write, not run",
              job.name, offset);
     return;
   end
@@ -412,8 +418,9 @@ task automatic test_drain_ports();
   foreach (drain_placements[i]) begin
     if (case_named(drain_placements[i].job) < 0) continue;
     if (drain_placements[i].sweep == SWEEP_WIDE && !wide) continue;
-    if (writes >= 0 && (drain_placements[i].target inside {AT_RESULT, AT_RESULT_UPPER, AT_COMPLETION})
-        != (writes == 1)) begin
+    if (!wide && !(has_g1 && has_pairing) && drain_placements[i].sweep != SWEEP_NEAR) continue;
+    if (writes >= 0 && (is_result(drain_placements[i].target)
+                        || drain_placements[i].target == AT_COMPLETION) != (writes == 1)) begin
       continue;
     end
     drain_placement(drain_placements[i], wide);

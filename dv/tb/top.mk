@@ -307,8 +307,9 @@ test-top-uninst-race: $(TB_DEFAULT)
 
 # DRAIN landed around each kind of memory request: descriptor fetches, message, key, signature and
 # record reads, result and completion writes, with and without the response held, each point
-# followed by a reset of the block alone, in each build with the commands it takes. The results
-# are swept in full only by test-top-drain-ports-wide, outside make test.
+# followed by a reset of the block alone, in each build with the commands it takes, after a phase
+# of mixed traffic with every STATUS read checked. Result writes and later readings are placed
+# once or twice, and only in the default build.
 TOP_TESTS += test-top-drain-ports
 COV_RUNS_test-top-drain-ports = 3
 test-top-drain-ports: $(TB_DEFAULT) $(TB_NO_G1) $(TB_NO_PAIRING)
@@ -318,6 +319,8 @@ test-top-drain-ports: $(TB_DEFAULT) $(TB_NO_G1) $(TB_NO_PAIRING)
 	$(TB_NO_PAIRING) $(SIM_ARGS) +test=drain_ports +ready=always +pairing=0 || status=1; \
 	exit $$status
 
+# Outside make test: every placement of each build at eight offsets from 12 cycles before its
+# burst to 6 after it, the result writes and later readings among them
 .PHONY: test-top-drain-ports-wide
 test-top-drain-ports-wide: $(TB_DEFAULT) $(TB_NO_G1) $(TB_NO_PAIRING)
 	status=0; \
