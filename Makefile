@@ -77,15 +77,15 @@ $(BUILD)/lint/slang-%: rtl/hbv_%.f $(RTL_FILES)
 # and the longer ring reuse run placed by their own times, and test-orf, whose recipe builds its
 # three testbenches, leads the unit tests.
 LONG_TESTS := test-top-batch test-top-batch-mix test-top-drbg-selftest test-top-drbg-commands \
-	test-top-mix test-top-abort-pool test-top-verify test-top-no-g1-curve test-top-batch-seed \
-	test-top-abort-transport test-top-abort-pairing test-top-verify-busy test-top-ring-reuse \
-	test-top-hash-g1-mix test-top-batch-rejections test-top-drbg-abort test-top-drbg-reset \
-	test-top-pool test-top-check-g2 test-top-check-g1 test-top-abort-verify test-top-hash-g1-consts \
-	test-top-hash test-top-reuse test-top-stale-pair test-top-sign test-top-no-pairing \
-	test-top-verify-rejections test-top-abort test-top-hash-g1-abort test-top-hash-g1 \
-	test-top-drbg-regs test-top-drain-idle test-top-uninst-race test-top-stall-reject \
-	test-top-reset-drain test-orf test-g1 test-g2 test-drbg \
-	test-pair test-sched test-map
+	test-top-mix test-top-abort-pool test-top-verify test-top-drain-ports test-top-no-g1-curve \
+	test-top-batch-seed test-top-abort-transport test-top-abort-pairing test-top-verify-busy \
+	test-top-ring-reuse test-top-hash-g1-mix test-top-batch-rejections test-top-drbg-abort \
+	test-top-drbg-reset test-top-pool test-top-check-g2 test-top-check-g1 test-top-abort-verify \
+	test-top-hash-g1-consts test-top-hash test-top-reuse test-top-stale-pair test-top-sign \
+	test-top-no-pairing test-top-verify-rejections test-top-abort test-top-hash-g1-abort \
+	test-top-hash-g1 test-top-drbg-regs test-top-drain-idle test-top-uninst-race \
+	test-top-stall-reject test-top-reset-drain test-orf test-g1 test-g2 test-drbg test-pair \
+	test-sched test-map
 test: $(filter $(TOP_TESTS),$(LONG_TESTS)) $(TOP_TESTS) $(filter $(UNIT_TESTS),$(LONG_TESTS)) \
 		$(UNIT_TESTS)
 	@echo "known issues (failing tests that do not fail this target): $(if $(KNOWN_FAIL_TESTS),$(KNOWN_FAIL_TESTS),none)"
