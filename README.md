@@ -366,6 +366,7 @@ What keeps it short:
 | `make test-top-verify-agg-127`, `make test-top-verify-agg-127-invalid` | VERIFY_AGG of 127 records on a binary of its own at -O2 |
 | `make test-top-abort-agg-wait` | VERIFY_AGG jobs of two records, each holding the last free pool page in turn beside a blocker of 15 pages, four of them aborted at 10 to 90% of the span from the end of their hashing to their timed completion while the next one waits for that page (1,476,713 cycles, 551 and 594 s of CPU in two runs on a loaded machine) |
 | `make test-top-no-g1` | the run of the build without G1, which CI builds only for mutant row M33 |
+| `make test-top-drain-ports-wide` | DRAIN from 12 cycles before to 6 cycles after each burst of `make test-top-drain-ports`, with every result write and its 4 KiB split in all three builds and the later readings of keys and records in the verify commands |
 | `make test-top-layout-hash`, `make test-top-layout-verify-fast` | the four-context build |
 | `make perf`, `make perf-g1`, `make perf-robust`, `make figure-verify-fast` | the throughput and latency figures |
 | `make test-jobs-macros`, `make test-sched-old-read`, `make known-slow` | the job table with macros, the scheduler built for an operand store that returns the old word, and known failures that run too long for CI (none at present) |
@@ -441,7 +442,7 @@ Runs of earlier trees:
 | Layout removes unread registers | the floorplan step removes logic that nothing reads, 4,166 registers of hbv_fmul and 753 of hbv_top in release 1.1 (767 in release 1.0). Each unit is synthesized alone, so it keeps logic for outputs that the block never reads. The routed proofs list these registers unpaired, each with its reason (read only by cells that layout removed), and fail if one of them is read by a kept cell or an output |
 | The throughput figures of `make perf` and `make perf-robust` are of different jobs | `make perf` (9,372 cycles per completion in release 1.1) runs the 256 HASH_G2 jobs of its own case file, and `make perf-robust` the 256 good jobs of another (9,379 alone, the same by its counters and by its start and last completion write). Both run with memory ready half of the time on the same seed |
 | A long run's log grows only every 10,000 cycles | the top-level testbench flushes its output every 10,000 cycles and prints the cycle and the completions seen every million cycles, so a line that a test prints can reach the log up to 10,000 cycles late. Its binary is instrumented for coverage, as every simulator build is unless `COVERAGE=0` is given |
-| The build without G1 runs in CI only in part | `make test-top-no-g1`, its full top-level test, is outside `make test`. CI runs it only on the copy of mutant row M33, built without coverage, whose change is proved equivalent to the design. `make test` runs that build in `make test-top-batch-absent`, `make test-top-no-g1-curve` and `make test-top-drain-idle` |
+| The build without G1 runs in CI only in part | `make test-top-no-g1`, its full top-level test, is outside `make test`. CI runs it only on the copy of mutant row M33, built without coverage, whose change is proved equivalent to the design. `make test` runs that build in `make test-top-batch-absent`, `make test-top-no-g1-curve`, `make test-top-drain-idle` and `make test-top-drain-ports` |
 | A hash result at infinity is not reached at the top level | no message is known to hash to infinity, for either hash. The infinity encoding (0x40, then zeros) is checked in `make test-parse` for results of two and four words, with single zero words that must not count as infinity. u1 = −u0 is checked in two halves: `make test-map` checks that the map's two images are opposite points, and `make test-g1` that opposite images give two zero result words; no run takes one u pair through both units |
 | HASH_G1 in the build without G1 runs only in a mutant copy | its refusal (INVALID, also with a bad DST and with 4,097 bytes) is a case of `make test-top-no-g1`, which CI runs only on the copy of M33 and which passed alone on tree fa7d24f (11,836 checks). The job table's unit test runs the refusal in that build (`make test-jobs`) |
 | HASH_G1 rules checked below the top level only | an `out_addr` that is not aligned to a beat is tried at unit level only, because the top-level checker counts whole beats, and so is an abort against a failing HASH_G1 result write. An abort of a HASH_G1 during its result write is not shown to come before the last write response. The abort phases of HASH_G1 are placed by a share of the timed run, and the cover points tell apart only the first two phase rows. A write to a locked table is tried at the top only at entry 70, and in the register block's unit test at entry 80, both in the G2 part, so no locked write to a G1 entry is tried, and a table whose entry 128 is left short is never tried. The BAD_LENGTH latency of HASH_G1 is not timed, BAD_DST with slot 8 is not tried, the message read errors are SLVERR only, and a reserved entry shows only through a wrong result |
