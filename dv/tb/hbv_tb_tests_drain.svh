@@ -1,10 +1,7 @@
 // DRAIN AT EACH KIND OF MEMORY REQUEST
-// A placement names one job and one burst of it. Its first run lands the CTRL write that sets
-// DRAIN two cycles after that burst is offered, which gives the burst's cycle counted from the
-// doorbell. The later runs of the placement take the CTRL write at swept offsets from that cycle,
-// one offset for each reset. Every run then waits for BUS_IDLE, resets the block alone and runs the
-// job after the reset. The timing from the doorbell repeats after each reset, because the memory
-// is always ready and the block starts from its reset state.
+// The first run of a placement finds the cycle of its burst after the doorbell, and the later runs
+// land DRAIN at offsets from it. This relies on the timing repeating after each reset, which holds
+// with the memory always ready, and each run checks that the burst came at the same cycle.
 typedef enum int unsigned {
   AT_SLOT,
   AT_MESSAGE,
