@@ -363,6 +363,7 @@ What keeps it short:
 | `make test-top-verify-agg-127`, `make test-top-verify-agg-127-invalid` | VERIFY_AGG of 127 records on a binary of its own at -O2 |
 | `make test-top-abort-agg-wait` | VERIFY_AGG jobs of two records, each holding the last free pool page in turn beside a blocker of 15 pages, four of them aborted at 10 to 90% of the span from the end of their hashing to their timed completion while the next one waits for that page (1,476,713 cycles, 551 and 594 s of CPU in two runs on a loaded machine) |
 | `make test-top-no-g1` | the run of the build without G1, which CI builds only for mutant row M33 |
+| `make test-top-drain-ports-wide` | DRAIN from 12 cycles before to 6 cycles after each burst of `make test-top-drain-ports`, with every result write and its 4 KiB split in all three builds and the later readings of keys and records in the verify commands |
 | `make test-top-layout-hash`, `make test-top-layout-verify-fast` | the four-context build |
 | `make perf`, `make perf-g1`, `make perf-robust`, `make figure-verify-fast` | the throughput and latency figures |
 | `make test-jobs-macros`, `make test-sched-old-read`, `make known-slow` | the job table with macros, the scheduler built for an operand store that returns the old word, and known failures that run too long for CI (none at present) |
@@ -436,7 +437,7 @@ Runs of earlier trees:
 | An abort in the cycle a read error ends its job | the interface specification (Abort) gives the rule: an ABORT whose write response first becomes valid before the job ends (two cycles after its first error beat) aborts it, with one in that cycle the job still ends with BUS_ERROR and the abort logs nothing, and a later one logs ABORT_UNKNOWN_TAG. A host cannot tell that an abort of the middle case was seen. The aborts group checks only that its abort came after the failing beat, so an abort two cycles after it would fail there with a message about the missing log entry. The aborts group of `make test-top-spec` holds the failing read until the abort is in, and aborts after the error beat, but no top-level test reaches the two cycles between, which only the job table's unit testbench does with its same-cycle collisions |
 | Layout removes unread registers | each unit is synthesized alone, so it keeps logic for outputs that the block never reads, and the floorplan step removes it. The routed proofs list these registers unpaired (Measured results), each with its reason (read only by cells that layout removed), and fail if one of them is read by a kept cell or an output |
 | The throughput figures of `make perf` and `make perf-robust` are of different jobs | `make perf` runs the 256 HASH_G2 jobs of its own case file, and `make perf-robust` the 256 good jobs of another. Both run with memory ready half of the time on the same seed |
-| The build without G1 runs in CI only in part | `make test` runs that build in `make test-top-batch-absent`, `make test-top-no-g1-curve` and `make test-top-drain-idle`, and `make test-jobs` runs its refusal of HASH_G1. Its full top-level test, `make test-top-no-g1`, is outside `make test`, and CI runs it only on the copy of mutant row M33, built without coverage, whose change is proved equivalent to the design. The refusal of HASH_G1 at the top level (INVALID, also with a bad DST and with 4,097 bytes) is a case of that test alone |
+| The build without G1 runs in CI only in part | `make test` runs that build in `make test-top-batch-absent`, `make test-top-no-g1-curve`, `make test-top-drain-idle` and `make test-top-drain-ports`, and `make test-jobs` runs its refusal of HASH_G1. Its full top-level test, `make test-top-no-g1`, is outside `make test`, and CI runs it only on the copy of mutant row M33, built without coverage, whose change is proved equivalent to the design. The refusal of HASH_G1 at the top level (INVALID, also with a bad DST and with 4,097 bytes) is a case of that test alone |
 | A hash result at infinity is not reached at the top level | no message is known to hash to infinity, for either hash. The infinity encoding (0x40, then zeros) is checked in `make test-parse` for results of two and four words, with single zero words that must not count as infinity. u1 = −u0 is checked in two halves: `make test-map` checks that the map's two images are opposite points, and `make test-g1` that opposite images give two zero result words; no run takes one u pair through both units |
 | HASH_G1 rules checked below the top level only | an `out_addr` that is not aligned to a beat is tried at unit level only, because the top-level checker counts whole beats, and so is an abort against a failing HASH_G1 result write. An abort of a HASH_G1 during its result write is not shown to come before the last write response. The abort phases of HASH_G1 are placed by a share of the timed run, and the cover points tell apart only the first two phase rows. A write to a locked table is tried at the top only at entry 70, and in the register block's unit test at entry 80, both in the G2 part, so no locked write to a G1 entry is tried, and a table whose entry 128 is left short is never tried. The BAD_LENGTH latency of HASH_G1 is not timed, BAD_DST with slot 8 is not tried, the message read errors are SLVERR only, and a reserved entry shows only through a wrong result |
 | Release 1.2 is not named | `make perf-batch` (throughput against VERIFY_AGG, and with malformed batches), `make figure-batch-rejections` (NOT_ON_CURVE of the last key of 127-record compressed batches, idle, busy and the second of two) and `make test-top-batch-127` / `-invalid` are built but were not run to the end, so no target of batch verification is shown met yet. The unit figure behind the NOT_ON_CURVE target is the 256 Legendre symbols of `make test-fmul`. The DRBG has assertions but no formal properties, the job table's proof admits no VERIFY_BATCH (its harness answers no scalar request), and the gate-level runs hold no VERIFY_BATCH |
