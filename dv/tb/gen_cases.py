@@ -1707,6 +1707,131 @@ def no_g1_curve_cases(cases, places=tuple(NO_G1_OFF_CURVE_RECORDS), followers=Tr
     cases.close(case, Status.BUS_ERROR)
 
 
+# NOT_ON_CURVE IN EVERY COMMAND AND BUILD
+CURVE_BUSY_HASHES = 12
+CURVE_SHORT = 3
+CURVE_PLACES = ("first", "middle", "last")
+
+
+def curve_place(place, count):
+    return {"first": 0, "middle": count // 2, "last": count - 1}[place]
+
+
+def compressed_off_curve(cases, size, sign=False):
+    rng = cases.rng
+    flags = enc.FLAG_C | (enc.FLAG_S if sign else 0)
+    if size == txn.G1_COMPRESSED_BYTES:
+        return cn.raw_x_encoding([cn.g1_x_off_curve(rng)], flags)
+    x = cn.g2_x_off_curve(rng)
+    return cn.raw_x_encoding([x[1], x[0]], flags)
+
+
+def curve_cases(cases, build="default", long=False):
+    """Encodings off the curve in every command and input that the build takes, each named
+    curve_<kind>_at_<place> and annotated with the last byte of the encoding. The short file puts
+    the fault at each of three records and adds the last record of 127-record batches; the long
+    file puts it first, in the middle and last of the longest list. Every job shares one valid
+    signature where its own does not matter, so that the lists need no hashing."""
+    compressed = txn.KFMT_COMPRESSED
+    affine = txn.KFMT_AFFINE_TRUSTED
+    signature = cases.valid_signature()
+    for k in range(CURVE_BUSY_HASHES):
+        cases.close(*cases.hash_job(f"busy_hash_{k}"))
+
+    def close(case, addr):
+        OFFENDING_AT[case.name] = addr
+        cases.close(case, Status.NOT_ON_CURVE)
+
+    def check(kind, place, opcode, data, kfmt=0):
+        case = cases.new(f"curve_{kind}_at_{place}", opcode, kfmt=kfmt)
+        if opcode == txn.OPC_CHECK_G2:
+            case.desc.sig_addr = case.put(cs.SIG_OFFSET, data)
+            close(case, case.desc.sig_addr + len(data) - 1)
+        else:
+            case.desc.key_addr = case.put(cs.KEY_OFFSET, data)
+            close(case, case.desc.key_addr + len(data) - 1)
+
+    def key_size(kfmt):
+        return txn.G1_AFFINE_BYTES if kfmt == affine else txn.G1_COMPRESSED_BYTES
+
+    def bad_key(kfmt):
+        return affine_off_curve(cases) if kfmt == affine else compressed_off_curve(cases, key_size(kfmt))
+
+    def fast(kind, count, kfmt, record=None):
+        place = f"count_{count}" if record is None else f"{record}_of_{count}"
+        secrets = [cases.secret() for _ in range(count)]
+        if record is None:
+            case = cases.verify_fast(f"curve_{kind}_at_{place}", secrets, kfmt=kfmt,
+                                     sig_override=compressed_off_curve(cases, txn.G2_COMPRESSED_BYTES))
+            close(case, case.desc.sig_addr + txn.G2_COMPRESSED_BYTES - 1)
+            return
+        index = curve_place(record, count)
+        case = cases.verify_fast(f"curve_{kind}_at_{place}", secrets, kfmt=kfmt, key_override={index: bad_key(kfmt)},
+                                 sig_override=signature)
+        close(case, case.desc.key_addr + key_size(kfmt) * (index + 1) - 1)
+
+    def agg(kind, count, kfmt, record=None):
+        place = f"count_{count}" if record is None else f"{record}_of_{count}"
+        if record is None:
+            case = cases.verify_agg(f"curve_{kind}_at_{place}", count, kfmt=kfmt,
+                                    sig_override=compressed_off_curve(cases, txn.G2_COMPRESSED_BYTES))
+            close(case, case.desc.sig_addr + txn.G2_COMPRESSED_BYTES - 1)
+            return
+        index = curve_place(record, count)
+        case = cases.verify_agg(f"curve_{kind}_at_{place}", count, kfmt=kfmt, key_override={index: bad_key(kfmt)},
+                                sig_override=signature)
+        close(case, cs.unpack_record(case, index)[0] + key_size(kfmt) - 1)
+
+    def batch(kind, count, kfmt, record, on_signature=False):
+        index = curve_place(record, count)
+        signatures = {k: signature for k in range(count)}
+        keys = None
+        if on_signature:
+            signatures[index] = compressed_off_curve(cases, txn.G2_COMPRESSED_BYTES)
+        else:
+            keys = {index: bad_key(kfmt)}
+        case = cases.verify_batch(f"curve_{kind}_at_{record}_of_{count}", count, kfmt=kfmt, key_override=keys,
+                                  sig_override=signatures)
+        fields = cs.unpack_batch_record(case, index)
+        if on_signature:
+            close(case, fields[3] + txn.G2_COMPRESSED_BYTES - 1)
+        else:
+            close(case, fields[0] + key_size(kfmt) - 1)
+
+    if not long:
+        if build != "no_g1":
+            for place, sign, kfmt in (("s_clear", False, 0), ("s_set", True, 0), ("kfmt_1", False, affine)):
+                check("check_g1_key", place, txn.OPC_CHECK_G1,
+                      compressed_off_curve(cases, txn.G1_COMPRESSED_BYTES, sign), kfmt)
+        for place, sign in (("s_clear", False), ("s_set", True)):
+            check("check_g2_sig", place, txn.OPC_CHECK_G2, compressed_off_curve(cases, txn.G2_COMPRESSED_BYTES, sign))
+    if build == "no_pairing":
+        return
+
+    count = txn.MAX_PAIRS if long else CURVE_SHORT
+    if build == "no_g1":
+        agg("agg_sig", count, affine)
+        for record in CURVE_PLACES:
+            agg("agg_affine_key", count, affine, record)
+        return
+
+    fast_count = txn.MAX_KEYS if long else CURVE_SHORT
+    fast("fast_sig", fast_count, compressed)
+    agg("agg_sig", count, compressed)
+    for record in CURVE_PLACES:
+        fast("fast_key", fast_count, compressed, record)
+        fast("fast_affine_key", fast_count, affine, record)
+        agg("agg_key", count, compressed, record)
+        agg("agg_affine_key", count, affine, record)
+        batch("batch_sig", count, compressed, record, on_signature=True)
+        batch("batch_key", count, compressed, record)
+        batch("batch_affine_key", count, affine, record)
+    if not long:
+        batch("batch_sig", txn.MAX_PAIRS, compressed, "last", on_signature=True)
+        batch("batch_key", txn.MAX_PAIRS, compressed, "last")
+        batch("batch_affine_key", txn.MAX_PAIRS, affine, "last")
+
+
 def add_abort_points(path):
     """An abort_after line ahead of each spread case's end."""
     lines = []
@@ -1798,6 +1923,13 @@ def main(argv=None):
         ("top_no_g1_curve.cases", cs.CaseList(args.seed + 35, build="no_g1"), no_g1_curve_cases),
         ("top_no_g1_curve_default.cases", cs.CaseList(args.seed + 36),
          lambda c: no_g1_curve_cases(c, ("last",), followers=False)),
+        ("top_curve.cases", cs.CaseList(args.seed + 37), curve_cases),
+        ("top_curve_no_pairing.cases", cs.CaseList(args.seed + 38, build="no_pairing"),
+         lambda c: curve_cases(c, "no_pairing")),
+        ("top_curve_no_g1.cases", cs.CaseList(args.seed + 39, build="no_g1"), lambda c: curve_cases(c, "no_g1")),
+        ("top_curve_long.cases", cs.CaseList(args.seed + 40), lambda c: curve_cases(c, long=True)),
+        ("top_curve_no_g1_long.cases", cs.CaseList(args.seed + 41, build="no_g1"),
+         lambda c: curve_cases(c, "no_g1", long=True)),
     ]
     for name, cases, fill in lists:
         if args.only and name not in args.only:
