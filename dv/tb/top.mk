@@ -2,7 +2,8 @@
 TB_FILES := dv/tb/hbv_tb_pkg.sv dv/tb/hbv_tb_mem.sv dv/tb/hbv_tb_host.sv dv/tb/hbv_tb_checker.sv \
 	dv/tb/hbv_tb_top.sv
 TB_INCLUDES := dv/tb/hbv_tb_tests.svh dv/tb/hbv_tb_tests_transport.svh dv/tb/hbv_tb_tests_hash_g1.svh \
-	dv/tb/hbv_tb_drbg.svh dv/tb/hbv_tb_tests_batch.svh dv/tb/hbv_tb_tests_stall.svh dv/tb/hbv_tb_tests_races.svh
+	dv/tb/hbv_tb_drbg.svh dv/tb/hbv_tb_tests_batch.svh dv/tb/hbv_tb_tests_stall.svh dv/tb/hbv_tb_tests_races.svh \
+	dv/tb/hbv_tb_tests_curve.svh
 # The pool write checker reaches into the pair store, which the build without pairing lacks.
 TB_PAIR_FILES = dv/tb/hbv_tb_pool_writes.sv
 # The scalar checker reaches into the DRBG, which only the default build has. It is compiled into
@@ -326,3 +327,26 @@ test-top-no-g1-curve: $(TB_NO_G1) $(TB_DEFAULT)
 	$(TB_NO_G1) $(SIM_ARGS) +test=no_g1_curve +g1=0 || status=1; \
 	$(TB_DEFAULT) $(SIM_ARGS) +test=no_g1_curve || status=1; \
 	exit $$status
+
+# NOT_ON_CURVE of a signature, a compressed key and a trusted key in every command and build that
+# takes them, on an idle engine and behind 12 HASH_G2 jobs: lists of three with the fault at each
+# record, and the last record of 127-record batches
+TOP_TESTS += test-top-curve
+COV_RUNS_test-top-curve = 3
+test-top-curve: $(TB_DEFAULT) $(TB_NO_PAIRING) $(TB_NO_G1)
+	status=0; \
+	$(TB_DEFAULT) $(SIM_ARGS) +test=curve_reject || status=1; \
+	$(TB_NO_PAIRING) $(SIM_ARGS) +test=curve_reject +pairing=0 || status=1; \
+	$(TB_NO_G1) $(SIM_ARGS) +test=curve_reject +g1=0 || status=1; \
+	exit $$status
+
+# Outside make test: the same at full length, 128 keys or 127 records with the fault first, in the
+# middle and last, in the default build and the build without G1
+.PHONY: test-top-curve-long test-top-curve-long-default test-top-curve-long-no-g1
+test-top-curve-long: test-top-curve-long-default test-top-curve-long-no-g1
+
+test-top-curve-long-default: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=curve_reject +curve_long
+
+test-top-curve-long-no-g1: $(TB_NO_G1)
+	$(TB_NO_G1) $(SIM_ARGS) +test=curve_reject +g1=0 +curve_long
