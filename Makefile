@@ -79,9 +79,9 @@ $(BUILD)/lint/slang-%: rtl/hbv_%.f $(RTL_FILES)
 LONG_TESTS := test-top-batch test-top-batch-mix test-top-drbg-selftest test-top-drbg-commands \
 	test-top-mix test-top-abort-pool test-top-verify test-top-no-g1-curve test-top-batch-seed \
 	test-top-abort-transport test-top-abort-pairing test-top-verify-busy test-top-ring-reuse \
-	test-top-hash-g1-mix test-top-batch-rejections test-top-drbg-abort test-top-drbg-reset \
-	test-top-pool test-top-check-g2 test-top-check-g1 test-top-abort-verify test-top-hash-g1-consts \
-	test-top-hash test-top-reuse test-top-stale-pair test-top-sign test-top-no-pairing \
+	test-top-hash-g1-mix test-top-batch-rejections test-top-curve test-top-drbg-abort \
+	test-top-drbg-reset test-top-pool test-top-check-g2 test-top-check-g1 test-top-abort-verify \
+	test-top-hash-g1-consts test-top-hash test-top-reuse test-top-stale-pair test-top-sign test-top-no-pairing \
 	test-top-verify-rejections test-top-abort test-top-hash-g1-abort test-top-hash-g1 \
 	test-top-drbg-regs test-top-drain-idle test-top-uninst-race test-top-stall-reject \
 	test-top-reset-drain test-orf test-g1 test-g2 test-drbg \

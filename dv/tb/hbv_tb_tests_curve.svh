@@ -2,6 +2,8 @@
 // A case reads its whole list before the fault can be decided, so its limit grows with the list.
 localparam longint CURVE_RECORD_CYCLES = 1_000;
 localparam longint CURVE_HASH_READ_LIMIT = 20_000;
+// Longer than the target, so that a decision that waits for the next beat fails by itself
+localparam int unsigned CURVE_STALL_CYCLES = 62_000;
 
 longint      curve_worst[string];
 int unsigned curve_measured[string];
@@ -12,30 +14,6 @@ function automatic longint curve_limit(job_case_t job);
   return WATCHDOG_MULTIPLE * (ADMIT_CYCLES + CURVE_REJECT_TARGET + records * CURVE_RECORD_CYCLES);
 endfunction
 
-// Post again every busy HASH_G2 job that has completed, and wait until each has read its message
-task automatic curve_refill();
-  int unsigned posted[$];
-  longint      start;
-  bit          read;
-
-  for (int unsigned k = 0; k < CURVE_BUSY_HASHES; k++) begin
-    int unsigned index = find_case($sformatf("busy_hash_%0d", k));
-    if (expected[cases[index].tag].pending) continue;
-    forget_reads(cases[index].msg_addr, 1);
-    post(index);
-    posted.push_back(index);
-  end
-  if (posted.size() == 0) return;
-  doorbell();
-
-  start = cycle;
-  foreach (posted[n]) begin
-    logic [63:0] beat = cases[posted[n]].msg_addr & ~64'hF;
-    while (!read_cycle_of.exists(beat) && cycle - start < CURVE_HASH_READ_LIMIT) wait_cycles(16);
-    check(read_cycle_of.exists(beat), $sformatf("message read of %s", cases[posted[n]].name));
-  end
-endtask
-
 function automatic int unsigned curve_busy_count();
   int unsigned busy = 0;
   for (int unsigned k = 0; k < CURVE_BUSY_HASHES; k++) begin
@@ -43,6 +21,62 @@ function automatic int unsigned curve_busy_count();
   end
   return busy;
 endfunction
+
+// Post again every busy HASH_G2 job that has completed, and wait until each has read its message.
+// Older jobs may complete during that wait, so the round repeats until all are in flight.
+task automatic curve_refill();
+  for (int round = 0; round < 4 && curve_busy_count() < CURVE_BUSY_HASHES; round++) begin
+    int unsigned posted[$];
+    longint      start;
+
+    for (int unsigned k = 0; k < CURVE_BUSY_HASHES; k++) begin
+      int unsigned index = find_case($sformatf("busy_hash_%0d", k));
+      if (expected[cases[index].tag].pending) continue;
+      forget_reads(cases[index].msg_addr, 1);
+      post(index);
+      posted.push_back(index);
+    end
+    doorbell();
+
+    start = cycle;
+    foreach (posted[n]) begin
+      logic [63:0] beat = cases[posted[n]].msg_addr & ~64'hF;
+      while (!read_cycle_of.exists(beat) && cycle - start < CURVE_HASH_READ_LIMIT) wait_cycles(16);
+      check(read_cycle_of.exists(beat), $sformatf("message read of %s", cases[posted[n]].name));
+    end
+  end
+endtask
+
+// The busy jobs are aborted once the probes are done, to save the rest of their field work. A job
+// that completes before its abort gives OK and an ABORT_UNKNOWN_TAG entry of its tag.
+task automatic curve_abort_busy();
+  int unsigned tags[$];
+  logic [31:0] count;
+
+  for (int unsigned k = 0; k < CURVE_BUSY_HASHES; k++) begin
+    int unsigned tag = cases[find_case($sformatf("busy_hash_%0d", k))].tag;
+    if (!expected[tag].pending) continue;
+    expected[tag].alt_status = ST_ABORTED;
+    abort(tag);
+    tags.push_back(tag);
+  end
+  wait_all();
+
+  wait_cycles(64);
+  host.read(REG_ERRLOG_COUNT, count);
+  repeat (count[4:0]) begin
+    logic [31:0] entry;
+    bit          late = 0;
+    host.read(REG_ERRLOG, entry);
+    foreach (tags[n]) begin
+      if (entry[30:24] == 7'(EV_ABORT_UNKNOWN_TAG) && entry[23:0] == 24'(tags[n])
+          && expected[tags[n]].completed_status == ST_OK) begin
+        late = 1;
+      end
+    end
+    check(late, $sformatf("error log entry %h after the aborts of the busy jobs", entry));
+  end
+endtask
 
 task automatic curve_probe(int unsigned index, string load);
   job_case_t   job = cases[index];
@@ -63,6 +97,12 @@ task automatic curve_probe(int unsigned index, string load);
   end
 
   if (load == "busy") curve_refill();
+  if (load == "stalled") begin
+    stall_after(job.offending, CURVE_STALL_CYCLES);
+    stall_held  = 0;
+    stall_asked = 0;
+    limit += CURVE_STALL_CYCLES;
+  end
   busy = curve_busy_count();
   submit(index);
   start = cycle;
@@ -70,6 +110,12 @@ task automatic curve_probe(int unsigned index, string load);
   check(!expected[job.tag].pending, $sformatf("%s (%s) completed within %0d cycles", job.name,
                                               load, limit));
   service_completions();
+  if (load == "stalled") begin
+    $display("%s: the beat after the last byte was %0s", job.name,
+             stall_held ? "held" : stall_asked ? "asked for but not held" : "not asked for");
+    check(stall_held || !stall_asked, $sformatf("%s: the beat after the last byte was read but not held",
+                                                job.name));
+  end
 
   latency = deciding_latency(job);
   if (latency < 0) begin
@@ -90,7 +136,8 @@ task automatic curve_probe(int unsigned index, string load);
 endtask
 
 // Every case alone on an idle engine, then every case again behind 12 HASH_G2 jobs. With
-// +curve_long the lists run at their full length.
+// +curve_long the lists run at their full length. With +curve_stall every case runs once more on
+// an idle engine, with the beat after the last byte of its encoding held back.
 task automatic test_curve_reject();
   string build = !has_pairing ? "no_pairing" : !has_g1 ? "no_g1" : "";
   string suffix = $test$plusargs("curve_long") ? "_long" : "";
@@ -111,7 +158,16 @@ task automatic test_curve_reject();
   foreach (cases[i]) begin
     if (has_prefix(cases[i].name, "curve_")) curve_probe(unsigned'(i), "busy");
   end
-  wait_all();
+  curve_abort_busy();
+
+  if ($test$plusargs("curve_stall")) begin
+    step($sformatf("NOT_ON_CURVE with the next beat held for %0d cycles", CURVE_STALL_CYCLES));
+    foreach (cases[i]) begin
+      if (!has_prefix(cases[i].name, "curve_")) continue;
+      curve_probe(unsigned'(i), "stalled");
+      wait_all(curve_limit(cases[i]) + CURVE_STALL_CYCLES);
+    end
+  end
 
   foreach (curve_kinds[k]) begin
     $display("figure: %s, worst %0d cycles of %0d placements (target %0d)", curve_kinds[k],

@@ -329,15 +329,16 @@ test-top-no-g1-curve: $(TB_NO_G1) $(TB_DEFAULT)
 	exit $$status
 
 # NOT_ON_CURVE of a signature, a compressed key and a trusted key in every command and build that
-# takes them, on an idle engine and behind 12 HASH_G2 jobs: lists of three with the fault at each
-# record, and the last record of 127-record batches
+# takes them: on an idle engine, behind 12 HASH_G2 jobs, and with the beat after the encoding held
+# for 62,000 cycles. Lists of three hold the fault at each record, and 127-record batches at the
+# last.
 TOP_TESTS += test-top-curve
 COV_RUNS_test-top-curve = 3
 test-top-curve: $(TB_DEFAULT) $(TB_NO_PAIRING) $(TB_NO_G1)
 	status=0; \
-	$(TB_DEFAULT) $(SIM_ARGS) +test=curve_reject || status=1; \
-	$(TB_NO_PAIRING) $(SIM_ARGS) +test=curve_reject +pairing=0 || status=1; \
-	$(TB_NO_G1) $(SIM_ARGS) +test=curve_reject +g1=0 || status=1; \
+	$(TB_DEFAULT) $(SIM_ARGS) +test=curve_reject +curve_stall || status=1; \
+	$(TB_NO_PAIRING) $(SIM_ARGS) +test=curve_reject +curve_stall +pairing=0 || status=1; \
+	$(TB_NO_G1) $(SIM_ARGS) +test=curve_reject +curve_stall +g1=0 || status=1; \
 	exit $$status
 
 # Outside make test: the same at full length, 128 keys or 127 records with the fault first, in the
@@ -346,7 +347,7 @@ test-top-curve: $(TB_DEFAULT) $(TB_NO_PAIRING) $(TB_NO_G1)
 test-top-curve-long: test-top-curve-long-default test-top-curve-long-no-g1
 
 test-top-curve-long-default: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +test=curve_reject +curve_long
+	$(TB_DEFAULT) $(SIM_ARGS) +test=curve_reject +curve_long +curve_stall
 
 test-top-curve-long-no-g1: $(TB_NO_G1)
-	$(TB_NO_G1) $(SIM_ARGS) +test=curve_reject +g1=0 +curve_long
+	$(TB_NO_G1) $(SIM_ARGS) +test=curve_reject +curve_long +curve_stall +g1=0
