@@ -64,6 +64,7 @@ make lint test elab coverage formal mutants
 | `make test-top-verify-agg-127`, `make test-top-verify-agg-127-invalid` | one VERIFY_AGG of 127 records, every record signed or one message changed, on an `-O2` binary |
 | `make test-top-no-g1`, `make test-top-layout-hash`, `make test-top-layout-verify-fast` | the build without G1, and the register, HASH_G2 and HASH_G1 tests and the VERIFY_FAST figure in the four-context build |
 | `make test-top-abort-agg-wait`, `make test-jobs-macros`, `make test-sched-old-read`, `make known-slow` | the other runs outside CI, listed under CI time |
+| `make test-top-curve-long` | NOT_ON_CURVE of every signature, compressed key and trusted key at the first, middle and last place of full-length lists (128 keys, 127 records), idle, busy and with the next beat held, in the default build and the build without G1 |
 | `make test-top-spec-<group>` | one group of `make test-top-spec` alone, as a group listed as a known failure runs |
 
 Python 3.11 with the `cryptography` and `galois` packages runs the reference
@@ -212,6 +213,8 @@ figure-batch-rejections` and the 127-record runs have not been measured yet
 | Parser rejection of a bad flag, range or length byte of every encoding and record, the read held for 2,000 cycles after the beat that carries the byte: that beat to the parser's failure report | at most 5 cycles, seeds 1 to 8 | 1,000 from the offending byte | `make test-parse` |
 | The same faults at the top level in CHECK_G1, CHECK_G2, VERIFY_FAST, VERIFY_AGG and VERIFY_BATCH, the beat after the deciding byte held for 2,000 cycles (63 placements in the default build, 30 without pairing): deciding byte's beat to the completion's AWVALID | at most 25 cycles | 1,000 | `make test-top-stall-reject` |
 | NOT_ON_CURVE of a trusted key in record 0, a middle record and record 126 of a 127-record VERIFY_AGG behind 12 HASH_G2, build without G1: last byte of the key to the completion write | 282, 985 and 987 cycles; 958 for record 126 in the default build | 60,000 | `make test-top-no-g1-curve` |
+| NOT_ON_CURVE of a signature, a compressed key or a trusted key, in every command and build that takes it, on an idle engine, behind 12 HASH_G2 and with the beat after the encoding held for 62,000 cycles: lists of three with the fault at each record and 127-record batches at the last record (default 93 runs, 15 without pairing, 18 without G1), last byte of the encoding to the completion's AWVALID | worst of each kind, default build: CHECK_G1 657, CHECK_G2 693, signature in VERIFY_FAST 691, VERIFY_AGG 668, VERIFY_BATCH 1,955, compressed key in VERIFY_FAST 995, VERIFY_AGG 979, VERIFY_BATCH 1,746, trusted key in VERIFY_FAST 581, VERIFY_AGG 496, VERIFY_BATCH 585 cycles; without pairing CHECK_G1 632, CHECK_G2 664; without G1 CHECK_G2 733, VERIFY_AGG signature 678, trusted key 566 | 60,000 | `make test-top-curve` |
+| The same at full length, the fault first, in the middle and last of 128 keys or 127 records (default 69 runs, 12 without G1) | worst of each kind, default build: signature in VERIFY_FAST 642, VERIFY_AGG 742, VERIFY_BATCH 1,538, compressed key in VERIFY_FAST 2,688, VERIFY_AGG 2,003, VERIFY_BATCH 2,313, trusted key in VERIFY_FAST 1,258, VERIFY_AGG 1,147, VERIFY_BATCH 1,036 cycles, each behind 12 HASH_G2; without G1 VERIFY_AGG signature 655, trusted key 950 | 60,000 | `make test-top-curve-long` |
 | Trusted-key screen on the G2 unit (build without G1), ideal field engine | 127 keys in 8,933 cycles, about 70 a key | none | `make test-g2` |
 | 256 HASH_G2 of 32 bytes, 16 in flight, memory ready 50% random: multiplier issue slots used, cycles per completion (the run fails below 80% or above 14,000) | 83.8%, 9,372 (2,399,251 cycles for the 256), linear lane 42.0% | at least 80%, at most 14,000 | `make perf` |
 | Whole default build, synthesis, built with 150 ps held back, slack against 2.5 ns | 839,020 cells, 150,188 registers, 183,849.3 um², 222 fakeregfile_128x64 macros, slack 153 ps | 2.5 ns | `make synth` |
@@ -441,7 +444,7 @@ Runs of earlier trees:
 | Layout removes unread registers | the floorplan step removes logic that nothing reads, 4,166 registers of hbv_fmul and 753 of hbv_top in release 1.1 (767 in release 1.0). Each unit is synthesized alone, so it keeps logic for outputs that the block never reads. The routed proofs list these registers unpaired, each with its reason (read only by cells that layout removed), and fail if one of them is read by a kept cell or an output |
 | The throughput figures of `make perf` and `make perf-robust` are of different jobs | `make perf` (9,372 cycles per completion in release 1.1) runs the 256 HASH_G2 jobs of its own case file, and `make perf-robust` the 256 good jobs of another (9,379 alone, the same by its counters and by its start and last completion write). Both run with memory ready half of the time on the same seed |
 | A long run's log grows only every 10,000 cycles | the top-level testbench flushes its output every 10,000 cycles and prints the cycle and the completions seen every million cycles, so a line that a test prints can reach the log up to 10,000 cycles late. Its binary is instrumented for coverage, as every simulator build is unless `COVERAGE=0` is given |
-| The build without G1 runs in CI only in part | `make test-top-no-g1`, its full top-level test, is outside `make test`. CI runs it only on the copy of mutant row M33, built without coverage, whose change is proved equivalent to the design. `make test` runs that build in `make test-top-batch-absent`, `make test-top-no-g1-curve` and `make test-top-drain-idle` |
+| The build without G1 runs in CI only in part | `make test-top-no-g1`, its full top-level test, is outside `make test`. CI runs it only on the copy of mutant row M33, built without coverage, whose change is proved equivalent to the design. `make test` runs that build in `make test-top-batch-absent`, `make test-top-no-g1-curve`, `make test-top-curve` and `make test-top-drain-idle` |
 | A hash result at infinity is not reached at the top level | no message is known to hash to infinity, for either hash. The infinity encoding (0x40, then zeros) is checked in `make test-parse` for results of two and four words, with single zero words that must not count as infinity. u1 = −u0 is checked in two halves: `make test-map` checks that the map's two images are opposite points, and `make test-g1` that opposite images give two zero result words; no run takes one u pair through both units |
 | HASH_G1 in the build without G1 runs only in a mutant copy | its refusal (INVALID, also with a bad DST and with 4,097 bytes) is a case of `make test-top-no-g1`, which CI runs only on the copy of M33 and which passed alone on tree fa7d24f (11,836 checks). The job table's unit test runs the refusal in that build (`make test-jobs`) |
 | HASH_G1 rules checked below the top level only | an `out_addr` that is not aligned to a beat is tried at unit level only, because the top-level checker counts whole beats, and so is an abort against a failing HASH_G1 result write. An abort of a HASH_G1 during its result write is not shown to come before the last write response. The abort phases of HASH_G1 are placed by a share of the timed run, and the cover points tell apart only the first two phase rows. A write to a locked table is tried at the top only at entry 70, and in the register block's unit test at entry 80, both in the G2 part, so no locked write to a G1 entry is tried, and a table whose entry 128 is left short is never tried. The BAD_LENGTH latency of HASH_G1 is not timed, BAD_DST with slot 8 is not tried, the message read errors are SLVERR only, and a reserved entry shows only through a wrong result |
