@@ -341,8 +341,8 @@ test-top-curve: $(TB_DEFAULT) $(TB_NO_PAIRING) $(TB_NO_G1)
 	$(TB_NO_G1) $(SIM_ARGS) +test=curve_reject +curve_stall +g1=0 || status=1; \
 	exit $$status
 
-# Outside make test: the same at full length, 128 keys or 127 records with the fault first, in the
-# middle and last, in the default build and the build without G1
+# Outside make test (about 230 s of CPU): the same at full length, 128 keys or 127 records with the
+# fault first, in the middle and last, in the default build and the build without G1
 .PHONY: test-top-curve-long test-top-curve-long-default test-top-curve-long-no-g1
 test-top-curve-long: test-top-curve-long-default test-top-curve-long-no-g1
 
