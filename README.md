@@ -215,6 +215,7 @@ measured yet (Known issues).
 | NOT_ON_CURVE of a trusted key in record 0, a middle record and record 126 of a 127-record VERIFY_AGG behind 12 HASH_G2, build without G1: last byte of the key to the completion write | 282, 985 and 987 cycles; 958 for record 126 in the default build | 60,000 | `make test-top-no-g1-curve` |
 | NOT_ON_CURVE of a signature, a compressed key or a trusted key, in every command and build that takes it, on an idle engine, behind 12 HASH_G2 and with the beat after the encoding held for 62,000 cycles: lists of three with the fault at each record and 127-record batches at the last record (default 93 runs, 15 without pairing, 18 without G1), last byte of the encoding to the completion's AWVALID | worst of each kind, default build: CHECK_G1 657, CHECK_G2 693, signature in VERIFY_FAST 691, VERIFY_AGG 668, VERIFY_BATCH 1,955, compressed key in VERIFY_FAST 995, VERIFY_AGG 979, VERIFY_BATCH 1,746, trusted key in VERIFY_FAST 581, VERIFY_AGG 496, VERIFY_BATCH 585 cycles; without pairing CHECK_G1 632, CHECK_G2 664; without G1 CHECK_G2 733, VERIFY_AGG signature 678, trusted key 566 | 60,000 | `make test-top-curve` |
 | The same at full length, the fault first, in the middle and last of 128 keys or 127 records (default 69 runs, 12 without G1) | worst of each kind, default build: signature in VERIFY_FAST 642, VERIFY_AGG 742, VERIFY_BATCH 1,538, compressed key in VERIFY_FAST 2,688, VERIFY_AGG 2,003, VERIFY_BATCH 2,313, trusted key in VERIFY_FAST 1,258, VERIFY_AGG 1,147, VERIFY_BATCH 1,036 cycles, each behind 12 HASH_G2; without G1 VERIFY_AGG signature 655, trusted key 950 | 60,000 | `make test-top-curve-long` |
+| NOT_ON_CURVE of the last compressed key of a 127-record VERIFY_BATCH, last byte of the key to the completion write; flag, range and length faults of its records | 1,496 idle, 2,040 behind running jobs, 1,720 for the second of two batches; 11 to 14 cycles for the other faults (one run, seed 1) | 60,000; 1,000 | `make figure-batch-rejections` |
 | Trusted-key screen on the G2 unit (build without G1), ideal field engine | 127 keys in 8,933 cycles, about 70 a key | none | `make test-g2` |
 | 256 HASH_G2 of 32 bytes, 16 in flight, memory ready 50% random: multiplier issue slots used, cycles per completion, linear-lane slots used | 83.8%, 9,372 (2,399,251 cycles for the 256), 42.0% | at least 80%, at most 14,000 | `make perf` |
 | Whole default build, synthesis, built with 150 ps held back, slack against 2.5 ns | 839,020 cells, 150,188 registers, 183,849.3 um², 222 fakeregfile_128x64 macros, slack 153 ps | 2.5 ns | `make synth` |
@@ -443,7 +444,7 @@ Runs of earlier trees:
 | The build without G1 runs in CI only in part | `make test` runs that build in `make test-top-batch-absent`, `make test-top-no-g1-curve`, `make test-top-drain-idle`, `make test-top-drain-ports` and `make test-top-curve`, and `make test-jobs` runs its refusal of HASH_G1. Its full top-level test, `make test-top-no-g1`, is outside `make test`, and CI runs it only on the copy of mutant row M33, built without coverage, whose change is proved equivalent to the design. The refusal of HASH_G1 at the top level (INVALID, also with a bad DST and with 4,097 bytes) is a case of that test alone |
 | A hash result at infinity is not reached at the top level | no message is known to hash to infinity, for either hash. The infinity encoding (0x40, then zeros) is checked in `make test-parse` for results of two and four words, with single zero words that must not count as infinity. u1 = −u0 is checked in two halves: `make test-map` checks that the map's two images are opposite points, and `make test-g1` that opposite images give two zero result words; no run takes one u pair through both units |
 | HASH_G1 rules checked below the top level only | an `out_addr` that is not aligned to a beat is tried at unit level only, because the top-level checker counts whole beats, and so is an abort against a failing HASH_G1 result write. An abort of a HASH_G1 during its result write is not shown to come before the last write response. The abort phases of HASH_G1 are placed by a share of the timed run, and the cover points tell apart only the first two phase rows. A write to a locked table is tried at the top only at entry 70, and in the register block's unit test at entry 80, both in the G2 part, so no locked write to a G1 entry is tried, and a table whose entry 128 is left short is never tried. The BAD_LENGTH latency of HASH_G1 is not timed, BAD_DST with slot 8 is not tried, the message read errors are SLVERR only, and a reserved entry shows only through a wrong result |
-| Release 1.2 is not named | `make perf-batch` (throughput against VERIFY_AGG, and with malformed batches), `make figure-batch-rejections` (NOT_ON_CURVE of the last key of 127-record compressed batches, idle, busy and the second of two) and `make test-top-batch-127` / `-invalid` are built but were not run to the end, so no target of batch verification is shown met yet. The unit figure behind the NOT_ON_CURVE target is the 256 Legendre symbols of `make test-fmul`. The DRBG has assertions but no formal properties, the job table's proof admits no VERIFY_BATCH (its harness answers no scalar request), and the gate-level runs hold no VERIFY_BATCH |
+| Release 1.2 is not named | `make perf-batch` (throughput against VERIFY_AGG, and with malformed batches) and `make test-top-batch-127` / `-invalid` are built but were not run to the end, so the throughput targets of batch verification are not shown met. `make figure-batch-rejections` has passed once (Measured results). The unit figure behind the NOT_ON_CURVE target is the 256 Legendre symbols of `make test-fmul`. The DRBG has assertions but no formal properties, the job table's proof admits no VERIFY_BATCH (its harness answers no scalar request), and the gate-level runs hold no VERIFY_BATCH |
 | RESEED takes longer than estimated | it takes more than twice the 900 cycles first estimated (Measured results, `make test-drbg`), because each Hash_df output block of a reseed takes two compressions on the one round pipeline. No target is set for the DRBG commands, and the scalar latency target excludes a running command |
 | The DRBG's known-answer test does not exercise C | the compared Hashgen block depends on V alone. The stream comparison of `make test-drbg` and the top-level scalar checker do exercise C |
 | A RESTART in the cycle of a completion write's error response can hang the completion queue | found by a sweep of RESTART against a failing completion write on the ring, which is not in the tests: with RESTART[1] taken one cycle before the error response, CQ_WRITE_ERROR is logged but CQ_STOPPED reads 0 and CQ_TAIL does not move, and a second RESTART does not recover it, so the queue waits until reset. RESTARTs 2 to 7 cycles before or 0 to 3 after behaved as the interface specification (Rings) says. By reading, the submission side has the same race, but there the queue does not stop and fetches the same entry again. Not mended, and the specification does not yet say that a RESTART of a queue that is not stopped has no effect |
