@@ -83,7 +83,7 @@ LONG_TESTS := test-top-batch test-top-batch-mix test-top-drbg-selftest test-top-
 	test-top-pool test-top-check-g2 test-top-check-g1 test-top-abort-verify test-top-hash-g1-consts \
 	test-top-hash test-top-reuse test-top-stale-pair test-top-sign test-top-no-pairing \
 	test-top-verify-rejections test-top-abort test-top-hash-g1-abort test-top-hash-g1 \
-	test-top-drbg-regs test-top-drain-idle test-top-uninst-race test-top-stall-reject \
+	test-top-drbg-regs test-top-drain-idle test-top-uninst-race test-top-stall-probe test-top-stall-reject \
 	test-top-reset-drain test-orf test-g1 test-g2 test-drbg \
 	test-pair test-sched test-map
 test: $(filter $(TOP_TESTS),$(LONG_TESTS)) $(TOP_TESTS) $(filter $(UNIT_TESTS),$(LONG_TESTS)) \

@@ -1672,6 +1672,324 @@ def stall_reject_cases(cases, verify=True):
         record_length("batch_record_length", cases.verify_batch, position)
 
 
+
+# STALL PROBES
+# Placements of a deciding byte: its offset in the beat, or the last byte of a 4 KiB page
+# (page_end) or the first byte of the next page (page_start) with the encoding across the
+# boundary
+PROBE_OFFSETS = ("0", "7", "15")
+PROBE_PAGES = ("page_end", "page_start")
+PROBE_PLACEMENTS = PROBE_OFFSETS + PROBE_PAGES
+PROBE_REGION = 0x20000  # free space of a case for moved encodings and tables
+PROBE_REGION_STRIDE = 0x4000
+PROBE_BUSY_RECORDS = 8
+PROBE_BUSY_HASHES = 12
+DESC_LENGTH_BYTE = 7  # high byte of a descriptor's msg_len
+PROBE_LENGTHS = {"4097": txn.MSG_MAX_BYTES + 1, "1100": 0x1100, "ffff": 0xFFFF}
+
+
+def probe_start(region, byte, length, placement):
+    """Address at which an encoding of length bytes starts so that its byte number byte lands as
+    the placement asks, or None when a page placement would not split the encoding."""
+    page = region + 0x1000
+    if placement == "page_end":
+        return page - 1 - byte if length - byte > 1 else None
+    if placement == "page_start":
+        return page - byte if byte > 0 else None
+    return region + (int(placement) - region - byte) % txn.BEAT_BYTES
+
+
+def infinity_with(size, byte, value, flags):
+    data = bytearray(size)
+    data[0] = flags
+    data[byte] |= value
+    return bytes(data)
+
+
+def equal_p(flags=0):
+    return cn.with_flags(P.to_bytes(48, "big"), flags)
+
+
+def above_p_from(byte, rng, flags=0):
+    return cn.with_flags(above_p_at(byte, rng), flags)
+
+
+def probe_encodings(cases):
+    """Faulty encodings by format and kind: (bytes, status). Every kind names where its deciding
+    byte lies."""
+    rng = cases.rng
+    c = enc.FLAG_C
+    i = enc.FLAG_I
+    s = enc.FLAG_S
+    key = enc.g1_compress(G1.mul(G1_GEN, cases.secret()))
+    affine = enc.g1_uncompressed(G1.mul(G1_GEN, cases.secret()))
+    signature = cases.valid_signature()
+    flags, range_ = Status.BAD_FLAGS, Status.X_OUT_OF_RANGE
+    g1 = {
+        "c_clear": (cn.with_flags(key, 0, c), flags),
+        "s_without_c": (cn.with_flags(key, s, c), flags),
+        "c_i_s": (infinity_with(48, 0, 0, c | i | s), flags),
+        "i_without_c": (infinity_with(48, 0, 0, i), flags),
+        "i_x_bit": (b"\xC4" + key[1:], flags),
+        "infinity_bit_1": (infinity_with(48, 1, 0x80, c | i), flags),
+        "infinity_bit_24": (infinity_with(48, 24, 0x01, c | i), flags),
+        "infinity_bit_47": (infinity_with(48, 47, 0x01, c | i), flags),
+        "x_equal_p": (equal_p(c), range_),
+        "x_above_p_0": (above_p_from(0, rng, c), range_),
+        "x_above_p_24": (above_p_from(24, rng, c), range_),
+        "x_above_p_47": (above_p_from(47, rng, c), range_),
+    }
+    g2 = {
+        "c_clear": (cn.with_flags(signature, 0, c), flags),
+        "c_i_s": (infinity_with(96, 0, 0, c | i | s), flags),
+        "i_without_c": (infinity_with(96, 0, 0, i), flags),
+        "i_x_bit": (b"\xC4" + signature[1:], flags),
+        "infinity_bit_47": (infinity_with(96, 47, 0x01, c | i), flags),
+        "infinity_bit_48": (infinity_with(96, 48, 0x80, c | i), flags),
+        "infinity_bit_95": (infinity_with(96, 95, 0x01, c | i), flags),
+        "x_c1_equal_p": (equal_p(c) + signature[48:], range_),
+        "x_c0_equal_p": (signature[:48] + equal_p(), range_),
+        "x_c1_above_p_0": (above_p_from(0, rng, c) + signature[48:], range_),
+        "x_c1_above_p_24": (above_p_from(24, rng, c) + signature[48:], range_),
+        "x_c1_above_p_47": (above_p_from(47, rng, c) + signature[48:], range_),
+        "x_c0_above_p_48": (signature[:48] + above_p_from(0, rng), range_),
+        "x_c0_above_p_72": (signature[:48] + above_p_from(24, rng), range_),
+        "x_c0_above_p_95": (signature[:48] + above_p_from(47, rng), range_),
+    }
+    trusted = {
+        "c_set": (cn.with_flags(affine, c), flags),
+        "s_set": (cn.with_flags(affine, s), flags),
+        "i_s": (infinity_with(96, 0, 0, i | s), flags),
+        "c_i": (infinity_with(96, 0, 0, c | i), flags),
+        "infinity_bit_47": (infinity_with(96, 47, 0x01, i), flags),
+        "infinity_bit_95": (infinity_with(96, 95, 0x01, i), flags),
+        "x_equal_p": (equal_p() + affine[48:], range_),
+        "y_equal_p": (affine[:48] + equal_p(), range_),
+        "x_above_p_0": (above_p_from(0, rng) + affine[48:], range_),
+        "x_above_p_47": (above_p_from(47, rng) + affine[48:], range_),
+        "y_above_p_48": (affine[:48] + above_p_from(0, rng), range_),
+        "y_above_p_95": (affine[:48] + above_p_from(47, rng), range_),
+    }
+    return {"g1": g1, "g2": g2, "trusted": trusted}, signature
+
+
+class StallProbes:
+    """Cases named stall_<kind>_at_<placement>, each with one fault whose deciding byte is placed
+    as named. A job of several records names the faulty one in its kind."""
+
+    def __init__(self, cases, build):
+        self.cases = cases
+        self.build = build
+        self.encodings, self.signature = probe_encodings(cases)
+
+    def region(self, slot):
+        return PROBE_REGION + PROBE_REGION_STRIDE * slot
+
+    def next_base(self):
+        return cs.REGION_BASE + len(self.cases.cases) * cs.REGION_BYTES
+
+    def close(self, case, addr, status):
+        OFFENDING_AT[case.name] = addr
+        self.cases.close(case, status)
+
+    def deciding(self, data, fmt):
+        byte = deciding_byte(data, fmt != "trusted")
+        assert byte is not None
+        return byte
+
+    def check(self, fmt, kind, placement):
+        """CHECK_G1 or CHECK_G2 of one encoding."""
+        data, status = self.encodings[fmt][kind]
+        byte = self.deciding(data, fmt)
+        start = probe_start(self.next_base() + self.region(0), byte, len(data), placement)
+        if start is None:
+            return
+        opcode = txn.OPC_CHECK_G1 if fmt == "g1" else txn.OPC_CHECK_G2
+        case = self.cases.new(f"stall_check_{fmt}_{kind}_at_{placement}", opcode)
+        case.memory.write(start, data)
+        if fmt == "g1":
+            case.desc.key_addr = start
+        else:
+            case.desc.sig_addr = start
+        self.close(case, start + byte, status)
+
+    def kfmt(self, fmt):
+        return txn.KFMT_AFFINE_TRUSTED if fmt == "trusted" else txn.KFMT_COMPRESSED
+
+    def builder(self, opcode, name, count, fmt, **options):
+        secrets = [self.cases.secret() for _ in range(count)]
+        kfmt = self.kfmt(fmt)
+        if opcode == txn.OPC_VERIFY_FAST:
+            return self.cases.verify_fast(name, secrets, kfmt=kfmt,
+                                          sig_override=options.pop("sig", self.signature), **options)
+        if opcode == txn.OPC_VERIFY_AGG:
+            return self.cases.verify_agg(name, count, kfmt=kfmt, secrets=secrets,
+                                         sig_override=options.pop("sig", self.signature), **options)
+        overrides = {k: self.signature for k in range(count)}
+        overrides.update(options.pop("sig_override", {}))
+        return self.cases.verify_batch(name, count, kfmt=kfmt, secrets=secrets, sig_override=overrides, **options)
+
+    def fast_key(self, fmt, kind, record, count, placement, suffix=""):
+        data, status = self.encodings[fmt][kind]
+        byte = self.deciding(data, fmt)
+        size = len(data)
+        start = probe_start(self.next_base() + self.region(0), size * record + byte, size * count,
+                            placement)
+        if start is None:
+            return
+        case = self.builder(txn.OPC_VERIFY_FAST, f"stall_fast_{fmt}_key{record}_{kind}_at_{placement}{suffix}",
+                            count, fmt, key_override={record: data})
+        case.desc.key_addr = relocate(case, case.desc.key_addr, size * count, start)
+        self.close(case, start + size * record + byte, status)
+
+    def signature_of(self, opcode, kind, placement, count=STALL_RECORDS, record=0, suffix=""):
+        """The signature of VERIFY_FAST or VERIFY_AGG, or the signature of one VERIFY_BATCH
+        record."""
+        data, status = self.encodings["g2"][kind]
+        byte = self.deciding(data, "g2")
+        start = probe_start(self.next_base() + self.region(1), byte, len(data), placement)
+        if start is None:
+            return
+        name = {txn.OPC_VERIFY_FAST: "fast_sig", txn.OPC_VERIFY_AGG: "agg_sig",
+                txn.OPC_VERIFY_BATCH: f"batch_sig{record}"}[opcode]
+        name = f"stall_{name}_{kind}_at_{placement}{suffix}"
+        if opcode == txn.OPC_VERIFY_BATCH:
+            case = self.builder(opcode, name, count, "g1", sig_override={record: data})
+            field = case.desc.key_addr + txn.PAIR_RECORD_BYTES * record + 24
+            old = int.from_bytes(case.memory.read(field, 8), "little")
+            case.memory.write(field, relocate(case, old, len(data), start).to_bytes(8, "little"))
+        else:
+            fmt = "trusted" if self.build == "no_g1" else "g1"
+            case = self.builder(opcode, name, count, fmt, sig=data)
+            case.desc.sig_addr = relocate(case, case.desc.sig_addr, len(data), start)
+        self.close(case, start + byte, status)
+
+    def record_key(self, opcode, fmt, kind, record, count, placement, suffix=""):
+        data, status = self.encodings[fmt][kind]
+        byte = self.deciding(data, fmt)
+        start = probe_start(self.next_base() + self.region(2), byte, len(data), placement)
+        if start is None:
+            return
+        name = "agg" if opcode == txn.OPC_VERIFY_AGG else "batch"
+        case = self.builder(opcode, f"stall_{name}_{fmt}_key{record}_{kind}_at_{placement}{suffix}", count, fmt,
+                            key_override={record: data})
+        field = case.desc.key_addr + txn.PAIR_RECORD_BYTES * record
+        old = int.from_bytes(case.memory.read(field, 8), "little")
+        case.memory.write(field, relocate(case, old, len(data), start).to_bytes(8, "little"))
+        self.close(case, start + byte, status)
+
+    def record_length(self, opcode, length, record, count, placement, suffix=""):
+        fmt = "trusted" if self.build == "no_g1" else "g1"
+        table_bytes = txn.PAIR_RECORD_BYTES * count
+        byte = txn.PAIR_RECORD_BYTES * record + LENGTH_HIGH_BYTE
+        start = probe_start(self.next_base() + self.region(3), byte, table_bytes, placement)
+        if start is None:
+            return
+        name = "agg" if opcode == txn.OPC_VERIFY_AGG else "batch"
+        case = self.builder(opcode, f"stall_{name}_length{record}_{length}_at_{placement}{suffix}", count, fmt,
+                            record_override={record: PROBE_LENGTHS[length]})
+        case.desc.key_addr = relocate(case, case.desc.key_addr, table_bytes, start)
+        self.close(case, start + byte, Status.BAD_LENGTH)
+
+    def descriptor_length(self, opcode, length):
+        """A descriptor's msg_len, decided by byte 7 of the ring entry, which the testbench knows."""
+        name = f"stall_desc_{txn.OPCODE_NAMES[opcode].lower()}_{length}_at_{DESC_LENGTH_BYTE}"
+        if opcode == txn.OPC_VERIFY_FAST:
+            case = self.builder(opcode, name, 1, "g1", msg_len=PROBE_LENGTHS[length])
+        else:
+            case, _ = self.cases.hash_job(name, msg_len=PROBE_LENGTHS[length])
+            case.desc.opcode = opcode
+        self.cases.close(case, Status.BAD_LENGTH)
+
+
+def records_of(count):
+    return {"first": 0, "middle": count // 2, "last": count - 1}
+
+
+def stall_probe_cases(cases):
+    """Every kind of deciding byte of CHECK_G1 and CHECK_G2 at every placement, and a coarser
+    sweep of the keys, signatures and record lengths of the verify commands at their first,
+    middle and last record."""
+    probes = StallProbes(cases, cases.build)
+    has_g1 = cases.build != "no_g1"
+    for placement in PROBE_PLACEMENTS:
+        if has_g1:
+            for kind in probes.encodings["g1"]:
+                probes.check("g1", kind, placement)
+        for kind in probes.encodings["g2"]:
+            probes.check("g2", kind, placement)
+
+    # A deciding byte at the first and last byte of a beat for every record, and each page
+    # placement for the middle one
+    def sweep(one, kinds, count):
+        for kind in kinds:
+            for place, record in records_of(count).items():
+                for placement in PROBE_OFFSETS if place != "middle" else PROBE_PLACEMENTS:
+                    if place != "middle" and placement == "7":
+                        continue
+                    one(kind, record, placement)
+
+    count = STALL_RECORDS
+    signature_kinds = ("c_i_s", "infinity_bit_95", "x_c1_equal_p", "x_c0_above_p_72")
+    length_kinds = tuple(PROBE_LENGTHS)
+    key_kinds = {"g1": ("c_clear", "infinity_bit_47", "x_equal_p", "x_above_p_24"),
+                 "trusted": ("c_i", "infinity_bit_95", "x_above_p_47", "y_equal_p")}
+    formats = ("g1", "trusted") if has_g1 else ("trusted",)
+    for placement in PROBE_PLACEMENTS:
+        for kind in signature_kinds:
+            if has_g1:
+                probes.signature_of(txn.OPC_VERIFY_FAST, kind, placement)
+            probes.signature_of(txn.OPC_VERIFY_AGG, kind, placement)
+    for fmt in formats:
+        if has_g1:
+            sweep(lambda kind, record, placement: probes.fast_key(fmt, kind, record, count, placement),
+                  key_kinds[fmt], count)
+            sweep(lambda kind, record, placement: probes.record_key(txn.OPC_VERIFY_BATCH, fmt, kind, record,
+                                                                     count, placement), key_kinds[fmt], count)
+        sweep(lambda kind, record, placement: probes.record_key(txn.OPC_VERIFY_AGG, fmt, kind, record, count,
+                                                                placement), key_kinds[fmt], count)
+    sweep(lambda kind, record, placement: probes.record_length(txn.OPC_VERIFY_AGG, kind, record, count, placement),
+          length_kinds, count)
+    if has_g1:
+        sweep(lambda kind, record, placement: probes.record_length(txn.OPC_VERIFY_BATCH, kind, record, count,
+                                                                   placement), length_kinds, count)
+        sweep(lambda kind, record, placement: probes.signature_of(txn.OPC_VERIFY_BATCH, kind, placement,
+                                                                  record=record), signature_kinds, count)
+
+
+def stall_descriptor_cases(cases):
+    """BAD_LENGTH decided by the msg_len of a descriptor, for each opcode of the build that checks
+    it at admission."""
+    probes = StallProbes(cases, cases.build)
+    opcodes = [op for op in (txn.OPC_HASH_G2, txn.OPC_HASH_G1, txn.OPC_VERIFY_FAST) if op in txn.BUILDS[cases.build]]
+    for opcode in opcodes:
+        for length in PROBE_LENGTHS:
+            probes.descriptor_length(opcode, length)
+
+
+def stall_busy_cases(cases):
+    """HASH_G2 jobs that keep the field unit and the write port busy, then probes whose faults
+    sit behind the first pass of several good records. Every deciding byte has more of its
+    encoding or table after it, so the held line is read."""
+    for k in range(PROBE_BUSY_HASHES):
+        cases.close(*cases.hash_job(f"busy_hash_{k}"))
+    probes = StallProbes(cases, cases.build)
+    count = PROBE_BUSY_RECORDS
+    last = count - 1
+    for placement in ("15", "page_start"):
+        probes.check("g1", "c_i_s", "page_end" if placement == "page_start" else placement)
+        probes.check("g2", "x_c1_above_p_24", placement)
+        probes.fast_key("g1", "x_above_p_24", last, count, placement, "_busy")
+        probes.fast_key("trusted", "infinity_bit_47", last, count, placement, "_busy")
+        probes.signature_of(txn.OPC_VERIFY_FAST, "infinity_bit_48", placement, count, suffix="_busy")
+        probes.signature_of(txn.OPC_VERIFY_AGG, "x_c0_above_p_72", placement, count, suffix="_busy")
+        probes.record_key(txn.OPC_VERIFY_AGG, "g1", "x_above_p_24", last, count, placement, "_busy")
+        probes.record_key(txn.OPC_VERIFY_AGG, "trusted", "infinity_bit_47", last, count, placement, "_busy")
+        probes.record_length(txn.OPC_VERIFY_AGG, "4097", last, count, placement, "_busy")
+        probes.record_key(txn.OPC_VERIFY_BATCH, "g1", "infinity_bit_24", last, count, placement, "_busy")
+        probes.signature_of(txn.OPC_VERIFY_BATCH, "x_c0_above_p_72", placement, count, last, "_busy")
+        probes.record_length(txn.OPC_VERIFY_BATCH, "ffff", last, count, placement, "_busy")
+
 # NOT_ON_CURVE OF A TRUSTED KEY WITHOUT G1
 NO_G1_BUSY_HASHES = 12
 NO_G1_OFF_CURVE_RECORDS = {"last": txn.MAX_PAIRS - 1, "first": 0, "middle": txn.MAX_PAIRS // 2}
@@ -1798,6 +2116,11 @@ def main(argv=None):
         ("top_no_g1_curve.cases", cs.CaseList(args.seed + 35, build="no_g1"), no_g1_curve_cases),
         ("top_no_g1_curve_default.cases", cs.CaseList(args.seed + 36),
          lambda c: no_g1_curve_cases(c, ("last",), followers=False)),
+        ("top_stall_probe.cases", cs.CaseList(args.seed + 37), stall_probe_cases),
+        ("top_stall_probe_no_g1.cases", cs.CaseList(args.seed + 38, build="no_g1"), stall_probe_cases),
+        ("top_stall_desc.cases", cs.CaseList(args.seed + 39), stall_descriptor_cases),
+        ("top_stall_desc_no_g1.cases", cs.CaseList(args.seed + 40, build="no_g1"), stall_descriptor_cases),
+        ("top_stall_busy.cases", cs.CaseList(args.seed + 41), stall_busy_cases),
     ]
     for name, cases, fill in lists:
         if args.only and name not in args.only:

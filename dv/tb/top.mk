@@ -24,6 +24,9 @@ TOP_TESTS += test-top-hash test-top-split test-top-abort test-top-check-g2 test-
 	test-top-abort-pool test-top-abort-pairing test-top-abort-transport test-top-build
 
 # Known failures, each with its reason
+# test-top-stall-desc: BAD_LENGTH of a descriptor's msg_len waits for the whole ring entry, so a held
+# second beat delays it past 1,000 cycles from the offending byte
+KNOWN_FAIL_TESTS += test-top-stall-desc
 
 # Known failures that make test skips because they take too long (make known-slow)
 SLOW_KNOWN_FAIL_TESTS :=
@@ -171,7 +174,7 @@ test-top-mix-full: $(TB_DEFAULT)
 # first, so the recursive make never builds one while another target of this make does.
 .PHONY: top-known-fail
 test: top-known-fail
-top-known-fail: $(TB_DEFAULT) $(TB_NO_PAIRING)
+top-known-fail: $(TB_DEFAULT) $(TB_NO_PAIRING) $(TB_NO_G1)
 	@for target in $(filter test-top-%,$(KNOWN_FAIL_TESTS)); do \
 		$(MAKE) --no-print-directory $$target || echo "known issue: $$target fails"; \
 	done
@@ -317,6 +320,29 @@ test-top-stall-reject: $(TB_DEFAULT) $(TB_NO_PAIRING)
 	$(TB_DEFAULT) $(SIM_ARGS) +test=stall_reject || status=1; \
 	$(TB_NO_PAIRING) $(SIM_ARGS) +test=stall_reject +pairing=0 || status=1; \
 	exit $$status
+
+# Every kind of deciding byte of CHECK_G1 and CHECK_G2 at the first, middle and last byte of a beat
+# and on each side of a 4 KiB boundary, and the keys, signatures and record lengths of the verify
+# commands at their first, middle and last record, in the default build and the build without G1
+TOP_TESTS += test-top-stall-probe test-top-stall-busy
+COV_RUNS_test-top-stall-probe = 2
+test-top-stall-probe: $(TB_DEFAULT) $(TB_NO_G1)
+	status=0; \
+	$(TB_DEFAULT) $(SIM_ARGS) +test=stall_probe || status=1; \
+	$(TB_NO_G1) $(SIM_ARGS) +test=stall_probe +g1=0 || status=1; \
+	exit $$status
+
+# A descriptor's msg_len above 4096 with the second beat of its ring entry held
+test-top-stall-desc: $(TB_DEFAULT) $(TB_NO_G1)
+	status=0; \
+	$(TB_DEFAULT) $(SIM_ARGS) +test=stall_desc || status=1; \
+	$(TB_NO_G1) $(SIM_ARGS) +test=stall_desc +g1=0 || status=1; \
+	exit $$status
+
+# Probes of every verify command at the last of 8 records, in rounds beside 12 HASH_G2 jobs until
+# they have all completed
+test-top-stall-busy: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=stall_busy
 
 # NOT_ON_CURVE of a trusted key among 127 behind 12 HASH_G2 jobs, in the build without G1 and,
 # for the last record alone, in the default build
