@@ -211,6 +211,8 @@ figure-batch-rejections` and the 127-record runs have not been measured yet
 | Legendre symbols: 128, 256 | 7,252 and 14,501 cycles (eight engines) | 256 within 30,000 | `make test-fmul` |
 | Parser rejection of a bad flag, range or length byte of every encoding and record, the read held for 2,000 cycles after the beat that carries the byte: that beat to the parser's failure report | at most 5 cycles, seeds 1 to 8 | 1,000 from the offending byte | `make test-parse` |
 | The same faults at the top level in CHECK_G1, CHECK_G2, VERIFY_FAST, VERIFY_AGG and VERIFY_BATCH, the beat after the deciding byte held for 2,000 cycles (63 placements in the default build, 30 without pairing): deciding byte's beat to the completion's AWVALID | at most 25 cycles | 1,000 | `make test-top-stall-reject` |
+| Every kind of deciding flag, range and length byte at the first, middle and last byte of its beat and on each side of a 4 KiB boundary, in CHECK_G1, CHECK_G2 and the keys, signatures and record lengths of the verify commands at their first, middle and last record (446 placements in the default build, 145 without G1), the beat after the deciding byte held for 2,000 cycles: deciding byte's beat to the completion's AWVALID | at most 24 cycles | 1,000 | `make test-top-stall-probe` |
+| The same beside 12 HASH_G2 jobs, faults at the last of 8 records (172 probes, 3 of them during a result write) | at most 21 cycles, 19 during a result write | 1,000 | `make test-top-stall-busy` |
 | NOT_ON_CURVE of a trusted key in record 0, a middle record and record 126 of a 127-record VERIFY_AGG behind 12 HASH_G2, build without G1: last byte of the key to the completion write | 282, 985 and 987 cycles; 958 for record 126 in the default build | 60,000 | `make test-top-no-g1-curve` |
 | Trusted-key screen on the G2 unit (build without G1), ideal field engine | 127 keys in 8,933 cycles, about 70 a key | none | `make test-g2` |
 | 256 HASH_G2 of 32 bytes, 16 in flight, memory ready 50% random: multiplier issue slots used, cycles per completion (the run fails below 80% or above 14,000) | 83.8%, 9,372 (2,399,251 cycles for the 256), linear lane 42.0% | at least 80%, at most 14,000 | `make perf` |
@@ -453,6 +455,7 @@ Runs of earlier trees:
 | A RESTART in the cycle of a completion write's error response can hang the completion queue | found by a sweep of RESTART against a failing completion write on the ring, which is not in the tests: with RESTART[1] taken one cycle before the error response, CQ_WRITE_ERROR is logged but CQ_STOPPED reads 0 and CQ_TAIL does not move, and a second RESTART does not recover it, so the queue waits until reset. RESTARTs 2 to 7 cycles before or 0 to 3 after behaved as the interface specification (Rings) says. By reading, the submission side has the same race, but there the queue does not stop and fetches the same entry again. Not mended, and the specification does not yet say that a RESTART of a queue that is not stopped has no effect |
 | The DRBG tests run in the default build only | the four-context layout build has no scalar checker, so `make test-top-drbg-*` and the batch tests are not run there |
 | Batch aborts and NO_CONSTANTS aimed only in part | the top-level tests abort a VERIFY_BATCH only in its per-record rows (waiting for its scalar, during a generate, mid-ladder), so the cover points of an abort in ten of its other phase rows are listed as unhit (`make test-top-uninst-race` aborts one in its signature pass) in the coverage exclusions, and NO_CONSTANTS of a VERIFY_BATCH is reached only in the job table's unit test |
+| BAD_LENGTH of a descriptor waits for the whole ring entry | a HASH_G2, HASH_G1 or VERIFY_FAST whose msg_len is 4,097, 0x1100 or 0xFFFF, with the second beat of its ring entry held for 2,000 cycles, completes about 2,015 cycles after the beat that carries byte 7, in the default build and the build without G1. The interface specification (Status) gives 1,000 cycles from the offending byte's arrival, while it also says that descriptor fields are checked at admission. Not mended, and `make test-top-stall-desc` is a known failure |
 | Mutant M51 is waived | its fault changes the reset value of a DRBG flag that the idle state clears before any use (dv/mutants/known_survivors.txt); no proof was run |
 
 ## Release
