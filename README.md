@@ -212,6 +212,8 @@ measured yet (Known issues).
 | Legendre symbols: 128, 256 | 7,252 and 14,501 cycles (eight engines) | 256 within 30,000 | `make test-fmul` |
 | Parser rejection of a bad flag, range or length byte of every encoding and record, the read held for 2,000 cycles after the beat that carries the byte: that beat to the parser's failure report | at most 5 cycles, seeds 1 to 8 | 1,000 from the offending byte | `make test-parse` |
 | The same faults at the top level in CHECK_G1, CHECK_G2, VERIFY_FAST, VERIFY_AGG and VERIFY_BATCH, the beat after the deciding byte held for 2,000 cycles (63 placements in the default build, 30 without pairing): deciding byte's beat to the completion's AWVALID | at most 25 cycles | 1,000 | `make test-top-stall-reject` |
+| Every kind of deciding flag, range and length byte at the first, middle and last byte of its beat and on each side of a 4 KiB boundary, in CHECK_G1, CHECK_G2 and the keys, signatures and record lengths of the verify commands at their first, middle and last record (446 placements in the default build, 145 without G1), the beat after the deciding byte held for 2,000 cycles: deciding byte's beat to the completion's AWVALID | at most 24 cycles | 1,000 | `make test-top-stall-probe` |
+| The same beside 12 HASH_G2 jobs, faults at the last of 8 records (172 probes, 3 of them during a result write) | at most 21 cycles, 19 during a result write | 1,000 | `make test-top-stall-busy` |
 | NOT_ON_CURVE of a trusted key in record 0, a middle record and record 126 of a 127-record VERIFY_AGG behind 12 HASH_G2, build without G1: last byte of the key to the completion write | 282, 985 and 987 cycles; 958 for record 126 in the default build | 60,000 | `make test-top-no-g1-curve` |
 | NOT_ON_CURVE of a signature, a compressed key or a trusted key, in every command and build that takes it, on an idle engine, behind 12 HASH_G2 and with the beat after the encoding held for 62,000 cycles: lists of three with the fault at each record and 127-record batches at the last record (default 93 runs, 15 without pairing, 18 without G1), last byte of the encoding to the completion's AWVALID | worst of each kind, default build: CHECK_G1 657, CHECK_G2 693, signature in VERIFY_FAST 691, VERIFY_AGG 668, VERIFY_BATCH 1,955, compressed key in VERIFY_FAST 995, VERIFY_AGG 979, VERIFY_BATCH 1,746, trusted key in VERIFY_FAST 581, VERIFY_AGG 496, VERIFY_BATCH 585 cycles; without pairing CHECK_G1 632, CHECK_G2 664; without G1 CHECK_G2 733, VERIFY_AGG signature 678, trusted key 566 | 60,000 | `make test-top-curve` |
 | The same at full length, the fault first, in the middle and last of 128 keys or 127 records (default 69 runs, 12 without G1) | worst of each kind, default build: signature in VERIFY_FAST 642, VERIFY_AGG 742, VERIFY_BATCH 1,538, compressed key in VERIFY_FAST 2,688, VERIFY_AGG 2,003, VERIFY_BATCH 2,313, trusted key in VERIFY_FAST 1,258, VERIFY_AGG 1,147, VERIFY_BATCH 1,036 cycles, each behind 12 HASH_G2; without G1 VERIFY_AGG signature 655, trusted key 950 | 60,000 | `make test-top-curve-long` |
@@ -450,7 +452,7 @@ Runs of earlier trees:
 | A RESTART in the cycle of a completion write's error response can hang the completion queue | found by a sweep of RESTART against a failing completion write on the ring, which is not in the tests: with RESTART[1] taken one cycle before the error response, CQ_WRITE_ERROR is logged but CQ_STOPPED reads 0 and CQ_TAIL does not move, and a second RESTART does not recover it, so the queue waits until reset. RESTARTs 2 to 7 cycles before or 0 to 3 after behaved as the interface specification (Rings) says. By reading, the submission side has the same race, but there the queue does not stop and fetches the same entry again. Not mended, and the specification does not yet say that a RESTART of a queue that is not stopped has no effect |
 | The DRBG tests run in the default build only | the four-context layout build has no scalar checker, so `make test-top-drbg-*` and the batch tests are not run there |
 | Batch aborts aimed only in part | the top-level tests aim their aborts of a VERIFY_BATCH at its per-record rows (waiting for its scalar, during a generate, mid-ladder), and `make test-top-uninst-race` also aborts one in its signature pass. The cover points of an abort in its ten other phase rows are listed as unhit in the coverage exclusions |
-| BAD_LENGTH of a descriptor's `msg_len` is timed from admission | the rejection target counts 1,000 cycles from the offending byte, but a descriptor is validated whole and in ring order, and a fetch error on its last beat leaves it without a completion (interface specification, Rings and Error log). A memory that holds the rest of the descriptor, or a descriptor ahead of it that waits for a free context, delays the rejection beyond 1,000 cycles from the byte. The interface specification (Status) therefore counts from the later of the descriptor's last beat and the admission or rejection of the descriptor ahead of it. Found by reading the RTL; no test times it |
+| BAD_LENGTH of a descriptor's `msg_len` misses the 1,000-cycle target behind a held beat or a full job table | a descriptor is validated whole and in ring order at admission, and a fetch error on its last beat leaves it without a completion (interface specification, Rings and Error log). A HASH_G2, HASH_G1 or VERIFY_FAST whose msg_len is 4,097, 0x1100 or 0xFFFF, with the second beat of its ring entry held for 2,000 cycles, completes about 2,015 cycles after the beat that carries byte 7, in the default build and the build without G1, so `make test-top-stall-desc` is a known failure. By reading the RTL, a descriptor behind one that waits for a free context waits as long, which no test times. Not mended |
 | Mutant M51 is waived | its fault changes the reset value of a DRBG flag that the idle state clears before any use (dv/mutants/known_survivors.txt); no proof was run |
 
 ## Release
