@@ -320,7 +320,7 @@ test-top-drain-ports: $(TB_DEFAULT) $(TB_NO_G1) $(TB_NO_PAIRING)
 	exit $$status
 
 # Outside make test: every placement of each build at eight offsets from 12 cycles before its
-# burst to 6 after it, the result writes and later readings among them. It takes about three hours
+# burst to 6 after it, the result writes and later readings among them. It takes over two hours
 # of CPU, most of it in the result writes of the two builds compiled without optimization.
 .PHONY: test-top-drain-ports-wide
 test-top-drain-ports-wide: $(TB_DEFAULT) $(TB_NO_G1) $(TB_NO_PAIRING)
