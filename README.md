@@ -2,12 +2,13 @@
 
 Hodder-BLS is a BLS12-381 aggregate-signature verifier written in
 SystemVerilog for an ASAP7 accelerator at about 400 MHz. It hashes messages to
-G2 and to G1, checks keys and signatures, aggregates keys and runs a
-multi-pairing, with 16 jobs in flight on one pipelined field unit, behind an AXI4-Lite register port
-and an AXI4 memory port.
+G2 and to G1, checks keys and signatures, aggregates keys, runs a
+multi-pairing and runs randomized batch verification with scalars from an
+on-chip DRBG. Up to 16 jobs are in flight on one pipelined field unit, behind
+an AXI4-Lite register port and an AXI4 memory port.
 
 ```
- AXI4-Lite --> hbv_csr <------------ hbv_jobs (job table, phases, commit)
+ AXI4-Lite --> hbv_csr <------------ hbv_jobs (job table, phases, commit) <--> hbv_drbg
                  |                      | start          ^ DONE / FAIL
  AXI4 <--> hbv_dma <--> hbv_parse       v                |
               |            |      hbv_map hbv_g2 hbv_g1 hbv_pair (pool pages)
@@ -44,7 +45,7 @@ make lint test elab coverage formal mutants
 | `make coverage` | merges the coverage files of the last `make test` and reports lines, branches and cover points (no simulation of its own) |
 | `make formal` | the proofs of `dv/formal` and the same properties as concurrent SVA in simulator runs |
 | `make formal-deep` | the proofs too long for CI (`sched.deep`, `sched.reach`, `jobs.commit`), outside `make formal` |
-| `make mutants` | all 48 mutant rows (deliberate test bugs, applied to copies), with the equivalence proofs of the surviving mutants beside them |
+| `make mutants` | all 48 mutant rows (deliberate faults, each applied to a copy of the tree), with the equivalence proofs of the surviving mutants beside them |
 | `make mutant-proofs` | the equivalence proofs of the surviving mutants alone |
 | `make synth`, `make synth-<unit>` | synthesis of the whole default build, or of one unit, at the ASAP7 slow corner, 2.5 ns, with its report |
 | `make pnr` | layout of hbv_fmul alone and of the four-context build around it, each from the proved unit netlists of `make eqv` joined into one, with the report of each |
@@ -81,51 +82,35 @@ run grows while it runs.
 
 Built, and tested at unit level and at the top level in the default build:
 - HASH_G2, HASH_G1, CHECK_G1, CHECK_G2, VERIFY_FAST (1 to 128 keys, either
-  key format) and VERIFY_AGG (1 to 127 pair records), with every status of the
-  specification reached at the top level through each command that can give
-  it (`make coverage` lists the pairs);
-- hash to G1 for the minimal-signature variant: a 128-byte expansion, two SWU
-  maps over Fp in lockstep with sqrt_ratio by the exponent (p−3)/4, the
-  11-isogeny with its kernel sent to the identity, the sum, cofactor clearing
-  by P + [\|x\|]P and a 96-byte result; the infinity encoding for a hash
-  result of either hash at infinity; the G1 part of the constant table (entries
-  128 to 184), with a written bit per loaded entry and a part record taken at
-  lock, so that a job whose part is incomplete ends NO_CONSTANTS;
-- randomized batch verification (VERIFY_BATCH, 1 to 127 records of key,
-  message and signature, one multi-pairing) with 64-bit scalars from an
-  on-chip Hash_DRBG over SHA-256 (hbv_drbg): a first pass of every record with
-  its key and then its signature, the checks of every signature and key before
-  any hashing, per record [r]σ into a signature sum and [r]pk by fixed 2-bit
-  windows over a table of small multiples, the sum as the signature pair, and
-  the DRBG registers with their refusal rules, known-answer test at every
-  INSTANTIATE, reseed interval and status NO_SEED;
+  key format), VERIFY_AGG (1 to 127 pair records) and VERIFY_BATCH (1 to 127
+  records), with every status of the specification reached at the top level
+  through each command that can give it (`make coverage` lists the pairs);
+- hash to G1 for the minimal-signature variant, with the G1 part of the
+  constant table and the infinity encoding of a hash result at infinity;
+- randomized batch verification with 64-bit scalars from an on-chip Hash_DRBG
+  over SHA-256 (hbv_drbg), with its registers, refusal rules, known-answer
+  test at every INSTANTIATE, reseed interval and status NO_SEED;
 - the field unit with its multiply, linear and Legendre lanes, the operand
-  store with the generated constant table, the load buffer and the pair store,
-  and the scheduler with its in-flight result table and two lane arbiters;
-- the microsequencer and its four microcode units, each program a table of
-  1,024 words filled at elaboration from its hand-written listing: hbv_map
-  (hash to field, two SWU maps, sqrt_ratio, isogeny, sum, and the same over Fp
-  with the 11-isogeny for G1), hbv_g2 (cofactor
-  clearing, affine output, signature screen, decompression, subgroup check,
-  pair-store writes), hbv_g1 (key screen for both formats, decompression,
-  subgroup check by the endomorphism, tree aggregation of up to 128 keys,
-  pair-store writes, and the sum, cofactor clearing and output of HASH_G1)
-  and hbv_pair (Miller loop shared by up to 128 pairs with
-  sparse line products, one final exponentiation, test for one);
-- the pair-pool page allocator (16 pages of 8 pair slots, all-or-nothing
-  grants in request order, release at the job's end) and the ownership check of
-  pool STOREs;
+  store, and the scheduler with its in-flight result table and two lane
+  arbiters;
+- four microcode units (hbv_map, hbv_g2, hbv_g1, hbv_pair) on one
+  microsequencer core, each program a table of 1,024 words filled at
+  elaboration from its hand-written listing;
+- the pair-pool page allocator (16 pages of 8 pair slots) and the ownership
+  check of pool STOREs;
 - the register slave, the memory master, the job table with its phases and
-  commit order, the parser with infinity rejection and the pair-record path,
-  and expand_message_xmd over SHA-256;
-- the three builds: default, without pairing (HASH_G2, HASH_G1, CHECK_G1,
-  CHECK_G2) and without G1 (HASH_G2, CHECK_G2, VERIFY_AGG with trusted keys),
-  and the four-context layout build;
+  commit order, the parser and expand_message_xmd over SHA-256;
+- the default build, the builds without pairing and without G1 (the interface
+  specification, Status, gives the commands of each) and the four-context
+  layout build;
 - port properties at the top (no transfer in reset, outputs held until taken,
   the interrupt only with a pending enabled cause);
 - the reference model with the derived constant tables of both hashes (the G1
-  table from a kernel of order 11 by Vélu's formulas), the multi-pairing, the
-  G1 checks and the rule for a key or signature rewritten between its readings.
+  table from a kernel of order 11 by Vélu's formulas), the multi-pairing,
+  Hash_DRBG, the G1 checks and the rule for a key or signature rewritten
+  between its readings.
+
+The architecture document describes how each part works.
 
 ## Measured results
 
@@ -432,43 +417,19 @@ Runs of earlier trees:
 
 ## Release
 
-Release 1.1 of the block is tree fa7d24f. It adds hash to G1 and follows
-version 1.1 of the interface specification (BUILD reads VERSION_MAJOR 1 and
-VERSION_MINOR 1). It meets every target of release 1.0 again, and its
-synthesis, both layouts, both equivalence chains and the gate-level runs,
-HASH_G1 among them, pass. None of the known issues is a data corruption. One
-is a hang, the RESTART race of the completion queue, which was found after the
-release.
+Release 1.1 of the block is tree fa7d24f, and release 1.0 is tree 05db8d7.
+Release 1.1 follows version 1.1 of the interface specification, and its
+synthesis, both layouts, both equivalence chains and the gate-level runs pass.
 
-Release 1.0 of the block is tree 05db8d7. hbv_fmul and the four-context
-hbv_top of that tree meet every layout figure of `make pnr` after detailed
-routing and extraction, and the chains of both from the RTL through the unit
-netlists and the joined netlist to the routed netlist are proved (`make eqv`,
-`make eqv-routed`).
-
-The commits that follow the release tree on main add randomized batch
-verification with hbv_drbg, version 1.2 of the interface specification, and
-mends of the memory master's BUS_IDLE, the DRBG's UNINSTANTIATE against
-admission, the parser's rejection from a partial word and the trusted-key
-screen of the build without G1. Synthesis, both layouts, both equivalence
-chains and the six gate-level runs pass on tree 27e62b5 (Main tree after
-release 1.1). Release 1.2 is not named (Known issues).
-
-The same commits extend the tests. `make test-top-layout-hash` now also runs
-the HASH_G1 test in the four-context build, and `make test-parse` names the
-command of its longest rejection and gives the time from the end of the
-offending byte's word. They add top-level checks of:
-- a reset clearing the written bits of the constant table;
-- the read-only part bits of CONST_CTRL, which a lock write must not change;
-- loads of exactly the two parts, alone and with patterns in the reserved
-  entries;
-- write errors on the first part of a split HASH_G1 result and on one beat;
-- a table with only the G2 part serving VERIFY_FAST and VERIFY_AGG;
-- the descriptor fields that HASH_G1 does not use.
-
-With them `make test-top-hash-g1-consts` grew from 26,985 to 50,138 checks
-(about 92 s to 171 s of CPU) and `make test-top-hash-g1` from 8,754 to 11,404
-checks.
+The current tree adds randomized batch verification with hbv_drbg and follows
+version 1.2 of the interface specification (BUILD reads VERSION_MAJOR 1 and
+VERSION_MINOR 2). It also mends the memory master's BUS_IDLE, the DRBG's
+UNINSTANTIATE against admission, the parser's rejection from a partial word
+and the trusted-key screen of the build without G1. Its RTL is that of tree
+27e62b5, on which synthesis, both layouts, both equivalence chains and the six
+gate-level runs pass. Release 1.2 is not named (Known issues). By our reading
+of the Known issues, none of them is a data corruption, and one is a hang, the
+RESTART race of the completion queue.
 
 ## Conformance
 
