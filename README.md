@@ -205,8 +205,7 @@ that a test reaches, also fails the target. The cover points are cover
 properties bound into the RTL from `dv/cov/`, and every microcode word is a
 bin of its table's covergroup, sampled at the unit's program counter. A cover
 property costs the simulator time on every cycle, so the thousands of words are
-bins rather than properties, which took about 45% off the CPU time of a
-top-level run.
+bins rather than properties.
 
 `make formal` runs the SymbiYosys proofs of `dv/formal` at small sizes and the
 same properties as concurrent SVA, bound into the unit testbenches and run in
@@ -214,23 +213,7 @@ the simulator. Where a limit of the product lies beyond the reach of a proof,
 the unit takes it as a parameter that defaults to the product's value and the
 proof sets it small. `make formal-deep` runs the three proofs that are too
 long for CI. Formal checks, in `dv/formal`, gives each proof's size, depth and
-time.
-
-The full proofs are those of the FIFO, the RAM wrapper, the page allocator's
-grant order, the memory master's outstanding limits and 4 KiB rule (limits set
-to 2 reads and 2 writes), the scheduler arbiter's aging bound (16 requesters at
-age limit 4, 4 at age limit 8) and the job table's completion, order, abort and
-held-descriptor checks (2 contexts, 8 ring indices, k-induction). The rest are
-bounded at 7 to 13 cycles. `sched.bmc` runs Fp and Fp2 operations at lanes of
-2 and 9 cycles, and `sched.mul` runs MUL, ADD, SUB and Legendre symbols at
-lanes of 2 and 8, both with the early busy clear as the design sets it.
-`sched.mul` reaches operand reads of linear results and Legendre operands in
-flight, and both check that no read takes a word of a younger macro-operation.
-`make formal-deep` adds reads of multiply results in flight on one register
-(`sched.deep`, 20 cycles, 16.5 min on two cores of a shared machine), covers
-the first forward read of a multiply result at step 16 (`sched.reach`,
-7.5 min) and reaches a VERIFY_AGG commit of the job table at step 61 (10 min
-under load).
+time and says which proofs are full, and Known issues give their limits.
 
 `make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the
 tree and runs the row's test, while the equivalence proofs of the surviving
@@ -257,70 +240,17 @@ Runs of release 1.1 (tree fa7d24f), each on a clean clone with an empty HOME:
 | Two cores (taskset, cores 0 and 1), beside other runs (load 9 to 17) | lint 52 s, test 2,696 s, elab 1 s, coverage 2 s, formal 0 s, mutants 710 s | "6 passed, 0 failed" in 3,474 s (58 min) |
 | Eight cores, alone on the machine | lint 58 s, test 992 s, elab 4 s, coverage 3 s, formal 1 s, mutants 553 s | "6 passed, 0 failed" in 1,640 s (27 min 20 s) |
 
-What keeps it short:
+`make test` starts the longest top-level runs first (`LONG_TESTS` in the
+Makefile), and the formal runs take the job slots that the tests leave idle.
+Testbenches whose runs take minutes are compiled at -O1 (`SIM_CXX_FAST`), and
+the others without optimization. `make mutants` starts its rows longest first,
+each top-level row on half the job slots, or one on two or three cores
+(`MUTANT_TOP_JOBS`), beside the
+equivalence proofs of the surviving rows, and most rows find their objects in
+the cache that `make test` filled.
 
-- The host model drives each signal of the register port from one process of
-  its own. Its register tasks are inlined at about 1,800 call sites, and with a
-  nonblocking assignment to the port at each site the simulator kept about
-  8,300 commit flags and tested every one of them at every clock edge, which
-  was about a third of each top-level run. With the change, `make
-  test-top-hash` took 76 s of CPU instead of 117 s and `make
-  test-top-abort-pool` 288 s instead of 428 s (tree fc40bdb, loaded machine),
-  with the same logs and the same coverage files.
-- Testbenches whose runs take minutes are compiled at -O1 (`SIM_CXX_FAST` in
-  the Makefile): the top-level testbench and the G1, pairing, map, scheduler,
-  multiplier and XMD testbenches. The others are compiled without
-  optimization. On tree fc40bdb the top-level testbench took 873 s of CPU to
-  build at -O1 on a loaded machine against 1,320 s at -Os on an idle one, and
-  `make test-top-rewrite` ran 2.5% longer. The G1 testbench took 89 s to build
-  and 20 s to run at -O1, against 221 s and 38 s at -Os, and the pairing
-  testbench 112 s and 70 s against 235 s and 111 s. We also tried compiling
-  the top-level testbench's own coroutines without optimization: it cut the
-  build by more than half but made the runs 17% longer, so it was not kept.
-- `make test` lists the top-level tests first, the longest of them ahead
-  (`LONG_TESTS` in the Makefile, in the order of their CPU times). Under
-  `make -j2` the simulator builds take both job slots until they are done, so
-  the long top-level runs start first once their testbench is ready. One
-  `make -j2 test` on the RTL of release 1.0, on the shared machine, took
-  2,417 s and 4,731 s of CPU. The top-level testbench took 803 s of CPU to
-  build, of which 53 s verilating and 155 s compiling the one file that holds
-  the test program's coroutine, and the testbench without pairing 362 s. The
-  26 top-level runs took 2,531 s of CPU, the unit testbenches 742 s to build
-  and their runs little more than 100 s.
-- `make formal` starts the two scheduler tasks first. `sched.bmc` runs bmc3
-  with CaDiCaL, and the covers of the job table and the memory master run on
-  yices. On two cores of a loaded machine the target took 6 min 1 s, against
-  7 min 19 s before. On the RTL of release 1.0 it took 219 s and 523 s of CPU
-  on two cores, 158 s of them in `sched.bmc`, so on eight cores most of its
-  slots stood idle.
-- CI makes the formal runs (`formal-runs` in `dv/formal/formal.mk`) as the last
-  goal of the make that runs `make test`, so they take the job slots that the
-  test runs leave idle. Their recipes record each outcome in a status file and
-  never fail, so that this make fails on a test only, and `make formal`
-  reports from the status files. We could not time this on eight cores of the
-  shared machine. A model of `make -j8` that replays the CPU times of that
-  `make -j2 test` with sleeps, through the same Makefile order and job
-  server, gave 685 s for the tests and formal runs together against 624 s and
-  158 s one after the other. At `-j2` the two came within 1% of each other
-  (2,644 s and 2,626 s), and the same model at `-j2` gave 2,384 s for `make
-  test` against the 2,417 s measured. On eight cores the model is optimistic,
-  because it takes the CPU times of a two-job run.
-- `make mutants` starts its rows longest first and gives each row's time. A
-  top-level target that `dv/mutants/run.sh` does not rank starts after the
-  ranked top-level ones and ahead of every unit target. Most rows find their
-  objects in the cache that `make test` filled. The copy of M33 is built
-  without coverage, unlike the testbench without G1 that `make test` builds.
-- A row of a top-level target builds on half the slots (`MUTANT_TOP_JOBS`,
-  four jobs on eight cores, one on two or three), because the last top-level
-  row sets the end of `make mutants`. M33 verilates in 43 s, compiles 221 s of
-  C++ at -O0 when the cache holds none of its objects, and runs for 235 s. With
-  the cache of one `make test`, M33 took 506 s on one job beside M32 (its build
-  275 s) and 410 s on two jobs alone (its build 157 s), and M32 took 128 s and
-  107 s.
-- The equivalence proofs of the surviving rows run beside the rows rather than
-  before them. The proofs of M13, M22, M32 and M33 took 56 s on one core.
-- Two top-level tests run part of their batch in CI, and their full forms are
-  targets of their own.
+Two top-level tests run part of their batch in CI, and their full forms are
+targets of their own. The table gives these and the other targets outside CI.
 
 | Target outside CI | What it adds to the form in CI |
 |---|---|
@@ -334,48 +264,12 @@ What keeps it short:
 | `make perf`, `make perf-g1`, `make perf-robust`, `make figure-verify-fast` | the throughput and latency figures |
 | `make test-jobs-macros`, `make test-sched-old-read`, `make known-slow` | the job table with macros, the scheduler built for an operand store that returns the old word, and known failures that run too long for CI (none at present) |
 
-The mix list has no line, branch or cover point of its own: with the runs of
-`make test` of tree dc13f0d, each point that `make test-top-mix` hit was also
-hit by another test. Its nine jobs take each of the five commands and an
-undefined opcode: HASH_G2 with a bus error, CHECK_G1 OK, CHECK_G2 OK and
-BAD_FLAGS, VERIFY_FAST INVALID twice, and VERIFY_AGG OK and INVALID.
-
-Runs of release 1.0 (tree 05db8d7), each on a clean clone with an empty HOME
-and the system Python with its virtual environment, both at the same time:
-
-| Run | Time per check | Result |
-|---|---|---|
-| Two cores (taskset, cores 6 and 7), beside the eight-core run | lint 35 s, test 2,135 s, elab 2 s, coverage 2 s, formal 184 s, mutants 731 s | "6 passed, 0 failed" in 3,100 s (52 min) |
-| Eight cores (taskset, cores 0 to 7), beside the two-core run, two 127-record runs and a layout run | lint 27 s, test 1,470 s, elab 2 s, coverage 2 s, formal 146 s, mutants 544 s (M33 alone 525 s) | "6 passed, 0 failed" in 2,202 s |
-
-On tree 9d94f3c, which differs from 3fce6df only in the README and the CI
-script, the top-level testbench's build at -O1 took 1,183 s of CPU (384 s on
-eight cores of an idle machine). Most of `make test` is now the top-level runs,
-and the simulator spends them mostly in the design. A profile of `make
-test-top-hash`, taken before the host model's change, put about 13% in the
-sequencers' per-context arrays, which are written element by element in
-loops, and about 11% in the scheduler's sixteen ready checks. On eight cores
-`make mutants` lasts about as long as its row M33, which builds and runs the
-testbench without G1 without optimization. On four jobs its build should
-take about 100 s, which leaves about 350 s for the row.
-
-Runs of earlier trees:
-
-| Run | Time | Tree |
-|---|---|---|
-| Six cores (taskset, cores 0 to 5), beside a two-core run: lint 27 s, test 924 s, elab 2 s, coverage 2 s, formal 1 s, mutants 401 s | 1,359 s | 22cfa75 |
-| Two cores (taskset, cores 6 and 7), beside that six-core run: lint 47 s, test 2,639 s, elab 2 s, coverage 3 s, formal 0 s, mutants 930 s | 3,622 s | 22cfa75 |
-| Eight cores, with one simulator run of other work on one core for the first 11 minutes: lint 29 s, test 818 s, elab 3 s, coverage 3 s, formal 0 s, mutants 376 s. Mutant row M18 failed because the scheduler's elaboration check had moved its line, and it was killed alone (28 s) once moved to its line | 1,232 s | bb2248f |
-| Eight cores, beside other work | 1,618 s | 1c201dd |
-| Two cores (taskset, cores 6 and 7), beside a six-core run | 4,276 s | 3fce6df |
-| Six cores, beside that two-core run | 2,139 s | 3fce6df |
-| Eight cores, alone on the machine | 1,690 s | 6cececb |
-| Two cores, beside a six-core run | stopped at 122 min with 14 mutant rows left (`make test` 93 min, formal 10 min) | bc0f1e8 |
-| Six cores, beside that two-core run | 4,061 s | bc0f1e8 |
-| Eight cores, CI run of the merged tree | 2,786 s | fc40bdb |
-| Eight cores, CI run of the merged tree | 2,860 s | 79c1135 |
-| Eight cores, CI run of the merged tree | 2,382 s | 5fb7097 |
-| Two cores, beside other work | 98 min | b94eed7 |
+The mix list has no line, branch or cover point of its own in the runs of
+`make test` on tree dc13f0d, where each point that `make test-top-mix` hit was
+also hit by another test. This was not checked again on the current tree. Its
+nine jobs take each of the five commands and an undefined opcode: HASH_G2 with
+a bus error, CHECK_G1 OK, CHECK_G2 OK and BAD_FLAGS, VERIFY_FAST INVALID
+twice, and VERIFY_AGG OK and INVALID.
 
 ## Known issues
 
