@@ -275,35 +275,35 @@ twice, and VERIFY_AGG OK and INVALID.
 
 | Issue | Reason |
 |---|---|
-| The top's layout has little WC setup margin | the routed four-context top has its least WC setup slack on the memory master's write address (Main tree after release 1.1). A change that lengthens the memory master's address path may need the layout again |
+| The top's layout has little WC setup margin | the routed four-context top has its least WC setup slack on the memory master's write address (Measured results). A change that lengthens the memory master's address path may need the layout again |
 | Sign-off of the layouts uses one RC model for both corners | the platform's extraction rules hold a single model, so the BC hold figures of `make pnr` are not checked on minimum capacitance. Timing is not repaired after detailed routing, as the flow has no such step. Both layouts met without it. The top keeps 40 ps of hold in hand through the clock tree's repair, and its BC hold figures after routing rest on that single RC model |
 | The routed chains compare hbv_fmul and the golden of its wrapper as stand-ins | the routed hbv_top's job compares hbv_fmul at the pins of its abstract's Liberty model. The inside of hbv_fmul is proved by its own chain, not in the same job, and the timing of the model is part of neither proof. The golden of hbv_fmul's wrapper (3 cells) is the synthesis tool's elaboration rather than the RTL, because the wrapper passes type parameters to its lanes, which a netlist cannot pass on to a black box |
-| Synthesis for layout unit by unit makes hbv_fmul larger | the joined netlist has 625,068 cells and 73,403 registers against 431,482 and 64,844 of one flat synthesis, because each Karatsuba product is built for free inputs (the halves of `u_m` and `u_mp` that their constant input leaves unused are no longer trimmed) and no logic is shared across the lanes. Layout removes 36,467 unread instances, and the routed block takes 97,680 um² against 72,680 um² before |
-| Synthesis meets 2.5 ns only with 150 ps of the period held back | at the full period synthesis judged 2.5 ns out of reach for hbv_fmul alone (807 ps short by its estimate) and built for a longer period, which layout could not repair, and an earlier flat run of the whole chip missed by 673 ps. The whole chip, the units and the layout netlists are therefore built with the margin held back. Synthesis reads the layout's constraint file with the margin added (`syn/pnr/synth_margin.sdc`) |
-| The whole-chip report files hbv_g1 and hbv_pair paths under `top` | they sit in generate blocks, so their instance names start with `g_g1` and `g_pair`. Their slack is in the `top` row (135.5 ps in release 1.0, ideal clocks before repair) |
+| Synthesis for layout unit by unit makes hbv_fmul larger | each Karatsuba product is built for free inputs (the halves of `u_m` and `u_mp` that their constant input leaves unused are not trimmed) and no logic is shared across the lanes. On release 1.1 the joined netlist had 625,068 cells and 73,403 registers against 431,482 and 64,844 of one flat synthesis, and layout removed 36,467 unread instances |
+| Synthesis meets 2.5 ns only with 150 ps of the period held back | at the full period synthesis judged 2.5 ns out of reach for hbv_fmul alone (807 ps short by its estimate) and built for a longer period, which layout could not repair. The whole chip, the units and the layout netlists are therefore built with the margin held back. Synthesis reads the layout's constraint file with the margin added (`syn/pnr/synth_margin.sdc`) |
+| The whole-chip report files hbv_g1 and hbv_pair paths under `top` | they sit in generate blocks, so their instance names start with `g_g1` and `g_pair`. Their slack is in the `top` row |
 | Formal depths and sizes | the memory master's outstanding limits are proved at 2 reads and 2 writes, not at the product's 8 and 4, and its routing of read data and write responses is bounded at 11 cycles. The scheduler's progress bound (26 and 27 cycles in the proofs) is beyond every proof depth, and its operand proofs are bounded, without induction. `make formal` reaches reads of linear results and Legendre operands in flight at a linear lane of 2 and a multiply lane of 8 cycles (first linear read checked at step 12 of 13). `make formal-deep` reaches reads of multiply results in flight on one register only (`sched.deep`, 20 cycles, first forward read issued at step 16 and checked at step 19). On two registers a run by hand passed step 16 and was stopped on step 17. A multiply lane shorter than the linear lane + 5 cycles (7 at a linear lane of 2) cannot be built, because the bank reservation window then reaches past the multiply write-back table. An elaboration check of the scheduler names that limit and stops such a build (seen at a multiply lane of 6 with a linear lane of 2, and on the default build with a multiply lane of 8). The lane arbiter's aging bound is proved at 16 requesters or at age limit 8, not both, and the proved bound (age limit + requesters − 1 passes) is not tight: a 20-cycle run at 4 requesters and age limit 3 found no case reaching one less. The job table's proof is a full proof of the default build at 2 contexts and 8 ring indices, under a host that reuses a ring index only after its completion, not at sixteen contexts, the 256-entry ring or the builds without G1 or pairing. At the product's sizes these are checked by the simulator runs only (Formal checks, Limits) |
 | A verify job checks compressed keys one after another | about 38,000 cycles per compressed key and 180,000 per VERIFY_AGG pair at the top level (`make test-top-verify-full`); no target is set for it, but a 128-key VERIFY_FAST with compressed keys takes about 5.2 million cycles |
 | The job-table unit test has no run with its arrays in macros | none of its arrays is above 4,096 bits in that test's configuration, so such a run would be the run in flops. `make test-jobs-macros` exists outside `make test` |
 | Microcode tables and the simulator's constant evaluation | Verilator 5.052 gives stale words when a helper function of a constant function assigns to its own argument, so the helpers of the sequencer package change a copy. Each unit compares its whole table with run-time calls of its listing at time zero (`a_table_word`) |
 | Top-level tests that infer what the ports cannot show | the context-reuse test infers the new job's context from the other 15 being busy; the stale-pair test relies on the message being read only in the hash phase; the pool test's two 16-page jobs end BUS_ERROR on their first message and their grants are inferred from that read; for a rewrite other than to infinity the test accepts the status of either reading, as the specification allows; the page holder abort test takes a holder's request from the second reading of its last key and its grant from its first message read, and knows that the waiting job's page was the holder's only because the holder held all 16; the pairing abort test places its aborts by the completion timed for the same position in an earlier round, which a later round misses by up to about 1,000 cycles, so it cannot name the cycle of a job's last STORE; the multi-pairing abort test takes the end of a link's hashing as its second message read plus the gap between its two message reads, so it cannot tell whether an abort fell in the Miller loop or the final exponentiation, and it knows that the waiting link took the aborted link's page only because the blocker held the other 15 |
-| The transport abort test reaches its offsets by a prediction | `make test-top-abort-transport` aims each flush at a STORE burst predicted from the holder's earlier bursts, and fails unless each of the three outcomes of a STORE in transport is seen at two offsets of the flush at least. The burst comes up to 2 cycles before its prediction, and on seed 3 once 3 cycles after it, differently in each round, so the test runs a further round, up to three, while an outcome has been seen at fewer than two offsets. On the release 1.1 tree, seeds 1, 2, 4 and 5 needed two rounds and seed 3 needed all three, because its first burst came 3 cycles after the aim, so the third round (`holder_2`, `next_2`) has now run and passed. Each round costs about 470,000 cycles, because the aim holds to the cycle only while the holder runs beside the filler alone, so the test takes about twice the CPU time of its former single round. The holder's page is taken from the grant the testbench records when the holder asks alone |
-| Aborts that the top-level tests do not aim at | an abort in the cycle of a job's last STORE, which the ports cannot time (the pairing abort test lands within about 1,000 cycles of the commit). A VERIFY_AGG aborted in its multi-pairing while another job waits for its page is tested only outside `make test`, by `make test-top-abort-agg-wait` (about 1.5 million cycles and 9 to 10 min of CPU): a blocker of 114 records holds 15 pages, and links of two records take the 16th in turn, four of them aborted at 10 to 90% of the span from the end of their hashing to the completion timed on the first link. Each aborted link holds one page of two records, so holders of a full page or of several pages were not aborted this way |
-| The scheduler's early busy clear is checked only by bounded proofs at short lanes | `sched.mul` (13 cycles, registers 0 and 1) and `sched.deep` (20 cycles, register 0) check every operand read, Legendre operands included, with `ClearAhead` as the design sets it (3), and pass. On copies, `ClearAhead` + 2 fails `sched.mul` at step 11 on a Legendre operand read one cycle before the linear write lands, as the design review (Margin of the early busy clear) predicts. `ClearAhead` + 1 passes `sched.mul` and ran to step 16 of the `sched.deep` harness without a counterexample before it was stopped, so it was not run as far as the first checked multiply read. The proofs run with write-through only, so the review's figures without it (+2 passes, +3 fails) rest on simulator runs |
-| Limits of the transport timing checks | the younger-word check does not flag writes of the reading operation's own lane since its start, because the ports do not mark where an operation starts, so a younger operation on the same lane is caught only when issued after the reading slot. On a copy with the former forward-order check, `sched.bmc` at a linear lane of 1 cycle failed at step 12, but the failing property was not named. The RAM wrapper's range assertions start after the first clock edge, because the transport registers that drive the ports hold random values until then |
+| The transport abort test reaches its offsets by a prediction | `make test-top-abort-transport` aims each flush at a STORE burst predicted from the holder's earlier bursts, and fails unless each of the three outcomes of a STORE in transport is seen at two offsets of the flush at least. The burst comes up to 2 cycles before its prediction, and on seed 3 once 3 cycles after it, differently in each round, so the test runs a further round, up to three, while an outcome has been seen at fewer than two offsets. Each round costs about 470,000 cycles, because the aim holds to the cycle only while the holder runs beside the filler alone. The holder's page is taken from the grant the testbench records when the holder asks alone |
+| Aborts that the top-level tests do not aim at | an abort in the cycle of a job's last STORE, which the ports cannot time (the pairing abort test lands within about 1,000 cycles of the commit). A VERIFY_AGG aborted in its multi-pairing while another job waits for its page is tested only outside `make test`, by `make test-top-abort-agg-wait` (CI time): a blocker of 114 records holds 15 pages, and links of two records take the 16th in turn, four of them aborted at 10 to 90% of the span from the end of their hashing to the completion timed on the first link. Each aborted link holds one page of two records, so holders of a full page or of several pages were not aborted this way |
+| The scheduler's early busy clear is checked only by bounded proofs at short lanes | `sched.mul` and `sched.deep` check every operand read, Legendre operands included, with `ClearAhead` as the design sets it, and pass. The design review (Margin of the early busy clear) gives their depths and the runs on copies with the clear moved. The copy with `ClearAhead` + 1 was not proved as far as the first checked multiply read, and the proofs run with write-through only, so the figures without it rest on simulator runs |
+| Limits of the transport timing checks | the younger-word check does not flag writes of the reading operation's own lane since its start, because the ports do not mark where an operation starts, so a younger operation on the same lane is caught only when issued after the reading slot. The counterexample of `sched.bmc` at a linear lane of 1 cycle on a copy with the former check was not written out, so its failing property is not named (design review, Review of the transport registers). The RAM wrapper's range assertions start after the first clock edge, because the transport registers that drive the ports hold random values until then |
 | Ring index reuse is shown at two rewrite points | `make test-top-ring-reuse` posts a VERIFY_FAST, a VERIFY_AGG and a HASH_G2 at ring indices 0 to 2, takes the ring round with rejected fillers and writes new jobs at those indices twice while the first jobs run: about 4,100 cycles in, and at a fixed 300,000 cycles, about 16,000 and 43,000 cycles before the first VERIFY_FAST and VERIFY_AGG complete. The new verify jobs run through their hash and pairing (OK, INVALID and OK, then INVALID, OK and OK), and each has messages and signatures unlike those of the job it replaces, which the generator checks against the model: a job that ends OK would fail on its predecessor's message or signature. A job that ends INVALID is signed over its predecessor's message, so it shows a message taken from the wrong job but not a signature. The late rewrite point is a fixed cycle count and must be moved if the microcode's timing changes. A tag and an index reused together are run only by the ring reuse group of `make test-top-spec`, which aborts its long jobs, and two jobs with the same tag, ring index and expected status cannot be told apart by the checker, as by a host. The job table's proof and its unit testbench never reuse an index before its completion |
-| Keys that sum to infinity are reached through the aggregate in three cases only | `fast_keys_sum_to_infinity` (k and r − k, compressed), `fast_keys_sum_to_infinity_affine` and `fast_three_keys_sum_to_infinity` sign the message with another secret, so the signature is a valid point of G2 and the job ends INFINITY on the aggregate key, in the model's cases and at the top level (`make test-top-verify`). The former cases of those names, whose signature is the infinity encoding, are kept as `fast_opposite_keys_infinity_signature`, `fast_opposite_affine_keys_infinity_signature` and `fast_three_keys_infinity_signature`, and end INFINITY on the signature. The cases of the model's directed list are checked by the model only; their top-level counterparts run in `make test-top-verify` |
+| Keys that sum to infinity are reached through the aggregate in three cases only | `fast_keys_sum_to_infinity` (k and r − k, compressed), `fast_keys_sum_to_infinity_affine` and `fast_three_keys_sum_to_infinity` sign the message with another secret, so the signature is a valid point of G2 and the job ends INFINITY on the aggregate key, in the model's cases and at the top level (`make test-top-verify`). The cases whose signature is the infinity encoding are `fast_opposite_keys_infinity_signature`, `fast_opposite_affine_keys_infinity_signature` and `fast_three_keys_infinity_signature`, and end INFINITY on the signature. The cases of the model's directed list are checked by the model only; their top-level counterparts run in `make test-top-verify` |
 | Host-visible rules without a top-level test | the high-word latch of the 64-bit counters needs 2^32 cycles. The cycle of an admission cannot be seen at the ports, so an unlock and an admission in one cycle, and the DST commit's copy window, are checked only by `make test-top-admission-race`, which places the write at every cycle from 10 before to 10 after the descriptor's last beat. An opcode that a build lacks, ahead of BAD_DST, is run by `make test-top-no-g1`, which is outside `make test`. INVALID ahead of NO_CONSTANTS is checked by the job table's unit test only. PERF_CYCLES after reset is bounded from above only |
 | Specification checks that assume what the specification leaves open | the admission group of `make test-top-spec` expects two queued completions and a descriptor held behind admission (SQ_HEAD 20 entries ahead), which the specification gives only as upper bounds. RESTART of a running queue is expected to do nothing. Reads of write-only registers are checked for their response only |
-| An abort in the cycle a read error ends its job | the interface specification (Abort) gives the rule: an ABORT whose write response first becomes valid before the job ends (two cycles after its first error beat) aborts it, with one in that cycle the job still ends with BUS_ERROR and the abort logs nothing, and a later one logs ABORT_UNKNOWN_TAG. A host cannot tell that an abort of the middle case was seen. The aborts group checks only that its abort came after the failing beat, so an abort two cycles after it would fail there with a message about the missing log entry. The aborts group of `make test-top-spec` holds the failing read until the abort is in, and aborts after the error beat, but no top-level test reaches the two cycles between, which only the job table's unit testbench does with its same-cycle collisions |
+| An abort in the cycle a read error ends its job | the interface specification (Abort) gives the rule. A host cannot tell that an ABORT whose write response first became valid in the cycle the job ends was seen, because the job still ends with BUS_ERROR and the abort logs nothing. The aborts group of `make test-top-spec` checks only that its abort came after the failing beat, so an abort two cycles after it would fail there with a message about the missing log entry. It holds the failing read until the abort is in and aborts after the error beat, but no top-level test reaches the two cycles between, which only the job table's unit testbench does with its same-cycle collisions |
 | Layout removes unread registers | each unit is synthesized alone, so it keeps logic for outputs that the block never reads, and the floorplan step removes it. The routed proofs list these registers unpaired (Measured results), each with its reason (read only by cells that layout removed), and fail if one of them is read by a kept cell or an output |
 | The throughput figures of `make perf` and `make perf-robust` are of different jobs | `make perf` runs the 256 HASH_G2 jobs of its own case file, and `make perf-robust` the 256 good jobs of another. Both run with memory ready half of the time on the same seed |
-| The build without G1 runs in CI only in part | `make test` runs that build in `make test-top-batch-absent`, `make test-top-no-g1-curve`, `make test-top-drain-idle`, `make test-top-drain-ports` and `make test-top-curve`, and `make test-jobs` runs its refusal of HASH_G1. Its full top-level test, `make test-top-no-g1`, is outside `make test`, and CI runs it only on the copy of mutant row M33, built without coverage, whose change is proved equivalent to the design. The refusal of HASH_G1 at the top level (INVALID, also with a bad DST and with 4,097 bytes) is a case of that test alone |
+| The build without G1 runs in CI only in part | `make test` runs that build in `make test-top-batch-absent`, `make test-top-no-g1-curve`, `make test-top-drain-idle`, `make test-top-drain-ports`, `make test-top-stall-probe`, `make test-top-curve` and the known failure `make test-top-stall-desc`, and `make test-jobs` runs its refusal of HASH_G1. Its full top-level test, `make test-top-no-g1`, is outside `make test`, and CI runs it only on the copy of mutant row M33, built without coverage, whose change is proved equivalent to the design. The refusal of HASH_G1 at the top level (INVALID, also with a bad DST and with 4,097 bytes) is a case of that test alone |
 | A hash result at infinity is not reached at the top level | no message is known to hash to infinity, for either hash. The infinity encoding (0x40, then zeros) is checked in `make test-parse` for results of two and four words, with single zero words that must not count as infinity. u1 = −u0 is checked in two halves: `make test-map` checks that the map's two images are opposite points, and `make test-g1` that opposite images give two zero result words; no run takes one u pair through both units |
 | HASH_G1 rules checked below the top level only | an `out_addr` that is not aligned to a beat is tried at unit level only, because the top-level checker counts whole beats, and so is an abort against a failing HASH_G1 result write. An abort of a HASH_G1 during its result write is not shown to come before the last write response. The abort phases of HASH_G1 are placed by a share of the timed run, and the cover points tell apart only the first two phase rows. A write to a locked table is tried at the top only at entry 70, and in the register block's unit test at entry 80, both in the G2 part, so no locked write to a G1 entry is tried, and a table whose entry 128 is left short is never tried. The BAD_LENGTH latency of HASH_G1 is not timed, BAD_DST with slot 8 is not tried, the message read errors are SLVERR only, and a reserved entry shows only through a wrong result |
 | Release 1.2 is not named | `make perf-batch` (throughput against VERIFY_AGG, and with malformed batches) and `make test-top-batch-127` / `-invalid` are built but were not run to the end, so the throughput targets of batch verification are not shown met. `make figure-batch-rejections` has passed once (Measured results). The unit figure behind the NOT_ON_CURVE target is the 256 Legendre symbols of `make test-fmul`. The DRBG has assertions but no formal properties, the job table's proof admits no VERIFY_BATCH (its harness answers no scalar request), and the gate-level runs hold no VERIFY_BATCH |
 | RESEED takes longer than estimated | it takes more than twice the 900 cycles first estimated (Measured results, `make test-drbg`), because each Hash_df output block of a reseed takes two compressions on the one round pipeline. No target is set for the DRBG commands, and the scalar latency target excludes a running command |
 | The DRBG's known-answer test does not exercise C | the compared Hashgen block depends on V alone. The stream comparison of `make test-drbg` and the top-level scalar checker do exercise C |
-| A RESTART in the cycle of a completion write's error response can hang the completion queue | found by a sweep of RESTART against a failing completion write on the ring, which is not in the tests: with RESTART[1] taken one cycle before the error response, CQ_WRITE_ERROR is logged but CQ_STOPPED reads 0 and CQ_TAIL does not move, and a second RESTART does not recover it, so the queue waits until reset. RESTARTs 2 to 7 cycles before or 0 to 3 after behaved as the interface specification (Rings) says. By reading, the submission side has the same race, but there the queue does not stop and fetches the same entry again. Not mended, and the specification does not yet say that a RESTART of a queue that is not stopped has no effect |
+| A RESTART in the cycle of a completion write's error response can hang the completion queue | found by a sweep of RESTART against a failing completion write on the ring, which is not in the tests: with RESTART[1] taken one cycle before the error response, CQ_WRITE_ERROR is logged but CQ_STOPPED reads 0 and CQ_TAIL does not move, and a second RESTART does not recover it, so the queue waits until reset. RESTARTs 2 to 7 cycles before or 0 to 3 after behaved as the interface specification (Error log) says. By reading, the submission side has the same race, but there the queue does not stop and fetches the same entry again. Not mended, and the specification does not yet say that a RESTART of a queue that is not stopped has no effect |
 | The DRBG tests run in the default build only | the four-context layout build has no scalar checker, so `make test-top-drbg-*` and the batch tests are not run there |
 | Batch aborts aimed only in part | the top-level tests aim their aborts of a VERIFY_BATCH at its per-record rows (waiting for its scalar, during a generate, mid-ladder), and `make test-top-uninst-race` also aborts one in its signature pass. The cover points of an abort in its ten other phase rows are listed as unhit in the coverage exclusions |
 | BAD_LENGTH of a descriptor's `msg_len` misses the 1,000-cycle target behind a held beat or a full job table | a descriptor is validated whole and in ring order at admission, and a fetch error on its last beat leaves it without a completion (interface specification, Rings and Error log). A HASH_G2, HASH_G1 or VERIFY_FAST whose msg_len is 4,097, 0x1100 or 0xFFFF, with the second beat of its ring entry held for 2,000 cycles, completes about 2,015 cycles after the beat that carries byte 7, in the default build and the build without G1, so `make test-top-stall-desc` is a known failure. By reading the RTL, a descriptor behind one that waits for a free context waits as long, which no test times. Not mended |
