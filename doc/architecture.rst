@@ -57,7 +57,7 @@ Linear lane
    encoder, and flag logic. Its latency is 4 cycles. LOAD sets the sign and
    infinity flags from the load-buffer side bits.
 Legendre lane
-   Four binary Jacobi-symbol engines behind a queue of four requests, each
+   Eight binary Jacobi-symbol engines behind a queue of four requests, each
    taking one reduction step per cycle. 128 symbols must finish within 30,000
    cycles. A non-residue fails the job at once with NOT_ON_CURVE. The operand may be in Montgomery form, because R is
    a square.
@@ -461,8 +461,7 @@ signature pair and record i sits in pair i + 1, so n is at most 127.
   affine points are stored in the Q and P words of their record's pair. Those
   words stay free until the record's own STOREs. Without this phase, a
   signature outside G2 in a late record would cost the hashing of the records
-  before it, and good throughput with half the jobs malformed would fall by
-  about 29%.
+  before it.
 * The signature sum is a homogeneous point on the twist, kept between records
   in the T words of pair 0, which the Miller loop fills only when it starts.
   It starts at (0 : 1 : 0). A sum at infinity ends the job INVALID, so no

@@ -4,7 +4,7 @@ Design review
 The architecture was reviewed before any RTL was written, and read a second
 time later. Each row below gives a failing case worked
 through in the review, its severity, the fix now in the design or the
-specification, and the test or run that covers it.
+specification, and the test or run that checks it.
 
 First review
 ------------
@@ -17,7 +17,7 @@ First review
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Checked by
    * - R1
      - HASH_G2: the DONE barrier reached the job table before the result
        stores had issued, so the job committed OK and the flush dropped the
@@ -144,14 +144,13 @@ First review
      - One copy of each bank per lane and one lane per context head, so the
        arbiters run in parallel. Readiness and write reservations are computed
        a cycle ahead.
-     - ``make synth-sched``: met at 2.5 ns, built with 150 ps held back, with
-       178 ps to spare by the layout estimate of synthesis.
+     - ``make synth-sched``: met at 2.5 ns, built with 150 ps held back.
    * - R14
      - NOT_ON_CURVE for a compressed key came only after the earlier keys'
        square roots and subgroup checks.
      - medium
      - The Legendre lane screens every compressed point in the first pass.
-     - ``test-fmul``: 128 symbols in about 14,400 cycles.
+     - ``test-fmul``, which times 128 and 256 symbols.
    * - R15
      - The VERIFY_FAST per-phase estimates were low.
      - medium
@@ -169,7 +168,7 @@ Second review
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Checked by
    * - S1
      - An abort after the result write had started completed ABORTED, yet the
        result still reached host memory, possibly after the host had reused
@@ -201,8 +200,7 @@ Second review
        checks again.
      - ``test-jobs`` (phase order of VERIFY_AGG). ``make perf-robust``, whose
        malformed jobs include a VERIFY_AGG of 127 records with the last key
-       outside the subgroup: good-job throughput 8.3% lower than without
-       malformed jobs.
+       outside the subgroup.
    * - S4
      - The status of an infinity signature was undefined, and in VERIFY_AGG
        the readings disagreed between OK and INFINITY.
@@ -253,7 +251,7 @@ and the change alone.
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Checked by
    * - P1
      - The change listed no signature phases for VERIFY_AGG, so its Miller
        loop would read a pair 0 left by the context's previous VERIFY_FAST and
@@ -350,8 +348,7 @@ and the change alone.
      - The phase budgets left out the key aggregation and the aggregate's
        inversion, and the signature square root was too low.
      - low
-     - The phases are measured rather than estimated. VERIFY_FAST with 64
-       trusted keys takes 273,642 cycles from doorbell to completion write.
+     - The phases are measured rather than estimated.
      - ``make figure-verify-fast``.
 
 Faults found in simulation
@@ -367,7 +364,7 @@ Faults that a test found after the reviews are listed in the same way.
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Checked by
    * - T1
      - A flush in the cycle after the scheduler granted an FP2_LOAD from the
        load buffer let the second LOAD slot read a slot that the flush had just
@@ -620,7 +617,7 @@ LOAD of the pair store after a STORE (2 cycles) and the Legendre operand
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Checked by
    * - L1
      - A job is aborted while one of its STOREs is still in a transport
        register. Its pages are released and granted to the next job, and the
@@ -637,14 +634,11 @@ LOAD of the pair store after a STORE (2 cycles) and the Legendre operand
        while another job waits for the page. Each round counts the burst's
        STOREs that land before the release, reach their column while the page
        is free and reach it after the grant to the waiting job. The burst comes
-       0 to 2 cycles before its prediction, so the first round aims at the
+       a few cycles off its prediction, so the first round aims at the
        burst's first STORE and a further round, up to three, runs while a case
        has been seen at fewer than two offsets of the flush, aimed at an offset
        not seen yet. The test fails if a case is still seen at fewer than two
-       offsets. On seeds 1, 2 and 3 two rounds gave each case at two offsets
-       (flush 2 and 0, 0 and 1, 1 and 0 cycles after the burst's first STORE,
-       with 1 to 3 STOREs landed, 1 on the free page and 2 to 4 on the
-       granted page in each round). The owner check drops every late STORE
+       offsets. The owner check drops every late STORE
        (cover points ``cov_transport.*``), a testbench checker with its own
        owner table sees no pool write to a page its writer does not hold, and
        the waiting jobs complete as the model gives.
@@ -732,7 +726,7 @@ LOAD of the pair store after a STORE (2 cycles) and the Legendre operand
      - low
      - The paths are timed as they stand and listed in the architecture's
        Floorplan section.
-     - Layout timing report.
+     - The timing report of ``make pnr``.
 
 Review of hash to G1
 --------------------
@@ -752,7 +746,7 @@ release 1.0 targets sound.
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Checked by
    * - G1-1
      - The commit rule named HASH_G2 alone, so a HASH_G1 would commit OK at
        its DONE barrier. An error response on its result write would be lost,
@@ -825,7 +819,7 @@ seed sizes, stale generations and the reduced builds sound.
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Checked by
    * - B-1
      - A VERIFY_BATCH passes the NO_SEED check while an UNINSTANTIATE is
        accepted, because no job is in flight yet. Its first scalar request
@@ -867,8 +861,7 @@ seed sizes, stale generations and the reduced builds sound.
        Legendre lane sized for 128 within 30,000 cycles. NOT_ON_CURVE on the
        last key of the second of two such batches comes near 109,000 cycles.
      - medium
-     - Eight Jacobi engines, so that 256 symbols finish within 30,000 cycles
-       (14,501 measured).
+     - Eight Jacobi engines, so that 256 symbols finish within 30,000 cycles.
      - ``test-fmul`` (128 and 256 symbols), ``make figure-batch-rejections``.
    * - B-4
      - Each sequencer's scalar valid bit was cleared only by a flush. In
