@@ -278,8 +278,8 @@ twice, and VERIFY_AGG OK and INVALID.
 | The top's layout has little WC setup margin | the routed four-context top has its least WC setup slack on the memory master's write address (Measured results). A change that lengthens the memory master's address path may need the layout again |
 | Sign-off of the layouts uses one RC model for both corners | the platform's extraction rules hold a single model, so the BC hold figures of `make pnr` are not checked on minimum capacitance. Timing is not repaired after detailed routing, as the flow has no such step. Both layouts met without it. The top keeps 40 ps of hold in hand through the clock tree's repair, and its BC hold figures after routing rest on that single RC model |
 | The routed chains compare hbv_fmul and the golden of its wrapper as stand-ins | the routed hbv_top's job compares hbv_fmul at the pins of its abstract's Liberty model. The inside of hbv_fmul is proved by its own chain, not in the same job, and the timing of the model is part of neither proof. The golden of hbv_fmul's wrapper (3 cells) is the synthesis tool's elaboration rather than the RTL, because the wrapper passes type parameters to its lanes, which a netlist cannot pass on to a black box |
-| Synthesis for layout unit by unit makes hbv_fmul larger | each Karatsuba product is built for free inputs (the halves of `u_m` and `u_mp` that their constant input leaves unused are not trimmed) and no logic is shared across the lanes. On release 1.1 the joined netlist had 625,068 cells and 73,403 registers against 431,482 and 64,844 of one flat synthesis, and layout removed 36,467 unread instances |
-| Synthesis meets 2.5 ns only with 150 ps of the period held back | at the full period synthesis judged 2.5 ns out of reach for hbv_fmul alone (807 ps short by its estimate) and built for a longer period, which layout could not repair. The whole chip, the units and the layout netlists are therefore built with the margin held back. Synthesis reads the layout's constraint file with the margin added (`syn/pnr/synth_margin.sdc`) |
+| Synthesis for layout unit by unit makes hbv_fmul larger | each Karatsuba product is built for free inputs (the halves of `u_m` and `u_mp` that their constant input leaves unused are not trimmed) and no logic is shared across the lanes. On release 1.1 the joined netlist of `make eqv` had 625,068 cells and 73,403 registers against 431,482 and 64,844 of one flat synthesis, and the layout of `make pnr` removed 36,467 unread instances |
+| Synthesis meets 2.5 ns only with 150 ps of the period held back | at the full period synthesis judged 2.5 ns out of reach for hbv_fmul alone and built for a longer period, which layout could not repair. The whole chip, the units and the layout netlists are therefore built with the margin held back. Synthesis reads the layout's constraint file with the margin added (`syn/pnr/synth_margin.sdc`) |
 | The whole-chip report files hbv_g1 and hbv_pair paths under `top` | they sit in generate blocks, so their instance names start with `g_g1` and `g_pair`. Their slack is in the `top` row |
 | Formal depths and sizes | the memory master's outstanding limits are proved at 2 reads and 2 writes, not at the product's 8 and 4, and its routing of read data and write responses is bounded at 11 cycles. The scheduler's progress bound (26 and 27 cycles in the proofs) is beyond every proof depth, and its operand proofs are bounded, without induction. `make formal` reaches reads of linear results and Legendre operands in flight at a linear lane of 2 and a multiply lane of 8 cycles (first linear read checked at step 12 of 13). `make formal-deep` reaches reads of multiply results in flight on one register only (`sched.deep`, 20 cycles, first forward read issued at step 16 and checked at step 19). On two registers a run by hand passed step 16 and was stopped on step 17. A multiply lane shorter than the linear lane + 5 cycles (7 at a linear lane of 2) cannot be built, because the bank reservation window then reaches past the multiply write-back table. An elaboration check of the scheduler names that limit and stops such a build (seen at a multiply lane of 6 with a linear lane of 2, and on the default build with a multiply lane of 8). The lane arbiter's aging bound is proved at 16 requesters or at age limit 8, not both, and the proved bound (age limit + requesters − 1 passes) is not tight: a 20-cycle run at 4 requesters and age limit 3 found no case reaching one less. The job table's proof is a full proof of the default build at 2 contexts and 8 ring indices, under a host that reuses a ring index only after its completion, not at sixteen contexts, the 256-entry ring or the builds without G1 or pairing. At the product's sizes these are checked by the simulator runs only (Formal checks, Limits) |
 | A verify job checks compressed keys one after another | about 38,000 cycles per compressed key and 180,000 per VERIFY_AGG pair at the top level (`make test-top-verify-full`); no target is set for it, but a 128-key VERIFY_FAST with compressed keys takes about 5.2 million cycles |
