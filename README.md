@@ -68,8 +68,10 @@ make lint test elab coverage formal mutants
 | `make test-top-curve-long` | NOT_ON_CURVE of every signature, compressed key and trusted key at the first, middle and last place of full-length lists (128 keys, 127 records), idle, busy and with the next beat held, in the default build and the build without G1 |
 | `make test-top-spec-<group>` | one group of `make test-top-spec` alone, as a group listed as a known failure runs |
 
-`make perf`, `make perf-g1`, `make perf-robust` and `make figure-verify-fast`
-fail when a figure misses its target under Measured results.
+`make perf`, `make perf-g1`, `make perf-robust`, `make figure-verify-fast`,
+`make perf-batch`, `make figure-batch-rejections` and `make
+figure-scalar-latency` fail when a figure misses its target under Measured
+results.
 
 Python 3.11 with the `cryptography` and `galois` packages runs the reference
 model. `.ci/run` installs what is missing (ccache among the apt packages).
@@ -220,9 +222,8 @@ tree and runs the row's test, while the equivalence proofs of the surviving
 mutants run beside the rows. A survivor passes only if its row says it is
 proved equivalent or waived, and the target fails when a proof fails. Rows can
 be run alone by naming them in `MUTANT_ROWS` (for example `make mutants
-MUTANT_ROWS="M17 M32"`). Only the
-proofs of the chosen rows then run, and a name that is not a row of the table
-stops the target before anything is built.
+MUTANT_ROWS="M17 M32"`). Only the proofs of the chosen rows then run, and a
+name that is not a row of the table stops the target before anything is built.
 
 ## CI time
 
@@ -245,9 +246,8 @@ Makefile), and the formal runs take the job slots that the tests leave idle.
 Testbenches whose runs take minutes are compiled at -O1 (`SIM_CXX_FAST`), and
 the others without optimization. `make mutants` starts its rows longest first,
 each top-level row on half the job slots, or one on two or three cores
-(`MUTANT_TOP_JOBS`), beside the
-equivalence proofs of the surviving rows, and most rows find their objects in
-the cache that `make test` filled.
+(`MUTANT_TOP_JOBS`), beside the equivalence proofs of the surviving rows. Most
+rows find their objects in the cache that `make test` filled.
 
 Two top-level tests run part of their batch in CI, and their full forms are
 targets of their own. The table gives these and the other targets outside CI.
