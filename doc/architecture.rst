@@ -58,9 +58,9 @@ Linear lane
    infinity flags from the load-buffer side bits.
 Legendre lane
    Eight binary Jacobi-symbol engines behind a queue of four requests, each
-   taking one reduction step per cycle. 128 symbols must finish within 30,000
-   cycles. A non-residue fails the job at once with NOT_ON_CURVE. The operand may be in Montgomery form, because R is
-   a square.
+   taking one reduction step per cycle. A non-residue fails the job at once
+   with NOT_ON_CURVE. The operand may be in Montgomery form, because R is a
+   square.
 
 Parity and sign tests are only meaningful on canonical values, so microcode
 takes them from a product by raw one.
@@ -498,6 +498,16 @@ acceptance then ends NO_SEED at validation and reads no memory.
 The Legendre lane is provisioned for 256 symbols within 30,000 cycles, because
 a batch of 127 records with compressed keys screens 254 points in its first
 pass.
+
+The batch figures we hold the design to, all measured by ``make perf-batch``
+with 16 jobs of 8 records in flight (128 signatures, trusted affine keys,
+distinct 32-byte messages, a 43-byte DST, memory ready half of the time):
+
+* at most 30,000 cycles per verified signature,
+* at most 75% of the cycles per signature of the same 128 signatures run as
+  VERIFY_AGG jobs of one record, 16 in flight,
+* good-signature throughput at most 10% lower with a malformed batch job after
+  each good one.
 
 Flow control and ordering
 -------------------------
