@@ -1993,7 +1993,7 @@ def records_of(count):
 def stall_probe_cases(cases):
     """Every kind of deciding byte of CHECK_G1 and CHECK_G2 at every placement, and a coarser
     sweep of the keys, signatures and record lengths of the verify commands at their first,
-    middle and last record."""
+    middle and last record. The build without pairing has the checks alone."""
     probes = StallProbes(cases, cases.build)
     has_g1 = cases.build != "no_g1"
     for placement in PROBE_PLACEMENTS:
@@ -2002,6 +2002,8 @@ def stall_probe_cases(cases):
                 probes.check("g1", kind, placement)
         for kind in probes.encodings["g2"]:
             probes.check("g2", kind, placement)
+    if txn.OPC_VERIFY_AGG not in txn.BUILDS[cases.build]:
+        return
 
     # A deciding byte at the first and last byte of a beat for every record, and each page
     # placement for the middle one
@@ -2338,6 +2340,7 @@ def main(argv=None):
          lambda c: curve_cases(c, "no_g1", long=True)),
         ("top_stall_probe.cases", cs.CaseList(args.seed + 37), stall_probe_cases),
         ("top_stall_probe_no_g1.cases", cs.CaseList(args.seed + 38, build="no_g1"), stall_probe_cases),
+        ("top_stall_probe_no_pairing.cases", cs.CaseList(args.seed + 42, build="no_pairing"), stall_probe_cases),
         ("top_stall_desc.cases", cs.CaseList(args.seed + 39), stall_descriptor_cases),
         ("top_stall_desc_no_g1.cases", cs.CaseList(args.seed + 40, build="no_g1"), stall_descriptor_cases),
         ("top_stall_busy.cases", cs.CaseList(args.seed + 41), stall_busy_cases),
