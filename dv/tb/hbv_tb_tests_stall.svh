@@ -133,9 +133,27 @@ task automatic test_stall_reject();
               "rejections behind a stalled beat");
 endtask
 
+// The case file of a build holds probes of its own commands only. The build without pairing
+// skips every verify command, and the build without G1 skips CHECK_G1, VERIFY_FAST, VERIFY_BATCH
+// and compressed keys.
 task automatic test_stall_probe();
-  stall_sweep(has_g1 ? "dv/tests/cases/top_stall_probe.cases" : "dv/tests/cases/top_stall_probe_no_g1.cases",
-              "stall probes");
+  string path = !has_pairing ? "dv/tests/cases/top_stall_probe_no_pairing.cases"
+              : !has_g1      ? "dv/tests/cases/top_stall_probe_no_g1.cases"
+                             : "dv/tests/cases/top_stall_probe.cases";
+  int unsigned verify_probes = 0;
+
+  stall_sweep(path, "stall probes");
+
+  foreach (cases[i]) begin
+    if (cases[i].opcode inside {OPC_VERIFY_FAST, OPC_VERIFY_AGG, OPC_VERIFY_BATCH}) verify_probes++;
+  end
+  if (!has_pairing) begin
+    check(verify_probes == 0, $sformatf("%0d verify probes in the case file of the build without pairing",
+                                        verify_probes));
+    $display("skipped: stall probes of VERIFY_FAST, VERIFY_AGG and VERIFY_BATCH, which the build without pairing lacks");
+  end else if (!has_g1) begin
+    $display("skipped: stall probes of CHECK_G1, VERIFY_FAST, VERIFY_BATCH and compressed keys, which the build without G1 lacks");
+  end
 endtask
 
 task automatic test_stall_descriptor();

@@ -363,13 +363,14 @@ test-top-stall-reject: $(TB_DEFAULT) $(TB_NO_PAIRING)
 
 # Every kind of deciding byte of CHECK_G1 and CHECK_G2 at the first, middle and last byte of a beat
 # and on each side of a 4 KiB boundary, and the keys, signatures and record lengths of the verify
-# commands at their first, middle and last record, in the default build and the build without G1
+# commands at their first, middle and last record, in each build with the commands it takes
 TOP_TESTS += test-top-stall-probe test-top-stall-busy
-COV_RUNS_test-top-stall-probe = 2
-test-top-stall-probe: $(TB_DEFAULT) $(TB_NO_G1)
+COV_RUNS_test-top-stall-probe = 3
+test-top-stall-probe: $(TB_DEFAULT) $(TB_NO_G1) $(TB_NO_PAIRING)
 	status=0; \
 	$(TB_DEFAULT) $(SIM_ARGS) +test=stall_probe || status=1; \
 	$(TB_NO_G1) $(SIM_ARGS) +test=stall_probe +g1=0 || status=1; \
+	$(TB_NO_PAIRING) $(SIM_ARGS) +test=stall_probe +pairing=0 || status=1; \
 	exit $$status
 
 # A descriptor's msg_len above 4096 with the second beat of its ring entry held
