@@ -373,6 +373,20 @@ test-top-stall-probe: $(TB_DEFAULT) $(TB_NO_G1) $(TB_NO_PAIRING)
 	$(TB_NO_PAIRING) $(SIM_ARGS) +test=stall_probe +pairing=0 || status=1; \
 	exit $$status
 
+# Outside make test: both stall sweeps on seeds 2 to 5 in every build that takes them
+STALL_SEEDS := 2 3 4 5
+STALL_SEED_ARGS = $(patsubst +verilator+seed+%,+verilator+seed+$*,$(SIM_ARGS))
+.PHONY: test-top-stall-seeds $(addprefix test-top-stall-seed-,$(STALL_SEEDS))
+test-top-stall-seeds: $(addprefix test-top-stall-seed-,$(STALL_SEEDS))
+$(addprefix test-top-stall-seed-,$(STALL_SEEDS)): test-top-stall-seed-%: $(TB_DEFAULT) $(TB_NO_G1) $(TB_NO_PAIRING)
+	status=0; \
+	$(TB_DEFAULT) $(STALL_SEED_ARGS) +test=stall_probe || status=1; \
+	$(TB_NO_G1) $(STALL_SEED_ARGS) +test=stall_probe +g1=0 || status=1; \
+	$(TB_NO_PAIRING) $(STALL_SEED_ARGS) +test=stall_probe +pairing=0 || status=1; \
+	$(TB_DEFAULT) $(STALL_SEED_ARGS) +test=stall_reject || status=1; \
+	$(TB_NO_PAIRING) $(STALL_SEED_ARGS) +test=stall_reject +pairing=0 || status=1; \
+	exit $$status
+
 # A descriptor's msg_len above 4096 with the second beat of its ring entry held
 test-top-stall-desc: $(TB_DEFAULT) $(TB_NO_G1)
 	status=0; \
