@@ -212,7 +212,8 @@ measured yet (Known issues).
 | Legendre symbols: 128, 256 | 7,252 and 14,501 cycles (eight engines) | 256 within 30,000 | `make test-fmul` |
 | Parser rejection of a bad flag, range or length byte of every encoding and record, the read held for 2,000 cycles after the beat that carries the byte: that beat to the parser's failure report | at most 5 cycles, seeds 1 to 8 | 1,000 from the offending byte | `make test-parse` |
 | The same faults at the top level in CHECK_G1, CHECK_G2, VERIFY_FAST, VERIFY_AGG and VERIFY_BATCH, the beat after the deciding byte held for 2,000 cycles (63 placements in the default build, 30 without pairing): deciding byte's beat to the completion's AWVALID | at most 25 cycles | 1,000 | `make test-top-stall-reject` |
-| Every kind of deciding flag, range and length byte at the first, middle and last byte of its beat and on each side of a 4 KiB boundary, in CHECK_G1, CHECK_G2 and the keys, signatures and record lengths of the verify commands at their first, middle and last record (446 placements in the default build, 145 without G1), the beat after the deciding byte held for 2,000 cycles: deciding byte's beat to the completion's AWVALID | at most 24 cycles | 1,000 | `make test-top-stall-probe` |
+| Every kind of deciding flag, range and length byte at the first, middle and last byte of its beat and on each side of a 4 KiB boundary, in CHECK_G1, CHECK_G2 and the keys, signatures and record lengths of the verify commands at their first, middle and last record (446 placements in the default build, 145 without G1, and the 118 of CHECK_G1 and CHECK_G2 alone without pairing), the beat after the deciding byte held for 2,000 cycles: deciding byte's beat to the completion's AWVALID | at most 24 cycles (17 without G1, 17 without pairing) | 1,000 | `make test-top-stall-probe` |
+| Both stall sweeps on seeds 2 to 5, which change the memory's ready pattern and the initial state but not the placements: worst of each seed from 2 to 5 | probes 25, 26, 29, 26 cycles in the default build, 16, 22, 19, 18 without G1, 18, 17, 20, 19 without pairing; rejections 32, 27, 28, 25 in the default build, 16, 19, 15, 16 without pairing | 1,000 | `make test-top-stall-seeds` |
 | The same beside 12 HASH_G2 jobs, faults at the last of 8 records (172 probes, 3 of them during a result write) | at most 21 cycles, 19 during a result write | 1,000 | `make test-top-stall-busy` |
 | NOT_ON_CURVE of a trusted key in record 0, a middle record and record 126 of a 127-record VERIFY_AGG behind 12 HASH_G2, build without G1: last byte of the key to the completion write | 282, 985 and 987 cycles; 958 for record 126 in the default build | 60,000 | `make test-top-no-g1-curve` |
 | NOT_ON_CURVE of a signature, a compressed key or a trusted key, in every command and build that takes it, on an idle engine, behind 12 HASH_G2 and with the beat after the encoding held for 62,000 cycles: lists of three with the fault at each record and 127-record batches at the last record (default 93 runs, 15 without pairing, 18 without G1), last byte of the encoding to the completion's AWVALID | worst of each kind, default build: CHECK_G1 657, CHECK_G2 693, signature in VERIFY_FAST 691, VERIFY_AGG 668, VERIFY_BATCH 1,955, compressed key in VERIFY_FAST 995, VERIFY_AGG 979, VERIFY_BATCH 1,746, trusted key in VERIFY_FAST 581, VERIFY_AGG 496, VERIFY_BATCH 585 cycles; without pairing CHECK_G1 632, CHECK_G2 664; without G1 CHECK_G2 733, VERIFY_AGG signature 678, trusted key 566 | 60,000 | `make test-top-curve` |
@@ -370,6 +371,7 @@ What keeps it short:
 | `make test-top-abort-agg-wait` | VERIFY_AGG jobs of two records, each holding the last free pool page in turn beside a blocker of 15 pages, four of them aborted at 10 to 90% of the span from the end of their hashing to their timed completion while the next one waits for that page (1,476,713 cycles, 551 and 594 s of CPU in two runs on a loaded machine) |
 | `make test-top-no-g1` | the run of the build without G1, which CI builds only for mutant row M33 |
 | `make test-top-drain-ports-wide` | DRAIN from 12 cycles before to 6 cycles after each burst of `make test-top-drain-ports`, with every result write and its 4 KiB split in all three builds and the later readings of keys and records in the verify commands |
+| `make test-top-stall-seeds` | `make test-top-stall-probe` and `make test-top-stall-reject` on seeds 2 to 5 in every build that takes them (about 540 s of CPU for the four seeds, `make test-top-stall-seed-<n>` for one) |
 | `make test-top-layout-hash`, `make test-top-layout-verify-fast` | the four-context build |
 | `make perf`, `make perf-g1`, `make perf-robust`, `make figure-verify-fast` | the throughput and latency figures |
 | `make test-jobs-macros`, `make test-sched-old-read`, `make known-slow` | the job table with macros, the scheduler built for an operand store that returns the old word, and known failures that run too long for CI (none at present) |
