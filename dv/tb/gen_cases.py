@@ -2074,6 +2074,28 @@ def stall_busy_cases(cases):
         probes.signature_of(txn.OPC_VERIFY_BATCH, "x_c0_above_p_72", placement, count, last, "_busy")
         probes.record_length(txn.OPC_VERIFY_BATCH, "ffff", last, count, placement, "_busy")
 
+
+# PROBES AGAINST WRITES OF OTHER JOBS
+def stall_write_cases(cases):
+    """A HASH_G2 whose result crosses a 4 KiB boundary, a HASH_G1 and a HASH_G2 refused at
+    admission for its DST slot, whose writes the probes meet, then one probe of each kind. The
+    refused job reads nothing, so a held read of a probe cannot hold it back.
+    Every deciding byte has more of its encoding or table after it, and the faults of the verify
+    commands sit in record 0 of two."""
+    case, _ = cases.hash_job("write_hash_g2_split")
+    case.desc.out_addr = case.base + 0x3000 - txn.RESULT_BYTES // 2
+    cases.close(case, Status.OK)
+    hash_g1(cases, "write_hash_g1")
+    cases.close(*cases.hash_job("write_bad_dst", dst_slot=cs.DST_UNCOMMITTED, expected=Status.BAD_DST))
+    probes = StallProbes(cases, cases.build)
+    probes.check("g1", "c_i_s", "15")
+    probes.check("g2", "x_c1_above_p_24", "15")
+    probes.record_length(txn.OPC_VERIFY_AGG, "4097", 0, 2, "15")
+    probes.record_key(txn.OPC_VERIFY_AGG, "trusted", "x_above_p_47", 0, 2, "7")
+    probes.record_key(txn.OPC_VERIFY_BATCH, "g1", "c_clear", 0, 2, "0")
+    probes.record_length(txn.OPC_VERIFY_BATCH, "ffff", 0, 2, "15")
+
+
 # NOT_ON_CURVE OF A TRUSTED KEY WITHOUT G1
 NO_G1_BUSY_HASHES = 12
 NO_G1_OFF_CURVE_RECORDS = {"last": txn.MAX_PAIRS - 1, "first": 0, "middle": txn.MAX_PAIRS // 2}
@@ -2341,6 +2363,7 @@ def main(argv=None):
         ("top_stall_desc.cases", cs.CaseList(args.seed + 39), stall_descriptor_cases),
         ("top_stall_desc_no_g1.cases", cs.CaseList(args.seed + 40, build="no_g1"), stall_descriptor_cases),
         ("top_stall_busy.cases", cs.CaseList(args.seed + 41), stall_busy_cases),
+        ("top_stall_write.cases", cs.CaseList(args.seed + 42), stall_write_cases),
     ]
     for name, cases, fill in lists:
         if args.only and name not in args.only:
