@@ -5,7 +5,8 @@ TB_INCLUDES := dv/tb/hbv_tb_tests.svh dv/tb/hbv_tb_tests_transport.svh dv/tb/hbv
 	dv/tb/hbv_tb_drbg.svh dv/tb/hbv_tb_tests_batch.svh dv/tb/hbv_tb_tests_stall.svh dv/tb/hbv_tb_tests_races.svh \
 	dv/tb/hbv_tb_tests_admission.svh \
 	dv/tb/hbv_tb_tests_drain.svh \
-	dv/tb/hbv_tb_tests_curve.svh
+	dv/tb/hbv_tb_tests_curve.svh \
+	dv/tb/hbv_tb_tests_stall_write.svh
 # The pool write checker reaches into the pair store, which the build without pairing lacks.
 TB_PAIR_FILES = dv/tb/hbv_tb_pool_writes.sv
 # The scalar checker reaches into the DRBG, which only the default build has. It is compiled into
@@ -383,6 +384,13 @@ test-top-stall-desc: $(TB_DEFAULT) $(TB_NO_G1)
 # they have all completed
 test-top-stall-busy: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +test=stall_busy
+
+# Outside make test: flag, range and length faults of CHECK_G1, CHECK_G2 and of VERIFY_AGG and
+# VERIFY_BATCH records, each deciding beat let go at offsets across a completion write and the
+# results of a HASH_G1 and a split HASH_G2, some of them with the write response held
+.PHONY: test-top-stall-write
+test-top-stall-write: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=stall_write +ready=always
 
 # NOT_ON_CURVE of a trusted key among 127 behind 12 HASH_G2 jobs, in the build without G1 and,
 # for the last record alone, in the default build
