@@ -214,6 +214,7 @@ measured yet (Known issues).
 | The same faults at the top level in CHECK_G1, CHECK_G2, VERIFY_FAST, VERIFY_AGG and VERIFY_BATCH, the beat after the deciding byte held for 2,000 cycles (63 placements in the default build, 30 without pairing): deciding byte's beat to the completion's AWVALID | at most 25 cycles | 1,000 | `make test-top-stall-reject` |
 | Every kind of deciding flag, range and length byte at the first, middle and last byte of its beat and on each side of a 4 KiB boundary, in CHECK_G1, CHECK_G2 and the keys, signatures and record lengths of the verify commands at their first, middle and last record (446 placements in the default build, 145 without G1), the beat after the deciding byte held for 2,000 cycles: deciding byte's beat to the completion's AWVALID | at most 24 cycles | 1,000 | `make test-top-stall-probe` |
 | The same beside 12 HASH_G2 jobs, faults at the last of 8 records (172 probes, 3 of them during a result write) | at most 21 cycles, 19 during a result write | 1,000 | `make test-top-stall-busy` |
+| Flag, range and length faults of CHECK_G1, CHECK_G2 and record 0 of two-record VERIFY_AGG and VERIFY_BATCH jobs, the deciding beat let go at offsets across the completion write of another job (78 placements) and the results of a HASH_G1 (9) and a HASH_G2 split at a 4 KiB boundary (15), before AWVALID, during the data beats and with the write response held for 400 cycles: deciding beat to the completion's AWVALID, less the cycles in which another write burst owes data, four bursts are open or the completion ahead awaits its response | at most 13 cycles in all 102 placements. Before the wait is taken off, at most 17 cycles at a result write and 11 with a result's response held, and 397 with the response of the completion ahead held | 1,000 | `make test-top-stall-write` |
 | NOT_ON_CURVE of a trusted key in record 0, a middle record and record 126 of a 127-record VERIFY_AGG behind 12 HASH_G2, build without G1: last byte of the key to the completion write | 282, 985 and 987 cycles; 958 for record 126 in the default build | 60,000 | `make test-top-no-g1-curve` |
 | NOT_ON_CURVE of a signature, a compressed key or a trusted key, in every command and build that takes it, on an idle engine, behind 12 HASH_G2 and with the beat after the encoding held for 62,000 cycles: lists of three with the fault at each record and 127-record batches at the last record (default 93 runs, 15 without pairing, 18 without G1), last byte of the encoding to the completion's AWVALID | worst of each kind, default build: CHECK_G1 657, CHECK_G2 693, signature in VERIFY_FAST 691, VERIFY_AGG 668, VERIFY_BATCH 1,955, compressed key in VERIFY_FAST 995, VERIFY_AGG 979, VERIFY_BATCH 1,746, trusted key in VERIFY_FAST 581, VERIFY_AGG 496, VERIFY_BATCH 585 cycles; without pairing CHECK_G1 632, CHECK_G2 664; without G1 CHECK_G2 733, VERIFY_AGG signature 678, trusted key 566 | 60,000 | `make test-top-curve` |
 | The same at full length, the fault first, in the middle and last of 128 keys or 127 records (default 69 runs, 12 without G1) | worst of each kind, default build: signature in VERIFY_FAST 642, VERIFY_AGG 742, VERIFY_BATCH 1,538, compressed key in VERIFY_FAST 2,688, VERIFY_AGG 2,003, VERIFY_BATCH 2,313, trusted key in VERIFY_FAST 1,258, VERIFY_AGG 1,147, VERIFY_BATCH 1,036 cycles, each behind 12 HASH_G2; without G1 VERIFY_AGG signature 655, trusted key 950 | 60,000 | `make test-top-curve-long` |
@@ -370,6 +371,7 @@ What keeps it short:
 | `make test-top-abort-agg-wait` | VERIFY_AGG jobs of two records, each holding the last free pool page in turn beside a blocker of 15 pages, four of them aborted at 10 to 90% of the span from the end of their hashing to their timed completion while the next one waits for that page (1,476,713 cycles, 551 and 594 s of CPU in two runs on a loaded machine) |
 | `make test-top-no-g1` | the run of the build without G1, which CI builds only for mutant row M33 |
 | `make test-top-drain-ports-wide` | DRAIN from 12 cycles before to 6 cycles after each burst of `make test-top-drain-ports`, with every result write and its 4 KiB split in all three builds and the later readings of keys and records in the verify commands |
+| `make test-top-stall-write` | flag, range and length faults of CHECK_G1, CHECK_G2 and VERIFY_AGG and VERIFY_BATCH records, each deciding beat let go at offsets across a completion write of another job and the results of a HASH_G1 and a split HASH_G2, some with the write response held (102 placements, 343 s of CPU) |
 | `make test-top-layout-hash`, `make test-top-layout-verify-fast` | the four-context build |
 | `make perf`, `make perf-g1`, `make perf-robust`, `make figure-verify-fast` | the throughput and latency figures |
 | `make test-jobs-macros`, `make test-sched-old-read`, `make known-slow` | the job table with macros, the scheduler built for an operand store that returns the old word, and known failures that run too long for CI (none at present) |
@@ -429,6 +431,7 @@ Runs of earlier trees:
 | The whole-chip report files hbv_g1 and hbv_pair paths under `top` | they sit in generate blocks, so their instance names start with `g_g1` and `g_pair`. Their slack is in the `top` row (135.5 ps in release 1.0, ideal clocks before repair) |
 | Formal depths and sizes | the memory master's outstanding limits are proved at 2 reads and 2 writes, not at the product's 8 and 4, and its routing of read data and write responses is bounded at 11 cycles. The scheduler's progress bound (26 and 27 cycles in the proofs) is beyond every proof depth, and its operand proofs are bounded, without induction. `make formal` reaches reads of linear results and Legendre operands in flight at a linear lane of 2 and a multiply lane of 8 cycles (first linear read checked at step 12 of 13). `make formal-deep` reaches reads of multiply results in flight on one register only (`sched.deep`, 20 cycles, first forward read issued at step 16 and checked at step 19). On two registers a run by hand passed step 16 and was stopped on step 17. A multiply lane shorter than the linear lane + 5 cycles (7 at a linear lane of 2) cannot be built, because the bank reservation window then reaches past the multiply write-back table. An elaboration check of the scheduler names that limit and stops such a build (seen at a multiply lane of 6 with a linear lane of 2, and on the default build with a multiply lane of 8). The lane arbiter's aging bound is proved at 16 requesters or at age limit 8, not both, and the proved bound (age limit + requesters − 1 passes) is not tight: a 20-cycle run at 4 requesters and age limit 3 found no case reaching one less. The job table's proof is a full proof of the default build at 2 contexts and 8 ring indices, under a host that reuses a ring index only after its completion, not at sixteen contexts, the 256-entry ring or the builds without G1 or pairing. At the product's sizes these are checked by the simulator runs only (Formal checks, Limits) |
 | A verify job checks compressed keys one after another | about 38,000 cycles per compressed key and 180,000 per VERIFY_AGG pair at the top level (`make test-top-verify-full`); no target is set for it, but a 128-key VERIFY_FAST with compressed keys takes about 5.2 million cycles |
+| A completion waits for the response of the completion ahead of it | in `make test-top-stall-write` a rejection's completion was offered 397 cycles after its deciding beat while the memory held the response of the completion ahead for 400 cycles. The test allows that wait, because the ring is written at CQ_TAIL, which moves only after each response, so a memory that holds a completion response for over 1,000 cycles delays the completions behind it past the 1,000 cycles of the flag, range and length rule. No target covers that wait |
 | The job-table unit test has no run with its arrays in macros | none of its arrays is above 4,096 bits in that test's configuration, so such a run would be the run in flops. `make test-jobs-macros` exists outside `make test` |
 | Microcode tables and the simulator's constant evaluation | Verilator 5.052 gives stale words when a helper function of a constant function assigns to its own argument, so the helpers of the sequencer package change a copy. Each unit compares its whole table with run-time calls of its listing at time zero (`a_table_word`) |
 | Top-level tests that infer what the ports cannot show | the context-reuse test infers the new job's context from the other 15 being busy; the stale-pair test relies on the message being read only in the hash phase; the pool test's two 16-page jobs end BUS_ERROR on their first message and their grants are inferred from that read; for a rewrite other than to infinity the test accepts the status of either reading, as the specification allows; the page holder abort test takes a holder's request from the second reading of its last key and its grant from its first message read, and knows that the waiting job's page was the holder's only because the holder held all 16; the pairing abort test places its aborts by the completion timed for the same position in an earlier round, which a later round misses by up to about 1,000 cycles, so it cannot name the cycle of a job's last STORE; the multi-pairing abort test takes the end of a link's hashing as its second message read plus the gap between its two message reads, so it cannot tell whether an abort fell in the Miller loop or the final exponentiation, and it knows that the waiting link took the aborted link's page only because the blocker held the other 15 |
