@@ -6,7 +6,7 @@ module tb_map;
   localparam int unsigned MaxCases = 96;
   localparam int unsigned Workers = 4;
   localparam int unsigned UcodePorts = 2;
-  localparam longint unsigned WatchdogCycles = 4_000_000;
+  localparam longint unsigned WatchdogCycles = 700_000;  // the run takes about 315,000 cycles
 
   // record layout written by gen_map_vectors.py
   localparam int unsigned RecFlags = 8;
@@ -24,7 +24,13 @@ module tb_map;
   localparam int unsigned G1RecFlags = 4;
   localparam int unsigned G1RecImages = 5;  // x, y of each image
   localparam int unsigned G1Opposite = 2;  // flag bit
+
+  // Cycle limits of one case, about twice the longest on seed 1 (a key takes about 130 cycles)
   localparam longint unsigned G1CaseCycles = 20_000;
+  localparam longint unsigned SetupCycles = 90_000;
+  localparam longint unsigned MapCaseCycles = 100_000;
+  localparam longint unsigned SigCaseCycles = 40_000;
+  localparam longint unsigned KeyCaseCycles = 1_000;
 
   // pair numbers of the hash and signature pair cases, private slots and pool pages
   localparam int unsigned HashPairs[3] = '{1, 2, 17};
@@ -105,6 +111,7 @@ module tb_map;
   string           g1_names   [              MaxCases];
   int unsigned     num_g1;
   longint unsigned g1_longest;
+  longint unsigned longest     [3];  // map, signature and key cases
 
   function automatic fp_t word(int unsigned index, int unsigned offset);
     return cases[index*RecordWords+offset];
@@ -633,19 +640,41 @@ module tb_map;
     flush_context(ctx);
   endtask
 
+  task automatic arm(int unsigned ctx, string what, longint unsigned limit);
+    activity[ctx] = what;
+    deadline[ctx] = cycles + limit;
+  endtask
+
   task automatic worker(int unsigned ctx);
     int unsigned index;
     int unsigned last_case;
+    int unsigned kind;
+    longint unsigned started;
     last_case = num_cases + num_sigs + num_keys + num_g1;
     forever begin
       if (next_case >= last_case) break;
       index = next_case;
       next_case++;
-      if (index < num_cases) run_case(index, ctx, index == num_cases - 1);
-      else if (index < num_cases + num_sigs)
+      started = cycles;
+      if (index < num_cases) begin
+        kind = 0;
+        arm(ctx, $sformatf("case %0d (%s)", index, names[index]), MapCaseCycles);
+        run_case(index, ctx, index == num_cases - 1);
+      end else if (index < num_cases + num_sigs) begin
+        kind = 1;
+        arm(ctx, $sformatf("signature %0d (%s)", index - num_cases, sig_names[index-num_cases]),
+            SigCaseCycles);
         run_signature(index - num_cases, ctx, index == num_cases);
-      else if (index < num_cases + num_sigs + num_keys) run_key(index - num_cases - num_sigs, ctx);
-      else run_g1_case(index - num_cases - num_sigs - num_keys, ctx, next_case == last_case);
+      end else if (index < num_cases + num_sigs + num_keys) begin
+        kind = 2;
+        arm(ctx, $sformatf("key %0d", index - num_cases - num_sigs), KeyCaseCycles);
+        run_key(index - num_cases - num_sigs, ctx);
+      end else begin
+        kind = 3;
+        run_g1_case(index - num_cases - num_sigs - num_keys, ctx, next_case == last_case);
+      end
+      deadline[ctx] = 0;
+      if (kind < 3 && cycles - started > longest[kind]) longest[kind] = cycles - started;
     end
   endtask
 
@@ -694,11 +723,15 @@ module tb_map;
     g2_start = '0;
     kernel_armed = '0;
     g1_longest = 0;
+    longest = '{default: 0};
     reset_engine();
 
+    arm(3, "flushes, subgroup check of infinity and isogeny kernel", SetupCycles);
     run_flush(3);
     run_infinity_subgroup(3);
     run_kernel(3);
+    deadline[3] = 0;
+    $display("flushes, infinity and kernel: %0d cycles", cycles);
 
     finished = 0;
     for (int unsigned w = 0; w < Workers; w++) begin
@@ -712,7 +745,8 @@ module tb_map;
     end
     wait (finished == Workers);
 
-    $display("G1 map routine: longest case %0d cycles", g1_longest);
+    $display("longest case: map %0d, signature %0d, key %0d, G1 map %0d cycles", longest[0],
+             longest[1], longest[2], g1_longest);
     report_engine();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "map unit test failed");
