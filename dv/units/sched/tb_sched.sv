@@ -1188,7 +1188,7 @@ module tb_sched;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("kind=%s", chain_kind)) chain_kind = "fp";
     void'($urandom(seed));
-    max_cycles = 400000;
+    max_cycles = 30_000;  // about twice the longest run of make test (chain-fp2, 14,438 cycles)
     for (int c = 0; c < NumCtx; c++) begin
       ops_made[c] = 0;
       finished[c] = 0;
