@@ -214,6 +214,20 @@ module hbv_tb_top;
     end
   end
 
+  // The whole run has a cycle limit as well, which its make target gives with +cycles at about
+  // twice the run's cycles on seed 1. The single-job runs of the four-state and gate-level
+  // simulations (+hash_one) take HASH_ONE_CYCLES. A run given neither has only the limits of its
+  // waits and the backstop above, and says so at its start.
+  localparam longint HASH_ONE_CYCLES = 400_000;
+  longint run_cycle_limit = 0;
+
+  always @(posedge clk) begin
+    if (run_cycle_limit > 0 && cycle > run_cycle_limit) begin
+      $display("%0d passed, %0d failed", checks_passed, checks_failed + 1);
+      $fatal(1, "watchdog: run still going after %0d cycles", run_cycle_limit);
+    end
+  end
+
   // RESET QUIET RULE
   // The ports stay closed while rst_ni is low and for the two edges of the synchronizer.
   int unsigned edges_since_release = 0;
@@ -522,6 +536,9 @@ module hbv_tb_top;
       ready_mode = mode == "always" ? READY_ALWAYS : mode == "bursts" ? READY_BURSTS : READY_RANDOM;
     end
     if ($value$plusargs("watchdog=%d", limit)) watchdog_limit = limit;
+    if ($value$plusargs("cycles=%d", limit)) run_cycle_limit = limit;
+    else if ($test$plusargs("hash_one")) run_cycle_limit = HASH_ONE_CYCLES;
+    else $display("no cycle limit for the whole run (+cycles), only the limits of its waits");
     if ($value$plusargs("pairing=%d", pairing)) has_pairing = pairing != 0;
     if ($value$plusargs("g1=%d", pairing)) has_g1 = pairing != 0;
     if ($value$plusargs("contexts=%d", pairing)) build_contexts = pairing;
@@ -543,6 +560,7 @@ module hbv_tb_top;
   end
 
   task automatic end_test();
+    $display("[%0d] end of test %s", cycle, test_name);
     $display("%0d passed, %0d failed", checks_passed, checks_failed);
     if (checks_failed > 0) $fatal(1, "test %s failed", test_name);
     $finish;
