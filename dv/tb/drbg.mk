@@ -15,13 +15,13 @@ TOP_TESTS += test-top-drbg-regs test-top-drbg-commands test-top-drbg-selftest te
 	test-top-drbg-reset test-top-batch-mix
 
 test-top-drbg-regs: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +test=drbg_regs
+	$(TB_DEFAULT) $(SIM_ARGS) +cycles=590000 +test=drbg_regs
 
 test-top-drbg-commands: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +test=drbg_commands
+	$(TB_DEFAULT) $(SIM_ARGS) +cycles=3400000 +test=drbg_commands
 
 test-top-drbg-selftest: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +test=drbg_selftest
+	$(TB_DEFAULT) $(SIM_ARGS) +cycles=1900000 +test=drbg_selftest
 
 test-top-drbg-abort: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +test=drbg_abort
@@ -30,7 +30,7 @@ test-top-drbg-reset: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +test=drbg_reset
 
 test-top-batch-mix: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +test=batch_mix +ready=random
+	$(TB_DEFAULT) $(SIM_ARGS) +cycles=1900000 +test=batch_mix +ready=random
 
 # Outside make test: batch throughput against VERIFY_AGG and with malformed batches, the
 # rejections of the 127th record, and the scalar latency

@@ -38,7 +38,8 @@ known-slow: $(TB_DEFAULT) $(TB_NO_PAIRING)
 		$(MAKE) --no-print-directory $$target || echo "known issue: $$target fails"; \
 	done
 
-# The builds without pairing and without G1 each run one short test and keep the default flags.
+# The default and layout builds are compiled at -O1, the builds without pairing and without G1
+# without optimization.
 $(TB_DEFAULT) $(TB_LAYOUT): SIM_CXX_FLAGS = $(SIM_CXX_FAST)
 $(TB_NO_PAIRING): TB_PAIR_FILES =
 
@@ -49,35 +50,39 @@ $(BUILD)/tb/%/hbv_tb_top: $(TB_FILES) $(TB_INCLUDES) dv/tb/hbv_tb_pool_writes.sv
 		-o hbv_tb_top -f rtl/hbv_$*.f $(TB_FILES) $(TB_PAIR_FILES) $(TB_DRBG_FLAGS) $(TB_DRBG_WATCH) $(COV_TOP_FILES) \
 		> $(BUILD)/tb/$*/build.log
 
+# Each timed run gives the testbench the cycle limit of the whole run (+cycles), twice its cycles
+# on seed 1 rounded up and at least 20,000. Runs outside make test take twice the cycles of their
+# figure under Measured results. A run without +cycles was not timed on this tree and has only the
+# limits of its waits. The runs of test-top-stall-* and test-top-no-g1-curve have none yet.
 test-top-regs: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +test=regs
+	$(TB_DEFAULT) $(SIM_ARGS) +cycles=380000 +test=regs
 
 test-top-rings: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +test=rings
+	$(TB_DEFAULT) $(SIM_ARGS) +cycles=430000 +test=rings
 
 test-top-validate: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +test=validate
+	$(TB_DEFAULT) $(SIM_ARGS) +cycles=310000 +test=validate
 
 test-top-hash: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +test=hash
+	$(TB_DEFAULT) $(SIM_ARGS) +cycles=720000 +test=hash
 
 test-top-split: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +test=split +ready=bursts
+	$(TB_DEFAULT) $(SIM_ARGS) +cycles=160000 +test=split +ready=bursts
 
 test-top-abort: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +test=abort
+	$(TB_DEFAULT) $(SIM_ARGS) +cycles=610000 +test=abort
 
 test-top-check-g2: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +test=check_g2
+	$(TB_DEFAULT) $(SIM_ARGS) +cycles=1000000 +test=check_g2
 
 test-top-check-g1: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +test=check_g1
+	$(TB_DEFAULT) $(SIM_ARGS) +cycles=840000 +test=check_g1
 
 test-top-no-pairing: $(TB_NO_PAIRING)
-	$(TB_NO_PAIRING) $(SIM_ARGS) +test=no_pairing +pairing=0
+	$(TB_NO_PAIRING) $(SIM_ARGS) +cycles=160000 +test=no_pairing +pairing=0
 
 test-top-reset-drain: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +test=reset_drain
+	$(TB_DEFAULT) $(SIM_ARGS) +cycles=570000 +test=reset_drain
 
 # The verify cases in flight together, but for the two longest, then the aborts
 test-top-verify: $(TB_DEFAULT)
@@ -94,7 +99,7 @@ test-top-abort-verify: $(TB_DEFAULT)
 # VERIFY_AGG jobs that hold the whole pool, each aborted in its per-pair work while a VERIFY_AGG of
 # two records waits for a page, then runs to completion on one that the aborted job released
 test-top-abort-pool: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +test=abort_pool
+	$(TB_DEFAULT) $(SIM_ARGS) +cycles=2500000 +test=abort_pool
 
 # VERIFY_FAST jobs aborted in their Miller loop and final exponentiation, up to the last cycles
 # before their timed completion, then two jobs that run to completion
@@ -107,14 +112,14 @@ test-top-abort-pairing: $(TB_DEFAULT)
 $(TB_DEFAULT) $(TB_NO_PAIRING) $(TB_NO_G1) $(TB_LAYOUT) $(BUILD)/tb/long/hbv_tb_top: \
 	dv/tb/hbv_tb_tests_agg_abort.svh
 test-top-abort-agg-wait: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +test=abort_agg_wait
+	$(TB_DEFAULT) $(SIM_ARGS) +cycles=3000000 +test=abort_agg_wait
 
 # ID and BUILD in the default build and the build without pairing
 COV_RUNS_test-top-build = 2
 test-top-build: $(TB_DEFAULT) $(TB_NO_PAIRING)
 	status=0; \
-	$(TB_DEFAULT) $(SIM_ARGS) +test=build +watchdog=20000 || status=1; \
-	$(TB_NO_PAIRING) $(SIM_ARGS) +test=build +pairing=0 +watchdog=20000 || status=1; \
+	$(TB_DEFAULT) $(SIM_ARGS) +cycles=20000 +test=build +watchdog=20000 || status=1; \
+	$(TB_NO_PAIRING) $(SIM_ARGS) +cycles=20000 +test=build +pairing=0 +watchdog=20000 || status=1; \
 	exit $$status
 
 # Page holders aborted in their Miller loop with pool STOREs in transport, each beside a VERIFY_AGG
@@ -126,7 +131,7 @@ test-top-abort-transport: $(TB_DEFAULT)
 # Nine jobs of the mix list, three in each round (jobs r, r + 40 and r + 80 in round r): each of the
 # five commands and an undefined opcode
 test-top-mix: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +test=mix +mix_every=40
+	$(TB_DEFAULT) $(SIM_ARGS) +cycles=2700000 +test=mix +mix_every=40
 
 # Outside make test: VERIFY_AGG of 127 records, the build without G1 and the VERIFY_FAST figure.
 # The 127-record jobs run on a binary of their own, compiled at -O2 for speed, one with every
@@ -140,10 +145,10 @@ $(TB_LONG): $(TB_FILES) $(TB_INCLUDES) $(TB_PAIR_FILES) dv/tb/hbv_tb_scalar_chec
 		> $(BUILD)/tb/long/build.log
 
 test-top-verify-agg-127: $(TB_LONG)
-	$(TB_LONG) $(SIM_ARGS) +test=verify_agg_127 +case=agg_127_pairs
+	$(TB_LONG) $(SIM_ARGS) +cycles=41000000 +test=verify_agg_127 +case=agg_127_pairs
 
 test-top-verify-agg-127-invalid: $(TB_LONG)
-	$(TB_LONG) $(SIM_ARGS) +test=verify_agg_127 +case=agg_127_wrong_message
+	$(TB_LONG) $(SIM_ARGS) +cycles=41000000 +test=verify_agg_127 +case=agg_127_wrong_message
 
 test-top-no-g1: $(TB_NO_G1)
 	$(TB_NO_G1) $(SIM_ARGS) +test=no_g1 +g1=0
@@ -156,10 +161,10 @@ test-top-layout-hash: $(TB_LAYOUT)
 	$(TB_LAYOUT) $(SIM_ARGS) +test=hash_g1 +contexts=4
 
 test-top-layout-verify-fast: $(TB_LAYOUT)
-	$(TB_LAYOUT) $(SIM_ARGS) +test=verify_figure +contexts=4
+	$(TB_LAYOUT) $(SIM_ARGS) +cycles=560000 +test=verify_figure +contexts=4
 
 figure-verify-fast: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +test=verify_figure
+	$(TB_DEFAULT) $(SIM_ARGS) +cycles=560000 +test=verify_figure
 
 # Rejection latency of signatures, keys and lengths in VERIFY_FAST and VERIFY_AGG
 test-top-verify-rejections: $(TB_DEFAULT)
@@ -184,11 +189,11 @@ top-known-fail: $(TB_DEFAULT) $(TB_NO_PAIRING) $(TB_NO_G1)
 
 # Throughput of 256 HASH_G2 jobs with memory ready half of the time
 perf: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +test=perf +ready=random
+	$(TB_DEFAULT) $(SIM_ARGS) +cycles=4900000 +test=perf +ready=random
 
 # The same 256 jobs alone, then with a malformed job after each good one, in one run
 perf-robust: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +test=perf_robust +ready=random
+	$(TB_DEFAULT) $(SIM_ARGS) +cycles=11000000 +test=perf_robust +ready=random
 .PHONY: $(KNOWN_FAIL_TESTS) $(SLOW_KNOWN_FAIL_TESTS) known-slow test-top-verify-agg-127 \
 	test-top-verify-agg-127-invalid test-top-no-g1 figure-verify-fast test-top-layout-hash \
 	test-top-layout-verify-fast test-top-verify-full test-top-mix-full perf perf-robust
@@ -200,19 +205,19 @@ TOP_REVIEW_TESTS := test-top-sign test-top-reuse test-top-stale-pair test-top-po
 TOP_TESTS += $(TOP_REVIEW_TESTS)
 
 test-top-sign: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +test=sign
+	$(TB_DEFAULT) $(SIM_ARGS) +cycles=660000 +test=sign
 
 test-top-reuse: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +test=reuse
+	$(TB_DEFAULT) $(SIM_ARGS) +cycles=720000 +test=reuse
 
 test-top-stale-pair: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +test=stale_pair
+	$(TB_DEFAULT) $(SIM_ARGS) +cycles=710000 +test=stale_pair
 
 test-top-pool: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +test=pool
 
 test-top-rewrite: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +test=rewrite
+	$(TB_DEFAULT) $(SIM_ARGS) +cycles=96000 +test=rewrite
 
 # SPECIFICATION CHECKS
 # One run of small checks in groups, each from its own reset. A group that fails on the design is
@@ -247,13 +252,13 @@ test-top-ring-reuse: $(TB_DEFAULT)
 TOP_TESTS += test-top-hash-g1 test-top-hash-g1-mix test-top-hash-g1-abort test-top-hash-g1-consts
 
 test-top-hash-g1: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +test=hash_g1
+	$(TB_DEFAULT) $(SIM_ARGS) +cycles=530000 +test=hash_g1
 
 test-top-hash-g1-mix: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +test=hash_g1_mix +ready=random
 
 test-top-hash-g1-abort: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +test=hash_g1_abort
+	$(TB_DEFAULT) $(SIM_ARGS) +cycles=510000 +test=hash_g1_abort
 
 test-top-hash-g1-consts: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +test=hash_g1_consts
@@ -261,7 +266,7 @@ test-top-hash-g1-consts: $(TB_DEFAULT)
 # Outside make test: one idle HASH_G1, then 256 of 32 bytes with memory ready half of the time
 .PHONY: perf-g1
 perf-g1: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +test=perf_g1 +ready=random
+	$(TB_DEFAULT) $(SIM_ARGS) +cycles=1600000 +test=perf_g1 +ready=random
 
 # VERIFY_BATCH
 # Valid and invalid batches of 1 to 16 records in flight together; every status of a signature,
@@ -270,7 +275,7 @@ perf-g1: $(TB_DEFAULT)
 TOP_TESTS += test-top-batch test-top-batch-rejections test-top-batch-seed test-top-batch-absent
 
 test-top-batch: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +test=batch
+	$(TB_DEFAULT) $(SIM_ARGS) +cycles=5900000 +test=batch
 
 test-top-batch-rejections: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +test=batch_rejections
@@ -281,8 +286,8 @@ test-top-batch-seed: $(TB_DEFAULT)
 COV_RUNS_test-top-batch-absent = 2
 test-top-batch-absent: $(TB_NO_PAIRING) $(TB_NO_G1)
 	status=0; \
-	$(TB_NO_PAIRING) $(SIM_ARGS) +test=batch_absent +pairing=0 || status=1; \
-	$(TB_NO_G1) $(SIM_ARGS) +test=batch_absent +g1=0 || status=1; \
+	$(TB_NO_PAIRING) $(SIM_ARGS) +cycles=20000 +test=batch_absent +pairing=0 || status=1; \
+	$(TB_NO_G1) $(SIM_ARGS) +cycles=20000 +test=batch_absent +g1=0 || status=1; \
 	exit $$status
 
 # Outside make test: one VERIFY_BATCH of 127 records with compressed keys on the long build, valid
@@ -303,8 +308,8 @@ TOP_TESTS += test-top-drain-idle test-top-uninst-race
 COV_RUNS_test-top-drain-idle = 2
 test-top-drain-idle: $(TB_DEFAULT) $(TB_NO_G1)
 	status=0; \
-	$(TB_DEFAULT) $(SIM_ARGS) +test=drain_idle +ready=always || status=1; \
-	$(TB_NO_G1) $(SIM_ARGS) +test=drain_idle +ready=always +g1=0 || status=1; \
+	$(TB_DEFAULT) $(SIM_ARGS) +cycles=190000 +test=drain_idle +ready=always || status=1; \
+	$(TB_NO_G1) $(SIM_ARGS) +cycles=190000 +test=drain_idle +ready=always +g1=0 || status=1; \
 	exit $$status
 
 test-top-uninst-race: $(TB_DEFAULT)
@@ -331,9 +336,9 @@ TOP_TESTS += test-top-drain-ports
 COV_RUNS_test-top-drain-ports = 3
 test-top-drain-ports: $(TB_DEFAULT) $(TB_NO_G1) $(TB_NO_PAIRING)
 	status=0; \
-	$(TB_DEFAULT) $(SIM_ARGS) +test=drain_ports +ready=always || status=1; \
-	$(TB_NO_G1) $(SIM_ARGS) +test=drain_ports +ready=always +g1=0 || status=1; \
-	$(TB_NO_PAIRING) $(SIM_ARGS) +test=drain_ports +ready=always +pairing=0 || status=1; \
+	$(TB_DEFAULT) $(SIM_ARGS) +cycles=720000 +test=drain_ports +ready=always || status=1; \
+	$(TB_NO_G1) $(SIM_ARGS) +cycles=110000 +test=drain_ports +ready=always +g1=0 || status=1; \
+	$(TB_NO_PAIRING) $(SIM_ARGS) +cycles=120000 +test=drain_ports +ready=always +pairing=0 || status=1; \
 	exit $$status
 
 # Outside make test: every placement of each build at eight offsets from 12 cycles before its
@@ -401,9 +406,9 @@ TOP_TESTS += test-top-curve
 COV_RUNS_test-top-curve = 3
 test-top-curve: $(TB_DEFAULT) $(TB_NO_PAIRING) $(TB_NO_G1)
 	status=0; \
-	$(TB_DEFAULT) $(SIM_ARGS) +test=curve_reject +curve_stall || status=1; \
-	$(TB_NO_PAIRING) $(SIM_ARGS) +test=curve_reject +curve_stall +pairing=0 || status=1; \
-	$(TB_NO_G1) $(SIM_ARGS) +test=curve_reject +curve_stall +g1=0 || status=1; \
+	$(TB_DEFAULT) $(SIM_ARGS) +cycles=640000 +test=curve_reject +curve_stall || status=1; \
+	$(TB_NO_PAIRING) $(SIM_ARGS) +cycles=51000 +test=curve_reject +curve_stall +pairing=0 || status=1; \
+	$(TB_NO_G1) $(SIM_ARGS) +cycles=63000 +test=curve_reject +curve_stall +g1=0 || status=1; \
 	exit $$status
 
 # Outside make test (about 230 s of CPU): the same at full length, 128 keys or 127 records with the
