@@ -313,7 +313,7 @@ test-top-drain-idle: $(TB_DEFAULT) $(TB_NO_G1)
 	exit $$status
 
 test-top-uninst-race: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +test=uninst_race +ready=always
+	$(TB_DEFAULT) $(SIM_ARGS) +cycles=700000 +test=uninst_race +ready=always
 
 # Host writes against the admission of one descriptor, each swept across its last beat: unlock,
 # lock and DST commits against the jobs that use the table or name the slot; INSTANTIATE taking
