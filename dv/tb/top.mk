@@ -261,7 +261,7 @@ test-top-hash-g1-abort: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +cycles=510000 +test=hash_g1_abort
 
 test-top-hash-g1-consts: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +test=hash_g1_consts
+	$(TB_DEFAULT) $(SIM_ARGS) +cycles=2000000 +test=hash_g1_consts
 
 # Outside make test: one idle HASH_G1, then 256 of 32 bytes with memory ready half of the time
 .PHONY: perf-g1
