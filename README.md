@@ -261,7 +261,7 @@ targets of their own. The table gives these and the other targets outside CI.
 | `make test-top-verify-agg-127`, `make test-top-verify-agg-127-invalid` | VERIFY_AGG of 127 records on a binary of its own at -O2 |
 | `make test-top-abort-agg-wait` | VERIFY_AGG jobs of two records, each holding the last free pool page in turn beside a blocker of 15 pages, four of them aborted at 10 to 90% of the span from the end of their hashing to their timed completion while the next one waits for that page (1,476,713 cycles, 551 and 594 s of CPU in two runs on a loaded machine) |
 | `make test-top-no-g1` | the run of the build without G1, which CI builds only for mutant row M33 |
-| `make test-top-drain-ports-wide` | DRAIN from 12 cycles before to 6 cycles after each burst of `make test-top-drain-ports`, with every result write and its 4 KiB split in all three builds and the later readings of keys and records in the verify commands |
+| `make test-top-drain-ports-wide` | DRAIN from 12 cycles before to 6 cycles after each burst of `make test-top-drain-ports`, with every result write and its 4 KiB split in all three builds and the later readings of keys and records in the verify commands. It passed on the current RTL in all three builds (221,404, 87,834 and 110,993 checks, about 9,300 s of CPU on a loaded machine) |
 | `make test-top-stall-seeds` | `make test-top-stall-probe` and `make test-top-stall-reject` on seeds 2 to 5 in every build that takes them (about 540 s of CPU for the four seeds, `make test-top-stall-seed-<n>` for one) |
 | `make test-top-stall-write` | flag, range and length faults of CHECK_G1, CHECK_G2 and VERIFY_AGG and VERIFY_BATCH records, each deciding beat let go at offsets across a completion write of another job and the results of a HASH_G1 and a split HASH_G2, some with the write response held (102 placements, 343 s of CPU) |
 | `make test-top-layout-hash`, `make test-top-layout-verify-fast` | the four-context build |
