@@ -38,6 +38,26 @@ test-top-batch-mix: $(TB_DEFAULT)
 perf-batch: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +test=perf_batch +ready=random
 
+# The three parts of perf-batch side by side, each from its own reset, then the checks on the
+# figures they leave in PERF_BATCH_DIR. The memory model draws another ready pattern in each part,
+# so a figure can differ from that of perf-batch by that noise alone.
+PERF_BATCH_DIR = $(BUILD)/perf-batch
+PERF_BATCH_PARTS = batch agg robust
+.PHONY: perf-batch-parts
+perf-batch-parts: $(TB_DEFAULT)
+	@rm -rf $(PERF_BATCH_DIR) && mkdir -p $(PERF_BATCH_DIR)
+	@status=0; pids=; \
+	for part in $(PERF_BATCH_PARTS); do \
+		$(TB_DEFAULT) $(SIM_ARGS) +test=perf_batch +ready=random +perf_part=$$part \
+			+perf_dir=$(PERF_BATCH_DIR) > $(PERF_BATCH_DIR)/$$part.log 2>&1 & pids="$$pids $$!"; \
+	done; \
+	for pid in $$pids; do wait $$pid || status=1; done; \
+	for part in $(PERF_BATCH_PARTS); do \
+		echo "perf-batch part $$part:"; grep -E "figure:|perf-batch:|FAIL|passed,|fatal|Error" $(PERF_BATCH_DIR)/$$part.log; \
+	done; \
+	$(TB_DEFAULT) $(SIM_ARGS) +test=perf_batch +perf_part=compare +perf_dir=$(PERF_BATCH_DIR) || status=1; \
+	exit $$status
+
 figure-batch-rejections: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +test=batch_reject_figures
 
