@@ -58,7 +58,7 @@ make lint test elab coverage formal mutants
 | `make perf-g1` | one HASH_G1 on an idle engine, then 256 HASH_G1 jobs of 32 bytes with a 43-byte DST, 16 in flight, memory ready half of the time |
 | `make perf-robust` | the 256 good jobs alone, then with a malformed job after every good one, in one run. The good jobs alone are also measured by the performance counters, as `make perf` measures its jobs |
 | `make figure-verify-fast` | VERIFY_FAST with 64 AFFINE_TRUSTED keys on an idle engine |
-| `make perf-batch` | 16 VERIFY_BATCH jobs of 8 records in flight against the same 128 signatures as VERIFY_AGG jobs of one record, then the batches with a malformed batch job after each good one |
+| `make perf-batch`, `make perf-batch-parts` | 16 VERIFY_BATCH jobs of 8 records in flight against the same 128 signatures as VERIFY_AGG jobs of one record, then the batches with a malformed batch job after each good one, in one run or (`-parts`) as three runs side by side and a comparison of their figures |
 | `make figure-batch-rejections`, `make figure-scalar-latency` | NOT_ON_CURVE and the flag, range and length rejections of the 127th record of compressed batches, idle and busy; the time from a scalar request to its scalar |
 | `make test-top-batch-127`, `make test-top-batch-127-invalid` | one VERIFY_BATCH of 127 records with compressed keys, OK and INVALID |
 | `make test-top-verify-full`, `make test-top-mix-full` | the whole verify batch and the whole random mix |
@@ -149,9 +149,9 @@ batch verification and the mends listed under Release.
 | [r]pk with affine conversion, multiplier slots, on the ideal field engine | 1,009 (r = 2^63) to 1,412 (2^64 − 1) | none (about 1,450 budgeted) | `make test-g1` |
 | [r]σ into the sum, multiplier slots, on the ideal field engine | 1,458 (r = 2^63) to 2,574 (2^64 − 1), about 2,295 for a random scalar | none (about 2,500 budgeted) | `make test-g2` |
 | Signature check of a record (decompression, subgroup check, STORE), multiplier slots | 3,484 | none (about 3,300 budgeted, design review, Review of batch verification) | `make test-g2` |
-| 16 VERIFY_BATCH of 8 records in flight, memory ready 50% random: cycles per verified signature | not measured (Known issues) | at most 30,000 | `make perf-batch` |
-| Same run against the same 128 signatures as VERIFY_AGG jobs of one record: VERIFY_BATCH cycles per signature as a share of VERIFY_AGG's | not measured (Known issues) | at most 75% | `make perf-batch` |
-| Same run with a malformed batch after each good one: good-signature throughput | not measured (Known issues) | at most 10% lower | `make perf-batch` |
+| 16 VERIFY_BATCH of 8 records in flight, memory ready 50% random: cycles per verified signature, multiplier issue slots used | 27,711 (3,547,044 cycles for the 128), 83.7% | at most 30,000; none | `make perf-batch-parts` |
+| Same run against the same 128 signatures as VERIFY_AGG jobs of one record, 16 in flight: VERIFY_BATCH cycles per signature as a share of VERIFY_AGG's | 59.7% (VERIFY_AGG 46,445 cycles per signature, multiplier 78.6%) | at most 75% | `make perf-batch-parts` |
+| Same run with a malformed batch after each good one: good-signature throughput | 9.2% lower (27,710 cycles per good signature alone, 30,521 with the malformed batches) | at most 10% lower | `make perf-batch-parts` |
 
 Figures on the ideal field engine (`make test-map`, `make test-g1`, `make
 test-g2`, `make test-pair`) count sequencer steps against a random-latency
@@ -305,7 +305,7 @@ twice, and VERIFY_AGG OK and INVALID.
 | The build without G1 runs in CI only in part | `make test` runs that build in `make test-top-batch-absent`, `make test-top-no-g1-curve`, `make test-top-drain-idle`, `make test-top-drain-ports`, `make test-top-stall-probe`, `make test-top-curve` and the known failure `make test-top-stall-desc`, and `make test-jobs` runs its refusal of HASH_G1. Its full top-level test, `make test-top-no-g1`, is outside `make test`, and CI runs it only on the copy of mutant row M33, built without coverage, whose change is proved equivalent to the design. The refusal of HASH_G1 at the top level (INVALID, also with a bad DST and with 4,097 bytes) is a case of that test alone |
 | A hash result at infinity is not reached at the top level | no message is known to hash to infinity, for either hash. The infinity encoding (0x40, then zeros) is checked in `make test-parse` for results of two and four words, with single zero words that must not count as infinity. u1 = −u0 is checked in two halves: `make test-map` checks that the map's two images are opposite points, and `make test-g1` that opposite images give two zero result words; no run takes one u pair through both units |
 | HASH_G1 rules checked below the top level only | an `out_addr` that is not aligned to a beat is tried at unit level only, because the top-level checker counts whole beats, and so is an abort against a failing HASH_G1 result write. An abort of a HASH_G1 during its result write is not shown to come before the last write response. The abort phases of HASH_G1 are placed by a share of the timed run, and the cover points tell apart only the first two phase rows. A write to a locked table is tried at the top only at entry 70, and in the register block's unit test at entry 80, both in the G2 part, so no locked write to a G1 entry is tried, and a table whose entry 128 is left short is never tried. The BAD_LENGTH latency of HASH_G1 is not timed, BAD_DST with slot 8 is not tried, the message read errors are SLVERR only, and a reserved entry shows only through a wrong result |
-| Release 1.2 is not named | `make perf-batch` (throughput against VERIFY_AGG, and with malformed batches) and `make test-top-batch-127` / `-invalid` are built but were not run to the end, so the throughput targets of batch verification are not shown met. `make figure-batch-rejections` has passed once (Measured results). The unit figure behind the NOT_ON_CURVE target is the 256 Legendre symbols of `make test-fmul`. The DRBG has assertions but no formal properties, the job table's proof admits no VERIFY_BATCH (its harness answers no scalar request), and the gate-level runs hold no VERIFY_BATCH |
+| Release 1.2 is not named | the batch throughput targets were met once, by `make perf-batch-parts`, which runs the three parts of `make perf-batch` as separate runs on one seed (one run, on a loaded machine). The single run of `make perf-batch` was stopped in its third part (its first two parts gave the same batch figure and 59.5% against VERIFY_AGG), and `make test-top-batch-127` / `-invalid` were not run to the end (the OK case passed 12 million cycles with no failed check before it was stopped), so the 127-record batch is not shown to complete at the top level. The margin of the malformed-batch figure is small (9.2% against 10%). `make figure-batch-rejections` has passed once (Measured results). The unit figure behind the NOT_ON_CURVE target is the 256 Legendre symbols of `make test-fmul`. The DRBG has assertions but no formal properties, the job table's proof admits no VERIFY_BATCH (its harness answers no scalar request), and the gate-level runs hold no VERIFY_BATCH |
 | RESEED takes longer than estimated | it takes more than twice the 900 cycles first estimated (Measured results, `make test-drbg`), because each Hash_df output block of a reseed takes two compressions on the one round pipeline. No target is set for the DRBG commands, and the scalar latency target excludes a running command |
 | The DRBG's known-answer test does not exercise C | the compared Hashgen block depends on V alone. The stream comparison of `make test-drbg` and the top-level scalar checker do exercise C |
 | A RESTART in the cycle of a completion write's error response can hang the completion queue | found by a sweep of RESTART against a failing completion write on the ring, which is not in the tests: with RESTART[1] taken one cycle before the error response, CQ_WRITE_ERROR is logged but CQ_STOPPED reads 0 and CQ_TAIL does not move, and a second RESTART does not recover it, so the queue waits until reset. RESTARTs 2 to 7 cycles before or 0 to 3 after behaved as the interface specification (Error log) says. By reading, the submission side has the same race, but there the queue does not stop and fetches the same entry again. Not mended, and the specification does not yet say that a RESTART of a queue that is not stopped has no effect |
