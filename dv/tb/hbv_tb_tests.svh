@@ -1778,12 +1778,14 @@ task automatic test_abort_pool();
   bit          found;
   bit          has_previous = 0;
   int unsigned points = 0;
+  int unsigned limit;
   bit          timeline = $test$plusargs("abort_timeline");
 
   load_cases("dv/tests/cases/top_abort_pool.cases", RESP_SLVERR);
   bring_up();
   test_watchdog(ABORT_POOL_CYCLES, "the page holder aborts");
   foreach (cases[i]) if (cases[i].has_abort) points++;
+  if ($value$plusargs("abort_pool_points=%d", limit) && limit < points) points = limit;
 
   holder = cases[find_case("holder_0")];
   start = cycle;

@@ -49,14 +49,19 @@ function automatic logic [63:0] batch_record_field(int unsigned index, int unsig
 endfunction
 
 // Valid batches of 1 to 16 records, one bad signature at the first, a middle and the last record,
-// and signatures shifted by D and -D, whose sum VERIFY_AGG accepts
+// and signatures shifted by D and -D, whose sum VERIFY_AGG accepts. With +batch_short the valid
+// batches of 8 and 16 records are left out, which take 24 of the 44 scalars and set the run time.
 task automatic test_batch();
+  bit short_batch = $test$plusargs("batch_short");
+
   batch_checker_present();
   load_cases("dv/tests/cases/top_batch_verify.cases", RESP_SLVERR);
   bring_up();
   drbg_instantiate(BATCH_ENTROPY, BATCH_NONCE);
-  step("valid batches, bad signatures and the cancelling pair in flight together");
+  step(short_batch ? "batches of 1 and 2 records, bad signatures and the cancelling pair in flight together" :
+       "valid batches, bad signatures and the cancelling pair in flight together");
   foreach (cases[i]) begin
+    if (short_batch && cases[i].name inside {"ok_8", "ok_16_affine"}) continue;
     batch_submitted(unsigned'(i));
     post(unsigned'(i));
   end

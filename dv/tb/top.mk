@@ -92,9 +92,10 @@ test-top-abort-verify: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +test=abort_verify
 
 # VERIFY_AGG jobs that hold the whole pool, each aborted in its per-pair work while a VERIFY_AGG of
-# two records waits for a page, then runs to completion on one that the aborted job released
+# two records waits for a page, then runs to completion on one that the aborted job released.
+# The first two of the three abort points run here, the third in test-top-abort-pool-full.
 test-top-abort-pool: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +test=abort_pool
+	$(TB_DEFAULT) $(SIM_ARGS) +test=abort_pool +abort_pool_points=2
 
 # VERIFY_FAST jobs aborted in their Miller loop and final exponentiation, up to the last cycles
 # before their timed completion, then two jobs that run to completion
@@ -172,6 +173,14 @@ test-top-verify-full: $(TB_DEFAULT)
 
 test-top-mix-full: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +test=mix
+
+# Outside make test: every batch of the batch test and all three abort points of the pool test
+.PHONY: test-top-batch-full test-top-abort-pool-full
+test-top-batch-full: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=batch
+
+test-top-abort-pool-full: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=abort_pool
 
 # Known failures run and report, but do not fail the test target. The binaries are built here
 # first, so the recursive make never builds one while another target of this make does.
@@ -269,8 +278,10 @@ perf-g1: $(TB_DEFAULT)
 # INSTANTIATE and UNINSTANTIATE; the builds without pairing and without G1
 TOP_TESTS += test-top-batch test-top-batch-rejections test-top-batch-seed test-top-batch-absent
 
+# The batches of 1 and 2 records, the bad signatures and the cancelling pairs, without the valid
+# batches of 8 and 16 records that test-top-batch-full adds
 test-top-batch: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +test=batch
+	$(TB_DEFAULT) $(SIM_ARGS) +test=batch +batch_short
 
 test-top-batch-rejections: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +test=batch_rejections
