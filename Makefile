@@ -75,12 +75,13 @@ $(BUILD)/lint/slang-%: rtl/hbv_%.f $(RTL_FILES)
 # is that of their CPU times in one run of make -j2 test (test-top-mix 291 s, test-top-abort-pool
 # 256 s, test-top-verify 236 s, down to 55 s for test-top-reset-drain), with the hash to G1 runs
 # and the longer ring reuse run placed by their own times, and test-orf, whose recipe builds its
-# three testbenches, leads the unit tests.
-LONG_TESTS := test-top-batch test-top-batch-mix test-top-drbg-selftest test-top-drbg-commands \
-	test-top-mix test-top-abort-pool test-top-verify test-top-drain-ports test-top-no-g1-curve \
-	test-top-batch-seed test-top-abort-transport test-top-abort-pairing test-top-verify-busy \
-	test-top-ring-reuse test-top-hash-g1-mix test-top-batch-rejections test-top-curve \
-	test-top-drbg-abort test-top-drbg-reset test-top-pool test-top-check-g2 test-top-check-g1 \
+# three testbenches, leads the unit tests. test-top-drbg-abort (438 s) leads, and the short forms
+# of test-top-batch (276 s) and test-top-abort-pool (179 s) are placed by their own times.
+LONG_TESTS := test-top-drbg-abort test-top-batch-mix test-top-drbg-selftest test-top-drbg-commands \
+	test-top-mix test-top-batch test-top-verify test-top-drain-ports test-top-no-g1-curve \
+	test-top-batch-seed test-top-abort-transport test-top-abort-pairing test-top-abort-pool \
+	test-top-verify-busy test-top-ring-reuse test-top-hash-g1-mix test-top-batch-rejections \
+	test-top-curve test-top-drbg-reset test-top-pool test-top-check-g2 test-top-check-g1 \
 	test-top-abort-verify test-top-hash-g1-consts test-top-hash test-top-reuse test-top-stale-pair \
 	test-top-sign test-top-no-pairing test-top-verify-rejections test-top-abort \
 	test-top-hash-g1-abort test-top-hash-g1 test-top-drbg-regs test-top-drain-idle \
