@@ -366,6 +366,8 @@ What keeps it short:
 |---|---|
 | `make test-top-verify-full` | the two longest jobs of the verify batch, VERIFY_FAST with 128 compressed keys and VERIFY_AGG of 16 pairs, which `make test-top-verify` leaves out |
 | `make test-top-mix-full` | every one of the 96 jobs of the mix list in each of the three rounds, where `make test-top-mix` runs nine (jobs r, r + 40 and r + 80 in round r) |
+| `make test-top-batch-full` | the valid batches of 8 and 16 records, which `make test-top-batch` leaves out (638 s of CPU, 276 s for the short form) |
+| `make test-top-abort-pool-full` | the third page holder and its waiting job, where `make test-top-abort-pool` runs the first two (271 s of CPU, 179 s for the short form) |
 | `make test-top-verify-agg-127`, `make test-top-verify-agg-127-invalid` | VERIFY_AGG of 127 records on a binary of its own at -O2 |
 | `make test-top-abort-agg-wait` | VERIFY_AGG jobs of two records, each holding the last free pool page in turn beside a blocker of 15 pages, four of them aborted at 10 to 90% of the span from the end of their hashing to their timed completion while the next one waits for that page (1,476,713 cycles, 551 and 594 s of CPU in two runs on a loaded machine) |
 | `make test-top-no-g1` | the run of the build without G1, which CI builds only for mutant row M33 |
