@@ -38,15 +38,10 @@ run_one() {
   OLD="$old" NEW="$new" LINE="$line" perl -i -pe 'if ($. == $ENV{LINE}) { $_ = $ENV{NEW} . "\n" }' "$copy/$file"
   local limit=${MUTANT_TIMEOUT:-900}
   [[ $target == test-top-* ]] && limit=${MUTANT_TOP_TIMEOUT:-3600}
-  # Copies of the testbench without G1 are built without coverage, whose counters slow the build
-  # and the run. The cache then holds none of their objects, as make test builds that testbench
-  # with coverage.
-  local coverage=1
-  [[ $target == test-top-no-g1 ]] && coverage=0
   local jobs=$build_jobs
   [[ $target == test-top-* ]] && jobs=$top_jobs
   timeout "$limit" make -C "$copy" --no-print-directory -j"$jobs" BUILD=build JOBS="$jobs" \
-    COVERAGE=$coverage "$target" > "$copy/run.log" 2>&1
+    "$target" > "$copy/run.log" 2>&1
   local status=$? took="($((SECONDS - start)) s)"
   if [[ $status -eq 0 ]]; then
     echo "$id SURVIVED: $file:$line ($target) $took"
