@@ -145,7 +145,7 @@ batch verification and the mends listed under Release.
 | Equivalence of the units of both layout builds (19 jobs, hbv_drbg among them), then the routed netlists against the joined netlists | 19 of 19 unit jobs, 21 of 21 in `make eqv-routed`: routed hbv_fmul 72,333 registers paired and 4,166 unpaired, routed hbv_top 57,289 paired and 745 unpaired, each unpaired register read only by cells that layout removed | every job proved | `make eqv`, `make eqv-routed` |
 | Gate-level runs: reset from unknown state, one HASH_G2, one HASH_G1, on the stitched four-context netlists and on the default netlist of `make synth` | all six pass; HASH_G2 73,434 cycles, HASH_G1 34,720 cycles, every control output known after reset | pass | `make gl-reset`, `make gl-hash`, `make gl-hash-g1`, `make gl-reset-default`, `make gl-hash-default`, `make gl-hash-g1-default` |
 | Mutants | 48 rows: 41 killed, 6 proved equivalent, 1 waived (M51) | every row killed, proved or waived (at most two) | `make mutants` |
-| Line / branch coverage of `rtl/` over the runs of `make test` | 2,061 of 2,062 lines, 1,387 of 1,387 branches; 36 cover points listed with their reason, every other point hit | at least 90% / 90% | `make coverage` |
+| Line / branch coverage of `rtl/` over the runs of `make test` | 2,061 of 2,062 lines, 1,387 of 1,387 branches; 34 cover points listed with their reason, every other point hit | at least 90% / 90% | `make coverage` |
 | [r]pk with affine conversion, multiplier slots, on the ideal field engine | 1,009 (r = 2^63) to 1,412 (2^64 − 1) | none (about 1,450 budgeted) | `make test-g1` |
 | [r]σ into the sum, multiplier slots, on the ideal field engine | 1,458 (r = 2^63) to 2,574 (2^64 − 1), about 2,295 for a random scalar | none (about 2,500 budgeted) | `make test-g2` |
 | Signature check of a record (decompression, subgroup check, STORE), multiplier slots | 3,484 | none (about 3,300 budgeted, design review, Review of batch verification) | `make test-g2` |
@@ -236,12 +236,16 @@ for `make test` includes them, and `make formal` then only reports. It must
 pass well inside 120 minutes on two cores, and we aim at half an hour on the
 eight cores of this machine.
 
-Runs of release 1.1 (tree fa7d24f), each on a clean clone with an empty HOME:
+Runs of the current tree, each on a clean clone with an empty HOME:
 
 | Run | Time per check | Result |
 |---|---|---|
-| Two cores (taskset, cores 0 and 1), beside other runs (load 9 to 17) | lint 52 s, test 2,696 s, elab 1 s, coverage 2 s, formal 0 s, mutants 710 s | "6 passed, 0 failed" in 3,474 s (58 min) |
-| Eight cores, alone on the machine | lint 58 s, test 992 s, elab 4 s, coverage 3 s, formal 1 s, mutants 553 s | "6 passed, 0 failed" in 1,640 s (27 min 20 s) |
+| Eight cores, alone on the machine (tree 3c4acc0) | lint 36 s, test 1,329 s, elab 3 s, coverage 5 s, formal 0 s, mutants 525 s | "6 passed, 0 failed" in 31 min 40 s, 233 min of CPU (user and system) |
+| Two cores (taskset, cores 0 and 1), the other six cores loaded (tree 85ce47a, before the short forms of the batch and pool-abort tests and the cached build of mutant row M33) | lint 53 s, test 5,533 s, elab 3 s, coverage 5 s, formal 0 s, mutants 2,006 s | "6 passed, 0 failed" in 126 min 51 s, 250 min of CPU |
+
+A top-level run alone on an idle core took the same CPU time as in the loaded
+two-core run, so that run is CPU-bound, and two cores need about half the CPU
+time of the eight-core run. The two-core time is over the aim (Known issues).
 
 `make test` starts the longest top-level runs first (`LONG_TESTS` in the
 Makefile), and the formal runs take the job slots that the tests leave idle.
@@ -251,7 +255,7 @@ each top-level row on half the job slots, or one on two or three cores
 (`MUTANT_TOP_JOBS`), beside the equivalence proofs of the surviving rows. Most
 rows find their objects in the cache that `make test` filled.
 
-Two top-level tests run part of their batch in CI, and their full forms are
+Four top-level tests run part of their cases in CI, and their full forms are
 targets of their own. The table gives these and the other targets outside CI.
 
 | Target outside CI | What it adds to the form in CI |
@@ -270,9 +274,11 @@ targets of their own. The table gives these and the other targets outside CI.
 | `make perf`, `make perf-g1`, `make perf-robust`, `make figure-verify-fast` | the throughput and latency figures |
 | `make test-jobs-macros`, `make test-sched-old-read`, `make known-slow` | the job table with macros, the scheduler built for an operand store that returns the old word, and known failures that run too long for CI (none at present) |
 
-The mix list has no line, branch or cover point of its own in the runs of
-`make test` on tree dc13f0d, where each point that `make test-top-mix` hit was
-also hit by another test. This was not checked again on the current tree. Its
+The merged coverage of the runs of `make test` on tree 85ce47a, with the
+short forms of the batch and pool-abort tests in place of their full runs, hits
+the same 10,753 of 11,424 points, and no point of those runs was hit by `make
+test-top-mix` alone. The short and full forms of the verify test were not
+compared. The mix list's
 nine jobs take each of the five commands and an undefined opcode: HASH_G2 with
 a bus error, CHECK_G1 OK, CHECK_G2 OK and BAD_FLAGS, VERIFY_FAST INVALID
 twice, and VERIFY_AGG OK and INVALID.
@@ -314,6 +320,7 @@ twice, and VERIFY_AGG OK and INVALID.
 | The DRBG tests run in the default build only | the four-context layout build has no scalar checker, so `make test-top-drbg-*` and the batch tests are not run there |
 | Batch aborts aimed only in part | the top-level tests aim their aborts of a VERIFY_BATCH at its per-record rows (waiting for its scalar, during a generate, mid-ladder), and `make test-top-uninst-race` also aborts one in its signature pass. The cover points of an abort in its ten other phase rows are listed as unhit in the coverage exclusions |
 | BAD_LENGTH of a descriptor's `msg_len` misses the 1,000-cycle target behind a held beat or a full job table | a descriptor is validated whole and in ring order at admission, and a fetch error on its last beat leaves it without a completion (interface specification, Rings and Error log). A HASH_G2, HASH_G1 or VERIFY_FAST whose msg_len is 4,097, 0x1100 or 0xFFFF, with the second beat of its ring entry held for 2,000 cycles, completes about 2,015 cycles after the beat that carries byte 7, in the default build and the build without G1, so `make test-top-stall-desc` is a known failure. By reading the RTL, a descriptor behind one that waits for a free context waits as long, which no test times. Not mended |
+| CI on two cores is not well inside 120 minutes | `.ci/run` took 126 min 51 s on two cores of tree 85ce47a (CI time). The current tree needs 233 min of CPU on eight cores, so about 117 minutes on two, with no margin. Most of it is the top-level simulations (about 6,400 s of CPU) and the cold builds of the top-level testbenches. Not cut further |
 | Mutant M51 is waived | its fault changes the reset value of a DRBG flag that the idle state clears before any use (dv/mutants/known_survivors.txt); no proof was run |
 
 ## Release
