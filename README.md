@@ -320,7 +320,7 @@ twice, and VERIFY_AGG OK and INVALID.
 | The DRBG tests run in the default build only | the four-context layout build has no scalar checker, so `make test-top-drbg-*` and the batch tests are not run there |
 | Batch aborts aimed only in part | the top-level tests aim their aborts of a VERIFY_BATCH at its per-record rows (waiting for its scalar, during a generate, mid-ladder), and `make test-top-uninst-race` also aborts one in its signature pass. The cover points of an abort in its ten other phase rows are listed as unhit in the coverage exclusions |
 | BAD_LENGTH of a descriptor's `msg_len` misses the 1,000-cycle target behind a held beat or a full job table | a descriptor is validated whole and in ring order at admission, and a fetch error on its last beat leaves it without a completion (interface specification, Rings and Error log). A HASH_G2, HASH_G1 or VERIFY_FAST whose msg_len is 4,097, 0x1100 or 0xFFFF, with the second beat of its ring entry held for 2,000 cycles, completes about 2,015 cycles after the beat that carries byte 7, in the default build and the build without G1, so `make test-top-stall-desc` is a known failure. By reading the RTL, a descriptor behind one that waits for a free context waits as long, which no test times. Not mended |
-| CI on two cores is not well inside 120 minutes | `.ci/run` took 126 min 51 s on two cores of tree 85ce47a (CI time). The current tree needs 233 min of CPU on eight cores, so about 117 minutes on two, with no margin. Most of it is the top-level simulations (about 6,400 s of CPU) and the cold builds of the top-level testbenches. Not cut further |
+| CI on two cores takes about 120 minutes, over the aim and at the limit | `.ci/run` took 126 min 51 s on two cores of tree 85ce47a (CI time), over the 120-minute limit. The current tree needs 233 min of CPU on eight cores, so about 117 minutes on two, with no margin. Most of it is the top-level simulations (about 6,400 s of CPU) and the cold builds of the top-level testbenches. Not cut further |
 | Mutant M51 is waived | its fault changes the reset value of a DRBG flag that the idle state clears before any use (dv/mutants/known_survivors.txt); no proof was run |
 
 ## Release
