@@ -93,6 +93,8 @@ module hbv_csr_ring #(
     end else begin
       rd_credit_o   <= rd_beat_valid_i;
       fetch_error_o <= 1'b0;
+      // A restart is taken ahead of an error response in the same cycle, which stops the queue.
+      if (sq_restart_i) sq_stopped_o <= 1'b0;
       if (fetch_start) begin
         fetch_busy_q   <= 1'b1;
         rd_req_valid_o <= 1'b1;
@@ -117,7 +119,6 @@ module hbv_csr_ring #(
         end
       end
       if (desc_valid_o && desc_ready_i) desc_valid_o <= 1'b0;
-      if (sq_restart_i) sq_stopped_o <= 1'b0;
     end
   end
 
@@ -167,6 +168,8 @@ module hbv_csr_ring #(
     end else begin
       write_error_o <= 1'b0;
       cpl_written_o <= 1'b0;
+      // A restart is taken ahead of an error response in the same cycle, which stops the queue.
+      if (cq_restart_i) cq_stopped_o <= 1'b0;
       case (cpl_state_q)
         CplIdle: begin
           if (cpl_valid_i && cpl_ready_o) begin
@@ -193,7 +196,6 @@ module hbv_csr_ring #(
         end
         default:    cpl_state_q <= CplIdle;
       endcase
-      if (cq_restart_i) cq_stopped_o <= 1'b0;
     end
   end
 
