@@ -143,7 +143,8 @@ Byte strobes are ignored, so every write is a full-word write.
      - RESTART
      - WO
      - n/a
-     - [0] SQ (restart the submission queue), [1] CQ (restart the completion queue)
+     - [0] SQ (restart the submission queue), [1] CQ (restart the completion queue).
+       A RESTART of a queue that is not stopped has no effect.
    * - 0x040
      - IRQ_STATUS
      - RW1C
@@ -253,11 +254,13 @@ writes descriptors at ``SQ_TAIL`` and then advances ``SQ_TAIL``. It may keep at
 most 255 descriptors outstanding. The block reads each descriptor once, so the
 host may write a new descriptor into an entry once ``SQ_HEAD`` has passed it.
 The block fetches a descriptor from ``SQ_HEAD`` when ``CTRL.ENABLE`` is set and
-the submission queue is not stopped, and advances ``SQ_HEAD`` once the
-descriptor has been read. It holds at most one fetched descriptor ahead of
-admission, which waits there until a context is free. Descriptors are admitted
-one at a time in ring order, and a descriptor is admitted or rejected only after
-every descriptor ahead of it in the ring.
+the submission queue is not stopped and admission holds no descriptor, and
+advances ``SQ_HEAD`` once the descriptor has been read. So at most one
+descriptor is being read or waits in admission for a free context. Descriptors
+are admitted one at a time in ring order, and a descriptor is admitted or
+rejected only after every descriptor ahead of it in the ring. A descriptor
+rejected from its first 16 bytes (Status) may complete before ``SQ_HEAD``
+passes it.
 
 The block writes each completion at ``CQ_TAIL`` and advances ``CQ_TAIL`` only
 after the write response of that entry. Either pointer (``SQ_HEAD`` or
@@ -268,8 +271,8 @@ Jobs that finish after that keep their contexts and wait, so admission stops
 once every context holds a finished job. A descriptor rejected at admission
 takes no context. It waits in admission until its completion can be queued, and
 admission stops behind it. While the ring is full, the block therefore takes at
-most the number of contexts plus four descriptors beyond those whose completions
-it has written.
+most the number of contexts plus three descriptors beyond those whose
+completions it has written.
 
 Every descriptor that the block has read gets exactly one completion.
 
@@ -534,8 +537,11 @@ inputs hold more than one fault may complete with the status of any of them.
      - A VERIFY_BATCH found the DRBG not instantiated, at admission or at a
        scalar request
 
-Descriptor fields are checked at admission, in the order of the table below,
-and only where the opcode uses them. A count or kfmt out of range gives
+Descriptor fields are checked in the order of the table below, and only where
+the opcode uses them. The opcode, kfmt, count and msg_len checks (INVALID and
+BAD_LENGTH) are decided from the first 16 bytes of the entry as soon as they
+arrive. The rest (BAD_DST, NO_CONSTANTS, NO_SEED) are checked at admission,
+once the whole entry has arrived. A count or kfmt out of range gives
 INVALID. An opcode that the build lacks also gives INVALID, ahead of every
 other field check. The build without the pairing lacks VERIFY_FAST,
 VERIFY_AGG and VERIFY_BATCH. The build without G1 lacks CHECK_G1, VERIFY_FAST,
@@ -588,9 +594,7 @@ infinity (I set and every other bit clear, with C as the format requires)
 completes the job with INFINITY, whether it is a signature or a key, decided
 from its bytes before any field work and on either reading of it. BAD_FLAGS,
 X_OUT_OF_RANGE and BAD_LENGTH are reported within 1,000 cycles of the offending
-byte's arrival, plus the completion write. A descriptor's ``msg_len`` is
-checked at admission, once the descriptor's last beat has arrived and every
-descriptor ahead of it has been admitted or rejected (Rings).
+byte's arrival, plus the completion write.
 
 Abort
 -----
@@ -609,10 +613,10 @@ BUS_ERROR.
 
 A job that has finished and waits for space in the completion ring keeps its
 status, and an abort does not reach it. An abort of a tag that matches no such
-job logs ABORT_UNKNOWN_TAG and has no other effect. An abort also reaches the
-one descriptor that has been fetched and waits in admission for a free context,
-which then completes with ABORTED. It does not reach a descriptor that the ring
-fetcher holds behind that one. The error-log entry of an abort may appear a few
+job logs ABORT_UNKNOWN_TAG and has no other effect. An abort also reaches a
+descriptor that has been read whole and waits in admission for a free context,
+which then completes with ABORTED. It does not reach a descriptor still being
+read. The error-log entry of an abort may appear a few
 cycles after the write response of ABORT. An abort and a completion of the same
 job in one cycle resolve in favor of the completion.
 
@@ -815,14 +819,19 @@ An event that finds the log full sets STICKY.ERRLOG_OVERFLOW and is not logged.
      - slot
    * - 4
      - 3
-     - SQ_FETCH_ERROR: the descriptor read got an error response. SQ_HEAD stays,
-       and the submission queue stops until RESTART[0].
+     - SQ_FETCH_ERROR: the descriptor read got an error response. At the read's
+       last beat SQ_HEAD stays, and the submission queue stops until
+       RESTART[0]. A descriptor already rejected from its first 16 bytes
+       (Status) keeps that one completion, and SQ_HEAD moves past it. A
+       RESTART[0] whose write is taken before the cycle of that last beat has
+       no effect on it, and the queue stops.
      - ring index
    * - 5
      - 4
      - CQ_WRITE_ERROR: the completion write got an error response. CQ_TAIL
        stays, and the completion queue stops until RESTART[1], which writes
-       the same entry again.
+       the same entry again. A RESTART[1] whose write is taken before the
+       cycle of the error response has no effect on it, and the queue stops.
      - ring index
    * - 6
      - 5
@@ -844,6 +853,9 @@ An event that finds the log full sets STICKY.ERRLOG_OVERFLOW and is not logged.
      - 9
      - DRBG_SELFTEST_FAILED: the known-answer test of an INSTANTIATE failed
      - 0
+
+The RESTART bounds of SQ_FETCH_ERROR and CQ_WRITE_ERROR hold when the
+responses of all earlier register writes have been taken.
 
 Ordering rules
 --------------
