@@ -38,9 +38,10 @@ export MACRO_ROWS_HALO_X = 3.24
 # of two tracks the pin placer packed the AXI data buses, some 400 ports, into 45 um over the
 # host side's register files, and detailed routing stalled below them with 2,100 violations.
 export PLACE_PINS_ARGS = -exclude left:* -exclude bottom:* -exclude right:* -min_distance 0.5
-# The lane muxes and transport registers beside the operand store spread a little wider than
-# the default, where the router found the channels between the lines full
-export PLACE_DENSITY = 0.55
+# The lane muxes and transport registers beside the operand store spread wider than the
+# default, where the router found the channels between the lines full. At 0.55 a netlist with the
+# descriptor head checks left 273 violations by the left end of the second operand-store line.
+export PLACE_DENSITY = 0.45
 # A second hold and setup pass after the clock tree, with a larger budget of buffers
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))cts_top.tcl
 # No repair on global routes. On trials of the transport registers it added 85,000 to 95,000
