@@ -689,7 +689,9 @@ entry keeps its value. Writing 1 to CONST_CTRL.LOCK locks the table. Writing 0
 unlocks it, which is refused (STICKY.UNLOCK_REFUSED) while a job is in flight
 or a descriptor is being validated, or while a fetched descriptor waits for
 admission. Here and in the refusals of a DST commit and an UNINSTANTIATE, a
-descriptor rejected at admission counts until its completion is queued. A
+descriptor counts as being validated from the cycle after the R handshake of the
+first beat of its ring entry, and a rejected one counts until its completion is
+queued. A
 write of 0 to an unlocked table changes nothing and is never refused. An
 unlock and an admission in the same cycle resolve in favor of the admission,
 so the unlock is refused.
