@@ -57,10 +57,14 @@ module hbv_csr #(
     output logic drain_o,
     input  logic bus_idle_i,
 
+    output logic                            head_valid_o,
     output logic                            desc_valid_o,
     input  logic                            desc_ready_i,
+    output logic                            desc_drop_o,
     output desc_t                           desc_o,
     output logic  [hbv_pkg::RING_IDX_W-1:0] desc_index_o,
+    input  logic                            stage_busy_i,
+    input  logic                            head_rejected_i,
 
     input  logic cpl_valid_i,
     output logic cpl_ready_o,
@@ -308,10 +312,14 @@ module hbv_csr #(
       .wr_beat_o      (wr_beat_o),
       .wr_rsp_valid_i (wr_rsp_valid_i),
       .wr_rsp_i       (wr_rsp_i),
+      .head_valid_o   (head_valid_o),
       .desc_valid_o   (ring_desc_valid),
       .desc_ready_i   (desc_ready_i && !dst_busy),
+      .desc_drop_o    (desc_drop_o),
       .desc_o         (desc_o),
       .desc_index_o   (desc_index_o),
+      .stage_busy_i   (stage_busy_i),
+      .head_rejected_i(head_rejected_i),
       .cpl_valid_i    (cpl_valid_i),
       .cpl_ready_o    (cpl_ready_o),
       .cpl_i          (cpl_i)
@@ -319,16 +327,17 @@ module hbv_csr #(
 
   // TABLE REFUSALS
   // A descriptor on offer, or taken in the previous cycle, counts as a job being validated, so
-  // an unlock or commit in the same cycle as an admission is refused.
+  // an unlock or commit in the same cycle as an admission is refused. So does a first beat on
+  // its way to admission.
   logic desc_taken_q;
   logic tables_busy;
 
   assign desc_valid_o = ring_desc_valid && !dst_busy;
-  assign tables_busy  = jobs_busy_i || ring_desc_valid || desc_taken_q || dst_busy;
+  assign tables_busy  = jobs_busy_i || head_valid_o || ring_desc_valid || desc_taken_q || dst_busy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) desc_taken_q <= 1'b0;
-    else desc_taken_q <= desc_valid_o && desc_ready_i;
+    else desc_taken_q <= (desc_valid_o && desc_ready_i) || head_valid_o;
   end
 
   // CONSTANT TABLE WINDOW
@@ -683,7 +692,7 @@ module hbv_csr #(
     if (dst_refused)
       reg_entry_q <= '{code: LOG_DST_COMMIT_REFUSED[6:0], info: 24'(write_data[DST_SLOT_W-1:0])};
     if (drbg_refused) reg_entry_q <= '{code: LOG_DRBG_REFUSED[6:0], info: 24'(write_data[1:0])};
-    if (fetch_error) fetch_entry_q <= '{code: LOG_SQ_FETCH_ERROR[6:0], info: 24'(sq_head)};
+    if (fetch_error) fetch_entry_q <= '{code: LOG_SQ_FETCH_ERROR[6:0], info: 24'(desc_index_o)};
     if (write_error) cpl_entry_q <= '{code: LOG_CQ_WRITE_ERROR[6:0], info: 24'(cq_tail)};
   end
 

@@ -50,10 +50,14 @@ module hbv_csr_ring #(
     input wr_rsp_t wr_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    output logic                            head_valid_o,     // first beat of the entry in desc_o
     output logic                            desc_valid_o,
     input  logic                            desc_ready_i,
+    output logic                            desc_drop_o,      // entry ended with no descriptor
     output desc_t                           desc_o,
     output logic  [hbv_pkg::RING_IDX_W-1:0] desc_index_o,
+    input  logic                            stage_busy_i,     // admission holds a descriptor
+    input  logic                            head_rejected_i,
 
     input  logic cpl_valid_i,
     output logic cpl_ready_o,
@@ -65,27 +69,34 @@ module hbv_csr_ring #(
   localparam int unsigned DescBeats = DESC_BYTES / AXI_STRB_W;
 
   // DESCRIPTOR FETCH
-  // One descriptor is fetched or held at a time. Its four beats always fit the eight credits,
-  // so every credit is returned as its beat is stored.
+  // An entry is fetched only while admission holds no descriptor, so one entry at a time is read
+  // or waits in admission. Its four beats always fit the eight credits, so every credit is
+  // returned as its beat is stored.
   logic                    fetch_busy_q;
   logic [             1:0] fetch_beat_q;
   logic                    fetch_err_q;
+  logic                    head_sent_q;  // beat 0 went to admission
   logic                    fetch_start;
   logic                    beat_err;
+  logic                    entry_rejected;
   logic [DESC_BYTES*8-1:0] desc_data_q;
 
   assign fetch_start = enable_i && !sq_stopped_o && (sq_head_o != sq_tail_i) && !fetch_busy_q &&
-      !desc_valid_o;
+      !desc_valid_o && !stage_busy_i;
   assign beat_err = fetch_err_q || rd_beat_i.err;
+  assign entry_rejected = head_sent_q && head_rejected_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetch_busy_q   <= 1'b0;
       fetch_beat_q   <= '0;
       fetch_err_q    <= 1'b0;
+      head_sent_q    <= 1'b0;
       rd_req_valid_o <= 1'b0;
       rd_credit_o    <= 1'b0;
+      head_valid_o   <= 1'b0;
       desc_valid_o   <= 1'b0;
+      desc_drop_o    <= 1'b0;
       desc_index_o   <= '0;
       sq_head_o      <= '0;
       sq_stopped_o   <= 1'b0;
@@ -93,14 +104,27 @@ module hbv_csr_ring #(
     end else begin
       rd_credit_o   <= rd_beat_valid_i;
       fetch_error_o <= 1'b0;
+      head_valid_o  <= 1'b0;
+      desc_drop_o   <= 1'b0;
       // A restart is taken ahead of an error response in the same cycle, which stops the queue.
       if (sq_restart_i) sq_stopped_o <= 1'b0;
       if (fetch_start) begin
         fetch_busy_q   <= 1'b1;
         rd_req_valid_o <= 1'b1;
+        desc_index_o   <= sq_head_o;
       end else if (rd_req_ready_i) begin
         rd_req_valid_o <= 1'b0;
       end
+
+      // first beat to admission
+      if (rd_beat_valid_i && fetch_beat_q == '0 && !rd_beat_i.err) begin
+        head_valid_o <= 1'b1;
+        head_sent_q  <= 1'b1;
+      end
+
+      // last beat
+      // An entry whose head admission rejected keeps that one completion, so SQ_HEAD passes it
+      // even when a later beat fails. An error on the entry of a passed head discards that head.
       if (rd_beat_valid_i) begin
         fetch_beat_q <= fetch_beat_q + 1'b1;
         fetch_err_q  <= beat_err;
@@ -108,14 +132,14 @@ module hbv_csr_ring #(
           fetch_busy_q <= 1'b0;
           fetch_beat_q <= '0;
           fetch_err_q  <= 1'b0;
+          head_sent_q  <= 1'b0;
           if (beat_err) begin
             sq_stopped_o  <= 1'b1;
             fetch_error_o <= 1'b1;
-          end else begin
-            desc_valid_o <= 1'b1;
-            desc_index_o <= sq_head_o;
-            sq_head_o    <= sq_head_o + 1'b1;
           end
+          if (!beat_err || entry_rejected) sq_head_o <= sq_head_o + 1'b1;
+          if (head_sent_q && (beat_err || head_rejected_i)) desc_drop_o <= 1'b1;
+          else if (head_sent_q) desc_valid_o <= 1'b1;
         end
       end
       if (desc_valid_o && desc_ready_i) desc_valid_o <= 1'b0;
@@ -217,7 +241,8 @@ module hbv_csr_ring #(
   assign wr_req_valid_o = cpl_state_q == CplRequest;
   assign wr_beat_valid_o = cpl_state_q == CplBeat;
 
-  assign idle_o = !fetch_busy_q && !desc_valid_o && (cpl_state_q == CplIdle) && !cpl_held_q;
+  assign idle_o = !fetch_busy_q && !desc_valid_o && !desc_drop_o && (cpl_state_q == CplIdle) &&
+      !cpl_held_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -237,6 +262,12 @@ module hbv_csr_ring #(
   ) && $stable(
       desc_index_o
   ));
+  a_head_before_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_beat_valid_i && rd_beat_i.last |-> fetch_beat_q == 2'(DescBeats - 1) && !head_valid_o);
+  a_fetch_behind_stage :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_start |-> !head_valid_o && !desc_drop_o);
   a_rd_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(

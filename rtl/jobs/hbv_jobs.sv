@@ -23,8 +23,10 @@ module hbv_jobs
     input logic rst_ni,
 
     // Descriptors, completions and host controls
+    input  logic                    head_valid_i,
     input  logic                    desc_valid_i,
     output logic                    desc_ready_o,
+    input  logic                    desc_drop_i,
     /* verilator lint_off UNUSEDSIGNAL */  // reserved descriptor bytes
     input  desc_t                   desc_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -35,6 +37,8 @@ module hbv_jobs
     input  logic                    abort_valid_i,
     input  logic  [      TAG_W-1:0] abort_tag_i,
     output logic                    jobs_busy_o,
+    output logic                    stage_busy_o,     // admission holds a descriptor
+    output logic                    head_rejected_o,
     input  logic                    const_locked_i,
     input  logic  [CONST_PARTS-1:0] const_complete_i,
     input  logic  [  DST_SLOTS-1:0] dst_valid_i,
@@ -199,8 +203,10 @@ module hbv_jobs
   ) u_admit (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
+      .head_valid_i       (head_valid_i),
       .desc_valid_i       (desc_valid_i),
       .desc_ready_o       (desc_ready_o),
+      .desc_drop_i        (desc_drop_i),
       .desc_i             (desc_i),
       .desc_index_i       (desc_index_i),
       .abort_valid_i      (abort_valid_i),
@@ -212,6 +218,7 @@ module hbv_jobs
       .free_i             (free),
       .closed_i           (stage_closed),
       .stage_valid_o      (stage_valid_q),
+      .head_rejected_o    (head_rejected_o),
       .stage_o            (stage_q),
       .stage_params_o     (stage_params_q),
       .stage_status_o     (stage_status_q),
@@ -614,9 +621,10 @@ module hbv_jobs
   end
 
   // HOST OUTPUTS
-  // A descriptor on offer counts as being validated, so an unlock or a DST commit in the
-  // cycle it is taken is refused.
-  assign jobs_busy_o = desc_valid_i || stage_valid_q || (|busy_q);
+  // A descriptor or first beat on offer counts as being validated, so an unlock or a DST commit
+  // in the cycle it is taken is refused.
+  assign jobs_busy_o  = head_valid_i || desc_valid_i || stage_valid_q || (|busy_q);
+  assign stage_busy_o = stage_valid_q;
   for (genvar c = 0; c < MAX_CONTEXTS; c++) begin : g_gen
     assign ctx_gen_o[c*GEN_W+:GEN_W] = gen_q[c];
   end
@@ -634,7 +642,8 @@ module hbv_jobs
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // descriptors taken and completions given, read by the testbench
+  // descriptors taken and completions given, read by the testbench. A head dropped for a read
+  // error is fetched again, so it is not counted.
   int unsigned descriptors_q;
   int unsigned completions_q;
 
@@ -643,7 +652,8 @@ module hbv_jobs
       descriptors_q <= 0;
       completions_q <= 0;
     end else begin
-      if (desc_valid_i && desc_ready_o) descriptors_q <= descriptors_q + 1;
+      if (head_valid_i) descriptors_q <= descriptors_q + 1;
+      else if (u_admit.discard) descriptors_q <= descriptors_q - 1;
       if (cpl_valid_o && cpl_ready_i) completions_q <= completions_q + 1;
     end
   end

@@ -95,8 +95,12 @@ module hbv_top
   logic                          bus_idle;
 
   // JOB TABLE SIGNALS
+  logic                             head_valid;
   logic                             desc_valid;
   logic                             desc_ready;
+  logic                             desc_drop;
+  logic                             stage_busy;
+  logic                             head_rejected;
   hbv_desc_t                        desc;
   logic        [    RING_IDX_W-1:0] desc_index;
   logic                             cpl_valid;
@@ -278,10 +282,14 @@ module hbv_top
       .wr_rsp_i          (wr_rsp),
       .drain_o           (drain),
       .bus_idle_i        (bus_idle),
+      .head_valid_o      (head_valid),
       .desc_valid_o      (desc_valid),
       .desc_ready_i      (desc_ready),
+      .desc_drop_o       (desc_drop),
       .desc_o            (desc),
       .desc_index_o      (desc_index),
+      .stage_busy_i      (stage_busy),
+      .head_rejected_i   (head_rejected),
       .cpl_valid_i       (cpl_valid),
       .cpl_ready_o       (cpl_ready),
       .cpl_i             (cpl),
@@ -427,8 +435,10 @@ module hbv_top
   ) u_jobs (
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
+      .head_valid_i       (head_valid),
       .desc_valid_i       (desc_valid),
       .desc_ready_o       (desc_ready),
+      .desc_drop_i        (desc_drop),
       .desc_i             (desc),
       .desc_index_i       (desc_index),
       .cpl_valid_o        (cpl_valid),
@@ -437,6 +447,8 @@ module hbv_top
       .abort_valid_i      (abort_valid),
       .abort_tag_i        (abort_tag),
       .jobs_busy_o        (jobs_busy),
+      .stage_busy_o       (stage_busy),
+      .head_rejected_o    (head_rejected),
       .const_locked_i     (const_locked),
       .const_complete_i   (const_complete),
       .dst_valid_i        (dst_valid),
