@@ -51,8 +51,12 @@ module tb_hbv_csr;
   hbv_wr_beat_t                       wr_beat;
   logic                               drain;
   logic                               bus_idle;
+  logic                               head_valid;
   logic                               desc_valid;
   logic                               desc_ready;
+  logic                               desc_drop;
+  logic                               stage_busy;
+  logic                               head_rejected;
   hbv_desc_t                          desc;
   logic             [ RING_IDX_W-1:0] desc_index;
   logic                               cpl_valid;
@@ -110,6 +114,33 @@ module tb_hbv_csr;
   logic                  bulk_error = 1'b0;
   int unsigned           ring_write_waits = 0;  // cycles a completion write request waited
 
+  // RING TRANSFER GATE
+  // With beat_gate or response_gate set, the ring's read beats or write responses wait in the
+  // testbench and go on one per cycle as a test case lets them: beats_let and responses_let
+  // count those allowed, and a beat or response marked for a restart goes on in the cycle the
+  // register block passes that RESTART to the ring.
+  logic                  beat_gate = 1'b0;
+  logic                  response_gate = 1'b0;
+  int unsigned           beats_let = 0;
+  int unsigned           responses_let = 0;
+  logic                  beat_on_sq_restart = 1'b0;
+  logic                  response_on_cq_restart = 1'b0;
+  hbv_rd_beat_t          beats_held[$];
+  hbv_wr_rsp_t           responses_held[$];
+  logic                  gate_beat_valid = 1'b0;
+  hbv_rd_beat_t          gate_beat = '0;
+  logic                  gate_rsp_valid = 1'b0;
+  hbv_wr_rsp_t           gate_rsp = '0;
+  logic                  ring_beat_valid;
+  hbv_rd_beat_t          ring_beat;
+  logic                  ring_rsp_valid;
+  hbv_wr_rsp_t           ring_rsp;
+
+  // ADMISSION STAGE
+  logic                  stage_held = 1'b0;  // a head taken, stage not yet freed
+  logic                  stage_whole = 1'b0;
+  logic                  stage_head_bad = 1'b0;
+
   logic [AXI_ID_W-1:0] m_awid, m_bid, m_arid, m_rid;
   logic [AXI_ADDR_W-1:0] m_awaddr, m_araddr;
   logic [7:0] m_awlen, m_arlen;
@@ -145,8 +176,8 @@ module tb_hbv_csr;
       .rd_req_valid_o    (rd_req_valid),
       .rd_req_ready_i    (rd_req_ready),
       .rd_req_o          (rd_req),
-      .rd_beat_valid_i   (dma_rd_beat_valid[CLIENT_RING]),
-      .rd_beat_i         (dma_rd_beat[CLIENT_RING]),
+      .rd_beat_valid_i   (ring_beat_valid),
+      .rd_beat_i         (ring_beat),
       .rd_credit_o       (rd_credit),
       .wr_req_valid_o    (wr_req_valid),
       .wr_req_ready_i    (wr_req_ready),
@@ -154,20 +185,24 @@ module tb_hbv_csr;
       .wr_beat_valid_o   (wr_beat_valid),
       .wr_beat_ready_i   (wr_beat_ready),
       .wr_beat_o         (wr_beat),
-      .wr_rsp_valid_i    (dma_wr_rsp_valid[CLIENT_RING]),
-      .wr_rsp_i          (dma_wr_rsp),
+      .wr_rsp_valid_i    (ring_rsp_valid),
+      .wr_rsp_i          (ring_rsp),
       .drain_o           (drain),
       .bus_idle_i        (bus_idle),
+      .head_valid_o      (head_valid),
       .desc_valid_o      (desc_valid),
       .desc_ready_i      (desc_ready),
+      .desc_drop_o       (desc_drop),
       .desc_o            (desc),
       .desc_index_o      (desc_index),
+      .stage_busy_i      (stage_busy),
+      .head_rejected_i   (head_rejected),
       .cpl_valid_i       (cpl_valid),
       .cpl_ready_o       (cpl_ready),
       .cpl_i             (cpl),
       .abort_valid_o     (abort_valid),
       .abort_tag_o       (abort_tag),
-      .jobs_busy_i       (jobs_busy || admission_busy),
+      .jobs_busy_i       (jobs_busy || admission_busy || stage_held),
       .const_locked_o    (const_locked),
       .const_complete_o  (const_complete),
       .dst_valid_o       (dst_valid),
@@ -192,6 +227,37 @@ module tb_hbv_csr;
       .drbg_seeded_o     (drbg_seeded),
       .irq_o             (irq)
   );
+
+  always @(posedge clk) begin
+    if (rst_n && beat_gate && dma_rd_beat_valid[CLIENT_RING])
+      beats_held.push_back(dma_rd_beat[CLIENT_RING]);
+    if (rst_n && response_gate && dma_wr_rsp_valid[CLIENT_RING])
+      responses_held.push_back(dma_wr_rsp);
+  end
+
+  always @(negedge clk) begin
+    gate_beat_valid = 1'b0;
+    gate_rsp_valid  = 1'b0;
+    if (beats_held.size() != 0 &&
+        (beats_let != 0 || (beat_on_sq_restart && u_csr.sq_restart))) begin
+      gate_beat       = beats_held.pop_front();
+      gate_beat_valid = 1'b1;
+      if (beats_let != 0) beats_let--;
+      else beat_on_sq_restart = 1'b0;
+    end
+    if (responses_held.size() != 0 &&
+        (responses_let != 0 || (response_on_cq_restart && u_csr.cq_restart))) begin
+      gate_rsp       = responses_held.pop_front();
+      gate_rsp_valid = 1'b1;
+      if (responses_let != 0) responses_let--;
+      else response_on_cq_restart = 1'b0;
+    end
+  end
+
+  assign ring_beat_valid = beat_gate ? gate_beat_valid : dma_rd_beat_valid[CLIENT_RING];
+  assign ring_beat       = beat_gate ? gate_beat : dma_rd_beat[CLIENT_RING];
+  assign ring_rsp_valid  = response_gate ? gate_rsp_valid : dma_wr_rsp_valid[CLIENT_RING];
+  assign ring_rsp        = response_gate ? gate_rsp : dma_wr_rsp;
 
   always_comb begin
     dma_rd_req_valid               = '0;
@@ -591,6 +657,70 @@ module tb_hbv_csr;
       $display("FAIL %s (%0d cycles)", name, cycle_count - case_start);
     end
   endtask
+
+  // ADMISSION STAGE MODEL
+  // The stage takes a head, waits for the rest of a passed head and is freed some
+  // cycles after that rest is taken, or at the drop of its entry. A rejected head gets its
+  // completion (INVALID) at once. stage_keep holds a whole descriptor in the stage.
+  logic                  reject_heads = 1'b0;
+  int                    reject_index = -1;  // ring index of the one head to reject
+  logic                  stage_keep = 1'b0;
+  int unsigned           heads = 0;
+  int unsigned           drops = 0;
+  int unsigned           rests = 0;
+  longint unsigned       head_cycle = 0;
+  longint unsigned       last_head_cycle = 0;
+  longint unsigned       first_beat_cycle = 0;
+  longint unsigned       last_drop_cycle = 0;
+
+  assign stage_busy    = stage_held;
+  assign head_rejected = stage_held && stage_head_bad;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_held     <= 1'b0;
+      stage_whole    <= 1'b0;
+      stage_head_bad <= 1'b0;
+    end else begin
+      if (ring_beat_valid && u_csr.u_ring.fetch_beat_q == '0) first_beat_cycle = cycle_count;
+      if (head_valid) begin
+        logic reject;
+        reject = reject_heads || int'(desc_index) == reject_index;
+        heads++;
+        last_head_cycle = cycle_count;
+        if (stage_held) error("head given to a taken stage");
+        if (desc[AXI_DATA_W-1:0] != ring_desc[desc_index][AXI_DATA_W-1:0])
+          error($sformatf("head of entry %0d differs", desc_index));
+        stage_held     <= 1'b1;
+        stage_whole    <= 1'b0;
+        stage_head_bad <= reject;
+        if (reject) begin
+          hbv_cpl_t c;
+          c            = '0;
+          c.tag        = ring_desc[desc_index].tag;
+          c.status     = 8'(ST_INVALID);
+          c.ring_index = desc_index;
+          cpl_queue.push_back(c);
+        end
+      end
+      if (desc_valid && (!stage_held || stage_whole || stage_head_bad))
+        error("descriptor offered without a passed head in the stage");
+      if (desc_valid && desc_ready) begin
+        stage_whole <= 1'b1;
+        rests++;
+      end
+      if (desc_drop) begin
+        drops++;
+        last_drop_cycle = cycle_count;
+        if (!stage_held || stage_whole) error("drop without a head in the stage");
+        stage_held <= 1'b0;
+      end
+      if (stage_whole && !stage_keep && $urandom_range(99) < desc_accept_pct) begin
+        stage_held  <= 1'b0;
+        stage_whole <= 1'b0;
+      end
+    end
+  end
 
   task automatic clear_events();
     logic [31:0] count;
@@ -1062,6 +1192,217 @@ module tb_hbv_csr;
     report("descriptor fetch error and restart", e);
   endtask
 
+  // FIRST BEAT AND FETCH ERRORS
+  // A rejected head gets its completion while the rest of its entry is held, and SQ_HEAD passes
+  // the entry only once its last beat has arrived. No rest is offered for a rejected head.
+  task automatic test_head_rejected_held();
+    int unsigned     e = errors;
+    int unsigned     first = sq_tail;
+    int unsigned     ar_before;
+    int unsigned     rests_before;
+    logic [31:0]     value;
+    clear_events();
+    beat_gate    = 1'b1;
+    reject_heads = 1'b1;
+    rests_before = rests;
+    ar_before    = u_mem.ar_count;
+    post(2);
+    while (beats_held.size() < 4) @(posedge clk);
+    @(negedge clk);
+    beats_let = 1;
+    while (beats_let != 0) @(posedge clk);
+    cycles(2);
+    if (last_head_cycle != first_beat_cycle + 1)
+      error($sformatf("head %0d cycles after its beat", last_head_cycle - first_beat_cycle));
+    cycles(2000);
+    expect_reg(CQ_TAIL, 32'(8'(cq_head + 1)), "completion written while the rest is held");
+    expect_reg(SQ_HEAD, 32'(first), "SQ_HEAD before the last beat");
+    if (u_mem.ar_count != ar_before + 1) error("entry fetched behind a rejected head");
+    beats_let = 3;
+    while (beats_let != 0) @(posedge clk);
+    cycles(20);
+    expect_reg(SQ_HEAD, 32'((first + 1) % 256), "SQ_HEAD after the last beat");
+    while (beats_held.size() < 4) @(posedge clk);
+    @(negedge clk);
+    beats_let = 4;
+    while (beats_let != 0) @(posedge clk);
+    cycles(20);
+    if (rests != rests_before) error("rest of a rejected entry offered as a descriptor");
+    reject_heads = 1'b0;
+    beat_gate    = 1'b0;
+    drain_completions(2);
+    expect_reg(SQ_HEAD, 32'((first + 2) % 256), "SQ_HEAD after both entries");
+    if (!exactly_once(first, 2)) error("completion count");
+    reg_read(STICKY, value);
+    if (value != 0) error($sformatf("STICKY %h after rejected heads", value));
+    report("rejected head completes while the rest of its entry is held", e);
+  endtask
+
+  // While the stage holds a whole descriptor, the ring fetches nothing more.
+  task automatic test_fetch_behind_stage();
+    int unsigned e = errors;
+    int unsigned first = sq_tail;
+    int unsigned ar_before;
+    stage_keep = 1'b1;
+    ar_before  = u_mem.ar_count;
+    post(3);
+    while (taken.size() < 1) @(posedge clk);
+    cycles(500);
+    if (u_mem.ar_count != ar_before + 1)
+      error($sformatf("%0d entries fetched while the stage holds one", u_mem.ar_count - ar_before));
+    expect_reg(SQ_HEAD, 32'((first + 1) % 256), "SQ_HEAD with the stage taken");
+    stage_keep = 1'b0;
+    run_jobs(3);
+    if (!exactly_once(first, 3)) error("completion count");
+    report("no fetch while the stage holds a descriptor", e);
+  endtask
+
+  // An error on a later beat of a passed head drops the head, and the entry is read again after
+  // RESTART[0] and completes once.
+  task automatic test_passed_head_dropped();
+    int unsigned e = errors;
+    int unsigned first = sq_tail;
+    int unsigned heads_before;
+    int unsigned drops_before;
+    logic [63:0] bad;
+    clear_events();
+    bad = SqBase + 64'(64 * ((first + 1) % 256) + 48);
+    u_mem.store.windows.push_back('{lo: bad, hi: bad + 16, resp: AXI_RESP_SLVERR});
+    heads_before = heads;
+    drops_before = drops;
+    post(3);
+    while (drops == drops_before) @(posedge clk);
+    cycles(200);
+    expect_reg(STATUS, 32'h13, "submission queue stopped");
+    expect_reg(SQ_HEAD, 32'((first + 1) % 256), "SQ_HEAD held at the failed entry");
+    expect_log(LOG_SQ_FETCH_ERROR[6:0], 24'((first + 1) % 256), "fetch error");
+    if (heads != heads_before + 2) error($sformatf("%0d heads", heads - heads_before));
+    if (stage_held) error("dropped head kept in the stage");
+    if (taken.size() != 1) error($sformatf("%0d descriptors taken", taken.size()));
+    u_mem.store.windows.delete();
+    reg_write(RESTART, 32'h1);
+    run_jobs(3);
+    expect_reg(STATUS, 32'h11, "running after restart");
+    if (heads != heads_before + 4) error("failed entry not read again");
+    if (!exactly_once(first, 3)) error("completion count");
+    clear_events();
+    report("passed head dropped on a later-beat error, then read again", e);
+  endtask
+
+  // An error on a later beat of a rejected head keeps its one completion, SQ_HEAD passes it,
+  // and the queue stops with the entry's index logged.
+  task automatic test_rejected_head_error();
+    int unsigned e = errors;
+    int unsigned first = sq_tail;
+    int unsigned drops_before;
+    int unsigned ar_before;
+    int unsigned rests_before;
+    logic [63:0] bad;
+    clear_events();
+    bad = SqBase + 64'(64 * (first % 256) + 32);
+    u_mem.store.windows.push_back('{lo: bad, hi: bad + 16, resp: AXI_RESP_SLVERR});
+    reject_index = int'(first % 256);
+    drops_before = drops;
+    rests_before = rests;
+    ar_before    = u_mem.ar_count;
+    post(2);
+    while (drops == drops_before) @(posedge clk);
+    cycles(200);
+    expect_reg(STATUS, 32'h13, "submission queue stopped");
+    expect_reg(SQ_HEAD, 32'((first + 1) % 256), "SQ_HEAD past the rejected entry");
+    expect_reg(STICKY, 32'h8, "fetch error sticky");
+    expect_log(LOG_SQ_FETCH_ERROR[6:0], 24'(first % 256), "fetch error");
+    expect_reg(CQ_TAIL, 32'(8'(cq_head + 1)), "completion of the rejected head");
+    drain_completions(1);
+    if (u_mem.ar_count != ar_before + 1) error("entry fetched behind the stopped queue");
+    if (rests != rests_before) error("rest of a rejected entry offered");
+    u_mem.store.windows.delete();
+    reject_index = -1;
+    reg_write(RESTART, 32'h1);
+    run_jobs(1);
+    if (!exactly_once(first, 2)) error("completion count");
+    expect_reg(STATUS, 32'h11, "running after restart");
+    clear_events();
+    report("later-beat error after a rejected head", e);
+  endtask
+
+  // A RESTART passed to the ring in the cycle of the error response stops the queue, and a
+  // later RESTART starts it again.
+  int unsigned sq_restart_hits = 0;
+  int unsigned cq_restart_hits = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_csr.sq_restart && ring_beat_valid && ring_beat.last && u_csr.u_ring.beat_err)
+      sq_restart_hits++;
+    if (rst_n && u_csr.cq_restart && ring_rsp_valid && ring_rsp.err) cq_restart_hits++;
+  end
+
+  task automatic test_restart_races();
+    int unsigned e = errors;
+    int unsigned first = sq_tail;
+    int unsigned hits;
+    logic [63:0] bad;
+    logic [31:0] value;
+    clear_events();
+
+    // submission queue, error on the last beat
+    bad = SqBase + 64'(64 * (first % 256) + 48);
+    u_mem.store.windows.push_back('{lo: bad, hi: bad + 16, resp: AXI_RESP_SLVERR});
+    beat_gate = 1'b1;
+    post(1);
+    while (beats_held.size() < 4) @(posedge clk);
+    @(negedge clk);
+    beats_let = 3;
+    beat_on_sq_restart = 1'b1;
+    hits = sq_restart_hits;
+    reg_write(RESTART, 32'h1);
+    while (beat_on_sq_restart) @(posedge clk);
+    cycles(20);
+    if (sq_restart_hits != hits + 1) error("RESTART[0] not in the cycle of the error beat");
+    expect_reg(STATUS, 32'h13, "submission queue stopped by the error beat");
+    expect_reg(SQ_HEAD, 32'(first % 256), "SQ_HEAD held");
+    expect_log(LOG_SQ_FETCH_ERROR[6:0], 24'(first % 256), "fetch error");
+    beat_gate = 1'b0;
+    u_mem.store.windows.delete();
+    cycles(100);
+    expect_reg(STATUS, 32'h13, "still stopped");
+    reg_write(RESTART, 32'h1);
+    run_jobs(1);
+    expect_reg(STATUS, 32'h11, "submission queue running after a later RESTART");
+    if (!exactly_once(first, 1)) error("completion count");
+
+    // completion queue, error response
+    first = sq_tail;
+    bad = CqBase + 64'(16 * cq_head);
+    u_mem.store.windows.push_back('{lo: bad, hi: bad + 16, resp: AXI_RESP_DECERR});
+    response_gate = 1'b1;
+    post(1);
+    while (taken.size() < 1) @(posedge clk);
+    complete_taken(8'(ST_OK));
+    while (responses_held.size() < 1) @(posedge clk);
+    @(negedge clk);
+    response_on_cq_restart = 1'b1;
+    hits = cq_restart_hits;
+    reg_write(RESTART, 32'h2);
+    while (response_on_cq_restart) @(posedge clk);
+    cycles(20);
+    if (cq_restart_hits != hits + 1) error("RESTART[1] not in the cycle of the error response");
+    expect_reg(STATUS, 32'h14, "completion queue stopped by the error response");
+    expect_reg(CQ_TAIL, 32'(cq_head), "CQ_TAIL held");
+    expect_log(LOG_CQ_WRITE_ERROR[6:0], 24'(cq_head), "write error");
+    response_gate = 1'b0;
+    u_mem.store.windows.delete();
+    cycles(100);
+    reg_read(STATUS, value);
+    if (value[2] != 1'b1) error("completion queue running before a later RESTART");
+    reg_write(RESTART, 32'h2);
+    drain_completions(1);
+    expect_reg(STATUS, 32'h11, "completion queue running after a later RESTART");
+    if (!exactly_once(first, 1)) error("completion count");
+    clear_events();
+    report("RESTART in the cycle of an error response", e);
+  endtask
+
   task automatic test_write_error();
     int unsigned e = errors;
     int unsigned first = sq_tail;
@@ -1379,6 +1720,7 @@ module tb_hbv_csr;
       ctrl_write_cycle = cycle_count;
     end
     if (rst_n && desc_valid && desc_ready) take_cycle = cycle_count;
+    if (rst_n && head_valid) head_cycle = cycle_count;
     if (rst_n && drbg_cmd_valid) drbg_pulses++;
     if (!rst_n) reset_cycle = cycle_count;
     if (awvalid && awready && wvalid && wready) aw_taken_cycle = cycle_count;
@@ -1754,9 +2096,10 @@ module tb_hbv_csr;
     end
   end
 
-  // The descriptor's read is held by the memory and let go, and a DRBG_CTRL write of command is
-  // put on the bus lead cycles later. The descriptor is taken as soon as it is offered. Offset is
-  // the cycle in which the block takes the write less the cycle of the take.
+  // The descriptor's read is held by the memory and let go four cycles after it is issued, and a
+  // DRBG_CTRL write of command is put on the bus lead cycles after the issue. The descriptor is
+  // taken as soon as it is offered. Offset is the cycle in which the block takes the write less
+  // the cycle in which the entry's first beat reaches admission.
   task automatic write_near_take(logic [1:0] command, int unsigned lead, output longint offset);
     int unsigned n = 0;
     int unsigned validated;
@@ -1775,7 +2118,12 @@ module tb_hbv_csr;
       end
     end
 
-    u_mem.r_valid_pct = 100;
+    fork
+      begin
+        repeat (4) @(negedge clk);
+        u_mem.r_valid_pct = 100;
+      end
+    join_none
     repeat (lead) @(negedge clk);
     awaddr  <= DRBG_CTRL;
     wdata   <= 32'(command);
@@ -1802,7 +2150,7 @@ module tb_hbv_csr;
     desc_ready        = 1'b0;
     desc_manual       = 1'b0;
     u_mem.r_valid_pct = 70;
-    offset            = longint'(ctrl_write_cycle) - longint'(take_cycle);
+    offset            = longint'(ctrl_write_cycle) - longint'(head_cycle);
   endtask
 
   task automatic instantiate_drbg();
@@ -1820,9 +2168,9 @@ module tb_hbv_csr;
     if (uninstantiated) instantiate_drbg();
   endtask
 
-  // An UNINSTANTIATE written before the take must be accepted and the descriptor validated as
-  // uninstantiated (NO_SEED). One written in or after the cycle of the take must be refused and
-  // logged, and the descriptor validated as instantiated. The DRBG model clears INSTANTIATED at
+  // An UNINSTANTIATE written before the first beat reaches admission must be accepted and the
+  // descriptor validated as uninstantiated (NO_SEED). One written in or after that cycle must be
+  // refused and logged, and the descriptor validated as instantiated. The DRBG model clears INSTANTIATED at
   // the edge that takes the command or up to 2 cycles later, and 1 is the DRBG's own timing.
   task automatic test_drbg_uninstantiate_race();
     int unsigned e = errors;
@@ -1836,20 +2184,20 @@ module tb_hbv_csr;
     drbg_latency   = 20;
     instantiate_drbg();
 
-    // lead that puts the write in the cycle of the take
+    // lead that puts the write in the cycle of the first beat
     write_near_take(2'd0, 8, calibration);
     close_near_take(1'b0);
     expect_reg(STICKY, 32'h0, "command 0");
     calibration = 8 - calibration;
     if (calibration < 3)
-      error($sformatf("a write in the cycle of the take has lead %0d", calibration));
+      error($sformatf("a write in the cycle of the first beat has lead %0d", calibration));
 
     for (int unsigned latency = 0; latency <= 2; latency++) begin
       drbg_clear_latency = latency;
       for (int wanted = -3; wanted <= 3; wanted++) begin
         string what;
-        what = $sformatf("UNINSTANTIATE %0d cycles from the take, DRBG clear after %0d", wanted,
-                         latency);
+        what = $sformatf("UNINSTANTIATE %0d cycles from the first beat, DRBG clear after %0d",
+                         wanted, latency);
         expect_drbg_status(12'h000, 4'b0001, {what, ": instantiated before"});
         sent_count = drbg_seen.size();
         lead = int'(calibration + wanted);
@@ -1871,7 +2219,7 @@ module tb_hbv_csr;
     end
     drbg_clear_latency = 0;
     drbg_latency       = latency_before;
-    report("UNINSTANTIATE around the take of a descriptor", e);
+    report("UNINSTANTIATE around the first beat of a descriptor", e);
   endtask
 
   task automatic test_drbg_interval();
@@ -2128,6 +2476,16 @@ module tb_hbv_csr;
       test_rings();
       arm_watchdog("descriptor fetch error and restart", 2_500);
       test_fetch_error();
+      arm_watchdog("rejected head completes while the rest of its entry is held", 5_000);
+      test_head_rejected_held();
+      arm_watchdog("no fetch while the stage holds a descriptor", 2_000);
+      test_fetch_behind_stage();
+      arm_watchdog("passed head dropped on a later-beat error, then read again", 3_000);
+      test_passed_head_dropped();
+      arm_watchdog("later-beat error after a rejected head", 3_000);
+      test_rejected_head_error();
+      arm_watchdog("RESTART in the cycle of an error response", 4_000);
+      test_restart_races();
       arm_watchdog("completion write error and restart", 3_000);
       test_write_error();
       arm_watchdog("full completion ring", 2_000);
@@ -2154,7 +2512,7 @@ module tb_hbv_csr;
       test_drbg_back_to_back();
       arm_watchdog("UNINSTANTIATE against jobs and admission", 2_500);
       test_drbg_uninstantiate();
-      arm_watchdog("UNINSTANTIATE around the take of a descriptor", 8_000);
+      arm_watchdog("UNINSTANTIATE around the first beat of a descriptor", 8_000);
       test_drbg_uninstantiate_race();
       arm_watchdog("DRBG events in the error log", 1_200);
       test_drbg_events();

@@ -28,7 +28,8 @@ module tb_hbv_jobs;
   always #5 clk = ~clk;
 
   // DUT PORTS
-  logic desc_valid, desc_ready;
+  logic head_valid, desc_valid, desc_ready, desc_drop;
+  logic stage_busy, head_rejected;
   hbv_desc_t desc;
   logic [RING_IDX_W-1:0] desc_index;
   logic cpl_valid, cpl_ready;
@@ -84,8 +85,10 @@ module tb_hbv_jobs;
   ) dut (
       .clk_i(clk),
       .rst_ni(rst_n),
+      .head_valid_i(head_valid),
       .desc_valid_i(desc_valid),
       .desc_ready_o(desc_ready),
+      .desc_drop_i(desc_drop),
       .desc_i(desc),
       .desc_index_i(desc_index),
       .cpl_valid_o(cpl_valid),
@@ -94,6 +97,8 @@ module tb_hbv_jobs;
       .abort_valid_i(abort_valid),
       .abort_tag_i(abort_tag),
       .jobs_busy_o(jobs_busy),
+      .stage_busy_o(stage_busy),
+      .head_rejected_o(head_rejected),
       .const_locked_i(const_locked),
       .const_complete_i(const_complete),
       .dst_valid_i(dst_valid),
@@ -797,6 +802,24 @@ module tb_hbv_jobs;
     submitted++;
   endfunction
 
+  // RING MODEL
+  // An entry is fetched only while the stage is empty. Its first beat reaches the table as a
+  // head pulse, and rest_delay cycles later the rest follows as a descriptor on offer, or as a
+  // drop when the head was rejected or a later beat of the entry failed. A passed head that is
+  // dropped is fetched again.
+  int     rest_delay_min = 1;
+  int     rest_delay_max = 6;
+  int     p_rest_error = 0;  // per mille of entries with a failing later beat
+  int     forced_rest_errors = 0;  // next entries with a failing later beat
+  bit     entry_open = 0;  // head sent, entry not yet ended
+  bit     entry_head_bad = 0;
+  bit     entry_error = 0;
+  longint rest_at = 0;
+  longint head_cycle = 0;
+  int     discards = 0;
+  int     head_rejects = 0;
+  int     rejected_errors = 0;
+
   // PER-CYCLE MODEL
   // At the falling edge, DUT outputs and the inputs set for this cycle are what the DUT
   // samples at the next rising edge, so every transfer of this cycle is known here.
@@ -1278,7 +1301,8 @@ module tb_hbv_jobs;
     if (cpl_valid && cpl_ready) begin
       int id = -1;
       // The ring index names the job among those not yet completed.
-      for (int j = completed > 300 ? completed - 300 : 0; j < accepted_desc; j++) begin
+      for (int j = completed > 300 ? completed - 300 : 0; j < accepted_desc + int'(entry_open);
+           j++) begin
         if (j % RING_ENTRIES == int'(cpl.ring_index) && jobs[j].completions == 0) begin
           id = j;
           break;
@@ -1382,7 +1406,21 @@ module tb_hbv_jobs;
     idle = ~active;
   endtask
 
+  // ring transfers
   task automatic drive_descriptor();
+    if (head_valid) begin
+      int id = accepted_desc;
+      hbv_status_e head;
+      head = validate(Cfg, submit_queue[0], 1'b1, '1, '1, 1'b1);
+      entry_head_bad = head != ST_OK;
+      head_cycle = cycle;
+      if (entry_head_bad) begin
+        jobs[id].check = head;
+        running_jobs++;  // commit() counts it down
+        commit(id, head);
+        head_rejects++;
+      end
+    end
     if (desc_valid && desc_ready) begin
       int id = accepted_desc;
       jobs[id].check =
@@ -1396,14 +1434,34 @@ module tb_hbv_jobs;
       else commit(id, jobs[id].check);
       if (jobs[id].check != ST_OK) running_jobs++;  // commit() counted it down
       desc_offered = 0;
+      entry_open = 0;
+    end
+    if (desc_drop) begin
+      entry_open = 0;
+      if (entry_head_bad) begin
+        accepted_desc++;
+        void'(submit_queue.pop_front());
+        if (entry_error) rejected_errors++;
+      end else begin
+        discards++;
+      end
     end
   endtask
 
   task automatic offer_descriptor();
-    if (!desc_offered && submit_queue.size() != 0 && $urandom_range(3, 0) != 0) begin
-      desc_offered = 1;
-      desc = submit_queue[0];
-      desc_index = RING_IDX_W'(accepted_desc % RING_ENTRIES);
+    head_valid = 0;
+    desc_drop  = 0;
+    if (!entry_open && !stage_busy && submit_queue.size() != 0 && $urandom_range(3, 0) != 0) begin
+      head_valid  = 1;
+      entry_open  = 1;
+      desc        = submit_queue[0];
+      desc_index  = RING_IDX_W'(accepted_desc % RING_ENTRIES);
+      rest_at     = cycle + longint'($urandom_range(rest_delay_max, rest_delay_min));
+      entry_error = (forced_rest_errors > 0) || chance(p_rest_error);
+      if (forced_rest_errors > 0) forced_rest_errors--;
+    end else if (entry_open && !desc_offered && cycle >= rest_at) begin
+      if (entry_error || head_rejected) desc_drop = 1;
+      else desc_offered = 1;
     end
     desc_valid = desc_offered;
   endtask
@@ -1429,7 +1487,9 @@ module tb_hbv_jobs;
       #1;
 
       // busy covers an offered descriptor and every job not yet drained
-      if ((desc_valid || running_jobs > 0) && !jobs_busy) error("job table not busy");
+      if ((head_valid || desc_valid || entry_open || running_jobs > 0) && !jobs_busy)
+        error("job table not busy");
+      if (entry_open && !head_valid && !stage_busy) error("stage empty while its entry is read");
 
       // transfers of this cycle
       observe_log();
@@ -1505,6 +1565,10 @@ module tb_hbv_jobs;
     drbg_seeded = 1;
     drbg_failing = 0;
     p_seed_fail = 0;
+    rest_delay_min = 1;
+    rest_delay_max = 6;
+    p_rest_error = 0;
+    forced_rest_errors = 0;
   endfunction
 
   function automatic hbv_desc_t good_desc(logic [7:0] opcode);
@@ -1791,6 +1855,96 @@ module tb_hbv_jobs;
   endtask
 
 
+  // FIRST BEAT OF THE ENTRY
+  // A head that fails its checks completes while the rest of its entry is held, and its stage
+  // stays taken until the entry ends. A passed head is out of reach of an abort until its rest
+  // arrives. A later-beat error drops a passed head, which is read again and completes once, and
+  // leaves a rejected head its one completion.
+  longint case_start = 0;
+  longint case_limit = 0;
+  string  case_name = "";
+
+  always @(posedge clk) begin
+    if (case_limit != 0 && cycle - case_start > case_limit) begin
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog: %s ran past %0d cycles", case_name, case_limit);
+    end
+  end
+
+  task automatic arm_case(string name, longint limit);
+    case_name  = name;
+    case_start = cycle;
+    case_limit = limit;
+  endtask
+
+  task automatic wait_completed(int count, int limit, string what);
+    int n = 0;
+    while (completed < count && n < limit) begin
+      step();
+      n++;
+    end
+    if (completed < count) error($sformatf("%s: no completion within %0d cycles", what, limit));
+  endtask
+
+  task automatic test_head_checks();
+    hbv_desc_t d;
+    int base;
+    int discards_before = discards;
+    int rejects_before = head_rejects;
+    int errors_before = rejected_errors;
+    int unknown_before = aborts_unknown;
+    defaults();
+    p_cpl_ready = 100;
+    wait_all(1000);
+
+    // failing heads, each with the rest of its entry held for 2,000 cycles
+    rest_delay_min = 2000;
+    rest_delay_max = 2000;
+    for (int i = 0; i < 3; i++) begin
+      d = good_desc(i == 0 ? OPC_HASH_G2 : i == 1 ? OPC_HASH_G1 : OPC_VERIFY_FAST);
+      d.msg_len = (i == 2) ? 16'hffff : 16'd4097;
+      add_desc(d);
+      base = completed;
+      wait_completed(base + 1, 100, "rejected head");
+      if (cycle - head_cycle > 10)
+        error($sformatf("rejected head completed %0d cycles after it", cycle - head_cycle));
+      if (!entry_open || !stage_busy) error("stage freed before its rejected entry ended");
+      wait_all(3000);
+    end
+    d = good_desc(OPC_VERIFY_AGG);
+    d.count = 16'd128;
+    add_desc(d);
+    wait_completed(completed + 1, 100, "count out of range");
+    wait_all(3000);
+
+    // a passed head waits for its rest, and an abort of its tag meanwhile logs an unknown tag
+    d = good_desc(OPC_HASH_G2);
+    d.tag = 8'h77;
+    add_desc(d);
+    repeat (100) step();
+    if (!entry_open || completed != submitted - 1) error("passed head not waiting for its rest");
+    schedule(EV_ABORT, 0, 0, 0, ST_OK, 0, 8'h77, 0);
+    repeat (10) step();
+    if (aborts_unknown != unknown_before + 1) error("abort reached a descriptor being read");
+    wait_all(6000);
+
+    // later-beat errors on a passed head and on a rejected head
+    rest_delay_min = 1;
+    rest_delay_max = 6;
+    forced_rest_errors = 1;
+    add_desc(good_desc(OPC_CHECK_G2));
+    wait_all(3000);
+    d = good_desc(OPC_HASH_G2);
+    d.msg_len = 16'd5000;
+    forced_rest_errors = 1;
+    add_desc(d);
+    wait_all(3000);
+    if (discards != discards_before + 1) error("passed head not dropped on a later-beat error");
+    if (rejected_errors != errors_before + 1) error("no later-beat error after a rejected head");
+    if (head_rejects != rejects_before + 5) error("heads not rejected from their first beat");
+    finish_test("checks from the first beat");
+  endtask
+
   // VERIFY_BATCH
   function automatic hbv_desc_t batch_desc(int records, int kfmt);
     hbv_desc_t d = good_desc(OPC_VERIFY_BATCH);
@@ -2037,6 +2191,7 @@ module tb_hbv_jobs;
     p_after_commit = 30;
     p_scalar_ready = 60;
     p_seed_fail = 20;
+    p_rest_error = 10;
     for (int i = 0; i < count; i++) begin
       add_desc(random_desc(100));
       if (i % 500 == 250) begin
@@ -2060,7 +2215,9 @@ module tb_hbv_jobs;
     end
     active = '0;
     idle = '1;
+    head_valid = 0;
     desc_valid = 0;
+    desc_drop = 0;
     desc = '0;
     desc_index = '0;
     cpl_ready = 0;
@@ -2117,6 +2274,9 @@ module tb_hbv_jobs;
     test_waiting_abort();
     test_stale_reports();
     test_backpressure();
+    arm_case("checks from the first beat", 20_000);
+    test_head_checks();
+    case_limit = 0;
     test_batch_validation();
     test_batch_phases();
     test_batch_seed_fail();
@@ -2140,6 +2300,8 @@ module tb_hbv_jobs;
     $display("routine failures %0d, reported failures %0d, aborts meeting other events %0d",
              routine_failures, report_failures, collisions);
     $display("aborts of descriptors waiting for a context %0d", aborts_waiting);
+    $display("heads rejected %0d, passed heads dropped %0d, later-beat errors after a rejection %0d",
+             head_rejects, discards, rejected_errors);
     $display("HASH_G1: OK %0d, result write errors %0d, aborted %0d/%0d/%0d by phase, %s %0d",
              g1_ok, g1_result_errors, g1_aborted[0], g1_aborted[1], g1_aborted[2],
              "aborts after the point of no return", g1_aborts_late);

@@ -19,7 +19,8 @@ module tb_jobs_build #(
   localparam int unsigned UnitG1 = 2;
   localparam int unsigned UnitPair = 3;
 
-  logic desc_valid, desc_ready;
+  logic head_valid, desc_valid, desc_ready, desc_drop;
+  logic stage_busy, head_rejected;
   hbv_desc_t desc;
   logic [RING_IDX_W-1:0] desc_index;
   logic cpl_valid;
@@ -50,8 +51,10 @@ module tb_jobs_build #(
   ) dut (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
+      .head_valid_i(head_valid),
       .desc_valid_i(desc_valid),
       .desc_ready_o(desc_ready),
+      .desc_drop_i(desc_drop),
       .desc_i(desc),
       .desc_index_i(desc_index),
       .cpl_valid_o(cpl_valid),
@@ -60,6 +63,8 @@ module tb_jobs_build #(
       .abort_valid_i(1'b0),
       .abort_tag_i('0),
       .jobs_busy_o(jobs_busy),
+      .stage_busy_o(stage_busy),
+      .head_rejected_o(head_rejected),
       .const_locked_i(1'b1),
       .const_complete_i(ConstComplete),
       .dst_valid_i(dst_valid),
@@ -268,8 +273,12 @@ module tb_jobs_build #(
   end
 
   // DESCRIPTORS AND COMPLETIONS
+  // An entry starts only while the stage is empty: the head first, then the rest one to four
+  // cycles later, or a drop if the head was rejected.
   int sent = 0;
   bit taken = 0;
+  bit entry_open = 0;
+  int rest_wait = 0;
   int received = 0;
 
   function automatic hbv_desc_t random_desc();
@@ -286,7 +295,9 @@ module tb_jobs_build #(
   initial begin
     errors_o = 0;
     done_o = 0;
+    head_valid = 0;
     desc_valid = 0;
+    desc_drop = 0;
     desc = '0;
     desc_index = '0;
     for (int c = 0; c < MAX_CONTEXTS; c++) begin
@@ -295,19 +306,27 @@ module tb_jobs_build #(
     end
     @(posedge rst_ni);
     for (int c = 0; c < MAX_CONTEXTS; c++) gen_seen[c] = ctx_gen[c*GEN_W+:GEN_W];
-    while (sent < Descriptors || desc_valid) begin
+    while (sent < Descriptors || entry_open || head_valid || desc_valid || desc_drop) begin
       @(negedge clk_i);
+      head_valid = 0;
+      desc_drop  = 0;
       if (taken) begin
         desc_valid = 0;
         taken = 0;
       end
-      if (!desc_valid && sent < Descriptors) begin
+      if (!entry_open && !stage_busy && sent < Descriptors) begin
         desc = random_desc();
         desc_index = RING_IDX_W'(sent % RING_ENTRIES);
-        desc_valid = 1;
+        head_valid = 1;
+        entry_open = 1;
+        rest_wait = $urandom_range(3, 0);
+      end else if (entry_open && !desc_valid) begin
+        if (rest_wait != 0) rest_wait--;
+        else if (head_rejected) desc_drop = 1;
+        else desc_valid = 1;
       end
       #1;
-      if (desc_valid && desc_ready) begin
+      if (head_valid) begin
         int index;
         index = sent % RING_ENTRIES;
         expected[index] = validate(Cfg, desc, 1'b1, ConstComplete, dst_valid, 1'b1);
@@ -321,8 +340,11 @@ module tb_jobs_build #(
         if (desc.opcode == OPC_VERIFY_BATCH && expected[index] != ST_INVALID)
           error($sformatf("reference gives %s for VERIFY_BATCH", expected[index].name()));
         if (expected[index] == ST_OK) admit_queue.push_back(index);
+      end
+      if ((desc_valid && desc_ready) || desc_drop) begin
         sent++;
-        taken = 1;
+        taken = desc_valid;
+        entry_open = 0;
       end
     end
     desc_valid = 0;
