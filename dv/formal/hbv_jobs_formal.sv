@@ -1,5 +1,6 @@
 // Proof harness of hbv_jobs at two contexts: every opcode and unknown ones, with units and a
-// page allocator that answer only what was started.
+// page allocator that answer only what was started, and ring entries that end in any cycle after
+// their head.
 module hbv_jobs_formal
   import hbv_pkg::*;
 #(
@@ -7,7 +8,9 @@ module hbv_jobs_formal
 ) (
     input logic                     clk_i,
     input logic                     rst_ni,
-    input logic                     desc_valid_i,
+    input logic                     head_valid_i,
+    input logic                     rest_i,        // the entry's last beat
+    input logic                     rest_error_i,  // a later beat of the entry failed
     input hbv_desc_t                desc_i,
     input logic                     cpl_ready_i,
     input logic                     abort_valid_i,
@@ -47,7 +50,11 @@ module hbv_jobs_formal
   };
   localparam int unsigned Indexes = 8;
 
+  logic                          desc_valid;
   logic                          desc_ready;
+  logic                          desc_drop;
+  logic                          stage_busy;
+  logic                          head_rejected;
   logic                          cpl_valid;
   hbv_cpl_t                      cpl;
   logic                          jobs_busy;
@@ -90,8 +97,7 @@ module hbv_jobs_formal
   logic [NumCtx-1:0][GEN_W-1:0] parse_gen_q;
   logic [NumCtx-1:0][GEN_W-1:0] out_gen_q;
   logic [NumCtx-1:0][GEN_W-1:0] page_gen_q;
-  logic                         desc_held_q;
-  hbv_desc_t                    desc_prev_q;
+  logic                         entry_open_q;  // head given, entry not yet ended
   logic                         started_q = 1'b0;
 
   always @(posedge clk_i) started_q <= 1'b1;
@@ -108,10 +114,14 @@ module hbv_jobs_formal
       out_gen_q   <= '0;
       page_q      <= '0;
       page_gen_q  <= '0;
-      desc_held_q <= 1'b0;
+      entry_open_q <= 1'b0;
     end else begin
-      if (desc_valid_i && desc_ready) index_q <= RING_IDX_W'((32'(index_q) + 1) % Indexes);
-      desc_held_q <= desc_valid_i && !desc_ready;
+      // A dropped head that passed is read again at the same index.
+      if ((desc_valid && desc_ready) || (desc_drop && head_rejected)) begin
+        index_q <= RING_IDX_W'((32'(index_q) + 1) % Indexes);
+      end
+      if (head_valid_i) entry_open_q <= 1'b1;
+      else if ((desc_valid && desc_ready) || desc_drop) entry_open_q <= 1'b0;
       for (int unsigned c = 0; c < NumCtx; c++) begin
         for (int unsigned u = 0; u < 4; u++) begin
           if (start_valid[u] && start_ready_i[u] && start[u].ctx == CTX_W'(c)) routine_q[c] <= 1'b1;
@@ -148,7 +158,11 @@ module hbv_jobs_formal
     end
   end
 
-  always_ff @(posedge clk_i) desc_prev_q <= desc_i;
+  // RING
+  // The rest of an entry is offered in the cycle its last beat arrives, as a drop when the head
+  // was rejected or a later beat failed.
+  assign desc_valid = entry_open_q && rest_i && !rest_error_i && !head_rejected;
+  assign desc_drop  = entry_open_q && rest_i && (rest_error_i || head_rejected);
 
   assign xmd_done   = '{ctx: xmd_done_ctx_i, gen: xmd_gen_q[xmd_done_ctx_i[0]]};
   assign parse_done = '{ctx: parse_done_ctx_i, gen: parse_gen_q[parse_done_ctx_i[0]]};
@@ -162,8 +176,8 @@ module hbv_jobs_formal
   // ENVIRONMENT
   always_comb begin
     if (!started_q) assume (!rst_ni);
-    if (desc_held_q) assume (desc_valid_i && desc_i == desc_prev_q);
-    if (desc_valid_i) begin
+    if (head_valid_i) begin
+      assume (!entry_open_q && !stage_busy);
       assume (desc_i.opcode inside {OPC_CHECK_G1, OPC_CHECK_G2, OPC_HASH_G2, OPC_HASH_G1,
                                     OPC_VERIFY_FAST, OPC_VERIFY_AGG, 8'h00});
       assume (desc_i.tag < 8'd4);
@@ -190,8 +204,10 @@ module hbv_jobs_formal
   ) u_jobs (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .desc_valid_i       (desc_valid_i),
+      .head_valid_i       (head_valid_i),
+      .desc_valid_i       (desc_valid),
       .desc_ready_o       (desc_ready),
+      .desc_drop_i        (desc_drop),
       .desc_i             (desc_i),
       .desc_index_i       (index_q),
       .cpl_valid_o        (cpl_valid),
@@ -200,6 +216,8 @@ module hbv_jobs_formal
       .abort_valid_i      (abort_valid_i),
       .abort_tag_i        (abort_tag_i),
       .jobs_busy_o        (jobs_busy),
+      .stage_busy_o       (stage_busy),
+      .head_rejected_o    (head_rejected),
       .const_locked_i     (const_locked_i),
       .const_complete_i   (const_complete_i),
       .dst_valid_i        (dst_valid_i),
@@ -279,8 +297,10 @@ module hbv_jobs_formal
   ) u_props (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .desc_valid_i      (desc_valid_i),
+      .head_valid_i      (head_valid_i),
+      .desc_valid_i      (desc_valid),
       .desc_ready_o      (desc_ready),
+      .desc_drop_i       (desc_drop),
       .desc_i            (desc_i),
       .desc_index_i      (index_q),
       .cpl_valid_o       (cpl_valid),
@@ -396,7 +416,9 @@ module hbv_jobs_formal
           rank[i] = slot_rank[c];
         end
       end
-      if (u_jobs.u_admit.stage_valid_q && u_jobs.u_admit.stage_q.ring_index == RING_IDX_W'(i)) begin
+      // The stage of a rejected head whose completion is queued only waits for its entry's end.
+      if (u_jobs.u_admit.stage_valid_q && !u_jobs.u_admit.stage_closed_q &&
+          u_jobs.u_admit.stage_q.ring_index == RING_IDX_W'(i)) begin
         holder[i][NumCtx] = 1'b1;
         holder_committed[i] = u_jobs.u_admit.stage_rejected_q;
         holder_status[i] = 8'(u_jobs.u_admit.stage_status_q);
@@ -418,7 +440,8 @@ module hbv_jobs_formal
     for (int unsigned c = 0; c < NumCtx; c++) begin
       holders_total += 4'(u_jobs.running_q[c] || u_jobs.u_order.open_q[c]);
     end
-    holders_total += 4'(u_jobs.u_admit.stage_valid_q) + 4'(u_jobs.u_order.u_completions.count_q);
+    holders_total += 4'(u_jobs.u_admit.stage_valid_q && !u_jobs.u_admit.stage_closed_q) +
+        4'(u_jobs.u_order.u_completions.count_q);
 
     // commands of a context in flight, at most one of each kind
     for (int unsigned c = 0; c < NumCtx; c++) begin
@@ -470,14 +493,32 @@ module hbv_jobs_formal
       // admission stage
       assert (u_jobs.u_admit.stage_rejected_q == u_jobs.u_order.open_q[RejectSlot]);
       if (u_jobs.u_order.open_q[RejectSlot]) assert (u_jobs.u_admit.stage_valid_q);
+      assert (entry_open_q == (u_jobs.u_admit.stage_valid_q && !u_jobs.u_admit.stage_whole_q));
+      if (u_jobs.u_admit.stage_whole_q) assert (u_jobs.u_admit.stage_valid_q);
+      if (u_jobs.u_admit.stage_closed_q) begin
+        assert (u_jobs.u_admit.stage_valid_q && !u_jobs.u_admit.stage_whole_q);
+        assert (!u_jobs.u_admit.stage_rejected_q);
+      end
       if (u_jobs.u_admit.stage_valid_q) begin
         logic [hbv_jobs_pkg::JOB_W:0] decoded;
+        logic closed_or_rejected;
         decoded = hbv_jobs_pkg::hbv_job_decode(u_props.stage_opcode_q, u_props.stage_kfmt_q, 1'b1,
                                                1'b1);
+        closed_or_rejected = u_jobs.u_admit.stage_rejected_q || u_jobs.u_admit.stage_closed_q;
         assert (u_jobs.u_admit.stage_q.ring_index < RING_IDX_W'(Indexes));
-        assert (u_props.stage_live_q == !u_jobs.u_admit.stage_rejected_q);
-        if (!u_jobs.u_admit.stage_rejected_q) begin
+        assert (u_props.stage_live_q == !closed_or_rejected);
+        // A stage is rejected before its entry ends only for its head.
+        if (closed_or_rejected && !u_jobs.u_admit.stage_whole_q) begin
+          assert (u_jobs.u_admit.stage_head_q != ST_OK);
+          assert (u_jobs.u_admit.stage_status_q == u_jobs.u_admit.stage_head_q);
+        end
+        if (!closed_or_rejected) begin
           assert (u_props.stage_valid_q);
+          assert (u_props.stage_whole_q == u_jobs.u_admit.stage_whole_q);
+          assert ((u_jobs.u_admit.stage_head_q == ST_OK) == u_props.stage_head_pass);
+          if (u_jobs.u_admit.stage_head_q != ST_OK) begin
+            assert (u_jobs.u_admit.stage_head_q inside {ST_INVALID, ST_BAD_LENGTH});
+          end
           assert (u_jobs.u_admit.stage_q.ring_index[2:0] == u_props.stage_index_q);
           assert (u_jobs.u_admit.stage_q.tag == u_props.stage_tag_q);
           assert ({u_jobs.u_admit.stage_q.known, u_jobs.u_admit.stage_q.job} == decoded);
@@ -684,15 +725,18 @@ module hbv_jobs_formal
   c_hash_g1_started : cover property (@(posedge clk_i)
       rst_ni && xmd_start_valid && xmd_start.g1 && start_valid[0] &&
       start[0].routine == RT_MAP_G1);
+  c_head_closed_then_drop : cover property (@(posedge clk_i)
+      rst_ni && u_jobs.u_admit.stage_closed_q && desc_drop && rest_error_i);
+  c_head_dropped : cover property (@(posedge clk_i) rst_ni && u_jobs.u_admit.discard);
 `else
-  // One VERIFY_AGG descriptor of one record, offered right after reset, and units that take
-  // every command and answer it in the next cycle, without aborts or failure reports. Every
-  // input is then fixed, so the search stays short.
+  // One VERIFY_AGG descriptor of one record, its head right after reset and its rest in the next
+  // cycle, and units that take every command and answer it in the next cycle, without aborts or
+  // failure reports. Every input is then fixed, so the search stays short.
   logic offered_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) offered_q <= 1'b0;
-    else if (desc_valid_i && desc_ready) offered_q <= 1'b1;
+    else if (head_valid_i) offered_q <= 1'b1;
   end
 
   always_comb begin
@@ -700,7 +744,7 @@ module hbv_jobs_formal
     agg = '0;
     agg.opcode = OPC_VERIFY_AGG;
     agg.count = 16'd1;
-    assume (desc_valid_i == !offered_q && desc_i == agg);
+    assume (head_valid_i == !offered_q && rest_i && !rest_error_i && desc_i == agg);
     assume (const_locked_i && const_complete_i == '1 && dst_valid_i == '1 && unit_idle_i == '1 &&
             cpl_ready_i);
     assume (start_ready_i == '1 && xmd_start_ready_i && parse_cmd_ready_i && out_ready_i);

@@ -10,8 +10,10 @@ module hbv_jobs_props
 ) (
     input logic                          clk_i,
     input logic                          rst_ni,
+    input logic                          head_valid_i,
     input logic                          desc_valid_i,
     input logic                          desc_ready_o,
+    input logic                          desc_drop_i,
     input hbv_desc_t                     desc_i,
     input logic [RING_IDX_W-1:0]         desc_index_i,
     input logic                          cpl_valid_o,
@@ -42,7 +44,8 @@ module hbv_jobs_props
   localparam int unsigned BarrierW = 10;  // the longest VERIFY_AGG has 514 barriers
 
   // SHADOW STATE
-  // Every descriptor taken and not yet completed, by ring index. An admitted job is followed in
+  // Every descriptor taken (from its head) and not yet completed, by ring index. A passed head
+  // dropped for a read error leaves the set, because its entry is read again. An admitted job is followed in
   // its context from its admission (the budget output) for as long as the ports tell for certain
   // that it has not committed. Each phase of a job that runs a routine ends with one barrier, so
   // the barriers count its phases. Its commit is seen at the ports when a failure report of its
@@ -56,6 +59,7 @@ module hbv_jobs_props
   logic [Indexes-1:0][Indexes-1:0] committed_before_q;
   logic                            stage_valid_q;
   logic                            stage_live_q;  // passed every check so far
+  logic                            stage_whole_q;  // rest of the entry taken
   logic [IndexW-1:0]               stage_index_q;
   logic [TAG_W-1:0]                stage_tag_q;
   logic [7:0]                      stage_opcode_q;
@@ -75,6 +79,9 @@ module hbv_jobs_props
   logic [IndexW-1:0]               take_index;
   logic [IndexW-1:0]               cpl_index;
   logic                            stage_checks_pass;
+  logic                            stage_head_pass;
+  logic                            stage_decided;
+  logic                            discard;
   logic                            stage_known;
   logic [BarrierW-1:0]             stage_last;
   logic                            stage_aborted;
@@ -92,23 +99,29 @@ module hbv_jobs_props
   logic [Indexes-1:0]              commit_now;
   logic [Indexes-1:0]              abort_now;
 
-  assign take       = desc_valid_i && desc_ready_o;
+  assign take       = head_valid_i;
   assign complete   = cpl_valid_o && cpl_ready_i;
   assign take_index = IndexW'(desc_index_i);
   assign cpl_index  = IndexW'(cpl_o.ring_index);
 
   // CHECKS AT ADMISSION
   // The descriptor checks of the interface specification (Status), on the staged fields
-  // and the present DST slots and constant lock. A staged descriptor that fails one is rejected
-  // at once, and one that passes waits for a context, so an abort of its tag must end it.
+  // and the present DST slots and constant lock. The opcode, kfmt, count and msg_len checks are
+  // decided from the head, and the others once the rest of the entry has been taken. A staged
+  // descriptor that fails one is rejected at once, and one that passes waits for a context, so
+  // an abort of its tag must end it.
   always_comb begin
     logic verify;
     logic hashes;
     logic [15:0] count_max;
     logic part_complete;
-    verify = stage_opcode_q inside {OPC_VERIFY_FAST, OPC_VERIFY_AGG};
-    hashes = stage_opcode_q inside {OPC_HASH_G2, OPC_HASH_G1, OPC_VERIFY_FAST, OPC_VERIFY_AGG};
-    count_max = (stage_opcode_q == OPC_VERIFY_AGG) ? 16'(NumPairs - 1) : 16'd128;
+    logic batch_known;
+    verify = stage_opcode_q inside {OPC_VERIFY_FAST, OPC_VERIFY_AGG, OPC_VERIFY_BATCH};
+    hashes = stage_opcode_q inside {
+      OPC_HASH_G2, OPC_HASH_G1, OPC_VERIFY_FAST, OPC_VERIFY_AGG, OPC_VERIFY_BATCH
+    };
+    count_max = (stage_opcode_q inside {OPC_VERIFY_AGG, OPC_VERIFY_BATCH}) ? 16'(NumPairs - 1) :
+                                                                          16'd128;
     part_complete = (stage_opcode_q == OPC_HASH_G1) ? const_complete_i[CONST_PART_G1] :
                                                       const_complete_i[CONST_PART_G2];
     case (stage_opcode_q)
@@ -118,15 +131,19 @@ module hbv_jobs_props
       OPC_VERIFY_AGG: stage_known = HasPairing && (HasG1 || stage_kfmt_q == KFMT_AFFINE_TRUSTED);
       default: stage_known = 1'b0;
     endcase
-    stage_earlier_pass = stage_known &&
+    // A VERIFY_BATCH is checked up to its constants and not followed further, because the DRBG
+    // state that decides NO_SEED is not at these ports.
+    batch_known = stage_opcode_q == OPC_VERIFY_BATCH && HasPairing && HasG1;
+    stage_head_pass = (stage_known || batch_known) &&
         !(verify && stage_kfmt_q > KFMT_AFFINE_TRUSTED) &&
         !(verify && (stage_count_q == '0 || stage_count_q > count_max)) &&
         !(stage_opcode_q inside {OPC_HASH_G2, OPC_HASH_G1, OPC_VERIFY_FAST} &&
-          stage_msg_len_q > MSG_LEN_W'(MSG_MAX_BYTES)) &&
+          stage_msg_len_q > MSG_LEN_W'(MSG_MAX_BYTES));
+    stage_earlier_pass = stage_head_pass &&
         !(hashes && (stage_dst_slot_q >= 8'(DST_SLOTS) ||
                      !dst_valid_i[stage_dst_slot_q[DST_SLOT_W-1:0]]));
     stage_part_missing = hashes && !(const_locked_i && part_complete);
-    stage_checks_pass = stage_earlier_pass && !stage_part_missing;
+    stage_checks_pass = stage_earlier_pass && !stage_part_missing && !batch_known;
 
     // barriers of the job but its last, one per phase with a routine (architecture document,
     // Phases)
@@ -138,12 +155,16 @@ module hbv_jobs_props
     endcase
   end
 
-  assign stage_aborted = abort_valid_i && stage_live_q && stage_checks_pass && !budget_valid_o &&
+  // A head is decided as it is staged, and the rest of its checks wait for the whole entry.
+  assign stage_decided = stage_valid_q && stage_live_q && !budget_valid_o &&
+      (stage_whole_q || !stage_head_pass);
+  assign stage_aborted = abort_valid_i && stage_decided && stage_checks_pass &&
       stage_tag_q == abort_tag_i;
+  assign discard = desc_drop_i && stage_valid_q && stage_live_q && stage_head_pass &&
+      !stage_whole_q;
 
   // The staged descriptor is decided in this cycle, and the constants alone refuse it.
-  assign stage_missing = stage_valid_q && stage_live_q && !budget_valid_o && stage_earlier_pass &&
-      stage_part_missing;
+  assign stage_missing = stage_decided && stage_earlier_pass && stage_part_missing;
 
   always_comb begin
     commit_now = '0;
@@ -203,6 +224,7 @@ module hbv_jobs_props
       committed_before_q <= '0;
       stage_valid_q      <= 1'b0;
       stage_live_q       <= 1'b0;
+      stage_whole_q      <= 1'b0;
       stage_index_q      <= '0;
       stage_tag_q        <= '0;
       stage_opcode_q     <= '0;
@@ -235,9 +257,10 @@ module hbv_jobs_props
         if (abort_now[i]) expect_abort_q[i] <= 1'b1;
       end
 
-      if (stage_valid_q && !budget_valid_o && !stage_checks_pass) stage_live_q <= 1'b0;
+      if (stage_decided && !stage_checks_pass) stage_live_q <= 1'b0;
       if (stage_missing) missing_q[stage_index_q] <= 1'b1;
-      if (budget_valid_o || stage_aborted) begin
+      if (desc_valid_i && desc_ready_o) stage_whole_q <= 1'b1;
+      if (budget_valid_o || stage_aborted || discard) begin
         stage_valid_q <= 1'b0;
         stage_live_q  <= 1'b0;
       end
@@ -248,6 +271,7 @@ module hbv_jobs_props
       if (take) begin
         stage_valid_q    <= 1'b1;
         stage_live_q     <= 1'b1;
+        stage_whole_q    <= 1'b0;
         stage_index_q    <= take_index;
         stage_tag_q      <= desc_i.tag;
         stage_opcode_q   <= desc_i.opcode;
@@ -266,6 +290,7 @@ module hbv_jobs_props
         missing_q[cpl_index]      <= 1'b0;
         for (int unsigned i = 0; i < Indexes; i++) committed_before_q[i][cpl_index] <= 1'b0;
       end
+      if (discard) outstanding_q[stage_index_q] <= 1'b0;
       if (take) outstanding_q[take_index] <= 1'b1;
     end
   end
@@ -282,7 +307,7 @@ module hbv_jobs_props
   // out once the table is idle. Completions follow the commits seen at the ports, and an abort
   // ends every followed job of its tag, and a staged descriptor of its tag that passed its
   // checks, with ABORTED (interface specification, Abort and Ordering rules). The table holds
-  // at most the contexts plus four descriptors without a completion (interface specification,
+  // at most the contexts plus three descriptors without a completion (interface specification,
   // Rings). A descriptor decided while the part of the constant table that it reads is
   // incomplete, or while the table is unlocked, never completes OK (interface specification,
   // Constant table).
@@ -306,7 +331,7 @@ module hbv_jobs_props
   f_all_completed : assert property (@(posedge clk_i)
       !rst_ni || jobs_busy_o || cpl_valid_o || outstanding_q == '0);
   f_held_bound : assert property (@(posedge clk_i)
-      !rst_ni || 32'(outstanding_count) <= NumCtx + 4);
+      !rst_ni || 32'(outstanding_count) <= NumCtx + 3);
   f_no_constants : assert property (@(posedge clk_i) !rst_ni || !complete || cpl_constants_ok);
 `else
   a_index_fresh : assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> take_fresh);
@@ -319,7 +344,7 @@ module hbv_jobs_props
   a_all_completed : assert property (@(posedge clk_i) disable iff (!rst_ni)
       !jobs_busy_o && !cpl_valid_o |-> outstanding_q == '0);
   a_held_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(outstanding_count) <= NumCtx + 4);
+      32'(outstanding_count) <= NumCtx + 3);
   a_no_constants : assert property (@(posedge clk_i) disable iff (!rst_ni)
       complete |-> cpl_constants_ok);
 `endif

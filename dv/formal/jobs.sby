@@ -1,4 +1,4 @@
-# hbv_jobs, 2 contexts, 8 ring indices each reused only after its completion, tags 0 to 3, every opcode and unknown ones, pool pages granted on request
+# hbv_jobs, 2 contexts, 8 ring indices each reused only after its completion, tags 0 to 3, every opcode and unknown ones, pool pages granted on request, ring entries that end in any cycle after their head, with or without a read error
 # prove: invariants that tie the table's registers to the checker and the unit model
 # commit: one VERIFY_AGG of one record, units that answer every command in the next cycle
 [tasks]

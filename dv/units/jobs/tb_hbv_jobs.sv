@@ -1411,8 +1411,9 @@ module tb_hbv_jobs;
     if (head_valid) begin
       int id = accepted_desc;
       hbv_status_e head;
+      // The checks of the first 16 bytes come first in the reference order.
       head = validate(Cfg, submit_queue[0], 1'b1, '1, '1, 1'b1);
-      entry_head_bad = head != ST_OK;
+      entry_head_bad = head inside {ST_INVALID, ST_BAD_LENGTH};
       head_cycle = cycle;
       if (entry_head_bad) begin
         jobs[id].check = head;
