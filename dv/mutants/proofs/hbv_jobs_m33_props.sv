@@ -4,6 +4,7 @@ module hbv_jobs_m33_props (
     input logic                                                    rst_ni,
     input logic                                                    stage_valid_q,
     input logic                                                    stage_known,
+    input logic                                                    stage_head_ok,
     input hbv_jobs_pkg::hbv_job_e                                  stage_job,
     input logic                                                    stage_affine,
     input logic                   [hbv_pkg::MAX_CONTEXTS-1:0]      running_q,
@@ -41,6 +42,7 @@ module hbv_jobs_m33_props (
   always @(posedge clk_i) begin
     if (rst_ni && started_q) begin
       assert (!stage_valid_q || !stage_known || admitted(stage_job, stage_affine));
+      assert (!stage_valid_q || !stage_head_ok || stage_known);
       for (int unsigned c = 0; c < MAX_CONTEXTS; c++) begin
         if (running_q[c]) assert (admitted(job_q[c], affine_q[c]));
         if (running_q[c] && !fresh_q[c]) assert ((pending_q[c] & ~commands[c]) == '0);
@@ -70,6 +72,7 @@ bind hbv_jobs hbv_jobs_m33_props u_m33_props (
     .rst_ni          (rst_ni),
     .stage_valid_q   (stage_valid_q),
     .stage_known     (stage_q.known),
+    .stage_head_ok   (u_admit.stage_head_q == hbv_pkg::ST_OK),
     .stage_job       (stage_q.job),
     .stage_affine    (stage_q.kfmt_affine),
     .running_q       (running_q),
