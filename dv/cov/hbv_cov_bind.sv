@@ -30,16 +30,25 @@ bind hbv_g2 hbv_cov_rom #(
 bind hbv_csr_ring hbv_cov_ring #(
     .IndexW(RING_IDX_W)
 ) cov_ring (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .sq_tail_i    (sq_tail_i),
-    .sq_head_i    (sq_head_o),
-    .desc_taken_i (desc_valid_o && desc_ready_i),
-    .desc_index_i (desc_index_o),
-    .cq_full_i    (cq_full),
-    .cpl_valid_i  (cpl_valid_i),
-    .cpl_written_i(cpl_written_o),
-    .cq_tail_i    (cq_tail_o)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .sq_tail_i       (sq_tail_i),
+    .sq_head_i       (sq_head_o),
+    .desc_taken_i    (desc_valid_o && desc_ready_i),
+    .desc_index_i    (desc_index_o),
+    .fetch_held_i    (enable_i && !sq_stopped_o && sq_head_o != sq_tail_i && !fetch_busy_q &&
+        !desc_valid_o && stage_busy_i),
+    .last_beat_i     (rd_beat_valid_i && rd_beat_i.last),
+    .beat_err_i      (beat_err),
+    .head_sent_i     (head_sent_q),
+    .head_rejected_i (head_rejected_i),
+    .sq_restart_i    (sq_restart_i),
+    .cq_restart_i    (cq_restart_i),
+    .cpl_error_i     (cpl_state_q == CplResponse && wr_rsp_valid_i && wr_rsp_i.err),
+    .cq_full_i       (cq_full),
+    .cpl_valid_i     (cpl_valid_i),
+    .cpl_written_i   (cpl_written_o),
+    .cq_tail_i       (cq_tail_o)
 );
 
 // POOL PAGES

@@ -16,7 +16,10 @@ module hbv_cov_jobs
     input hbv_status_e                              check_status_i,
     input logic                                     const_locked_i,
     input logic        [CONST_PARTS-1:0]            const_complete_i,
-    input logic                                     jobs_busy_i
+    input logic                                     jobs_busy_i,
+    input logic                                     head_reject_i,      // before the entry's end
+    input logic                                     head_closed_end_i,  // entry ends after that
+    input logic                                     head_dropped_i
 );
 
   localparam int unsigned NumJobs = 7;
@@ -231,6 +234,14 @@ module hbv_cov_jobs
 
 `undef HBV_COV_ABORT
 
+  // FIRST BEAT OF THE ENTRY
+  // A head rejected before its entry ends, its entry ending after the completion is queued, and
+  // a passed head dropped for a read error.
+  head_rejected : cover property (@(posedge clk_i) disable iff (!rst_ni) head_reject_i);
+  head_completion_before_end : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      head_closed_end_i);
+  head_dropped : cover property (@(posedge clk_i) disable iff (!rst_ni) head_dropped_i);
+
   // RESET IN MID-TRAFFIC
   // The flag starts clear so that the random initial state never counts as traffic.
   logic traffic_q = 1'b0;
@@ -242,19 +253,22 @@ module hbv_cov_jobs
 endmodule
 
 bind hbv_jobs hbv_cov_jobs cov_jobs (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .end_now_i       (end_now),
-    .end_status_i    (end_status),
-    .job_i           (job_q),
-    .row_i           (row_q),
-    .advance_i       (advance),
-    .reject_i        (reject),
-    .stage_known_i   (stage_q.known),
-    .stage_job_i     (stage_q.job),
-    .stage_abort_i   (stage_abort),
-    .check_status_i  (u_admit.check_status),
-    .const_locked_i  (const_locked_i),
-    .const_complete_i(const_complete_i),
-    .jobs_busy_i     (jobs_busy_o)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .end_now_i        (end_now),
+    .end_status_i     (end_status),
+    .job_i            (job_q),
+    .row_i            (row_q),
+    .advance_i        (advance),
+    .reject_i         (reject),
+    .stage_known_i    (stage_q.known),
+    .stage_job_i      (stage_q.job),
+    .stage_abort_i    (stage_abort),
+    .check_status_i   (u_admit.check_status),
+    .const_locked_i   (const_locked_i),
+    .const_complete_i (const_complete_i),
+    .jobs_busy_i      (jobs_busy_o),
+    .head_reject_i    (reject && !u_admit.stage_whole_q),
+    .head_closed_end_i(u_admit.stage_closed_q && desc_drop_i),
+    .head_dropped_i   (u_admit.discard)
 );
