@@ -51,12 +51,12 @@ module hbv_jobs_admit
   // HEAD CHECKS
   // The opcode, kfmt, count and msg_len checks are decided from the entry's first beat, before
   // the stage register, so that a failing head is rejected without waiting for the rest.
-  logic                         head_uses_keys;
-  logic                         head_uses_message;
-  logic                         head_count_bad;
-  logic              [JOB_W:0] opcode_decoded;
-  hbv_job_e                     head_job;
-  hbv_status_e                  head_status;
+  logic              head_uses_keys;
+  logic              head_uses_message;
+  logic              head_count_bad;
+  logic [JOB_W:0]    opcode_decoded;
+  hbv_job_e          head_job;
+  hbv_status_e       head_status;
 
   assign opcode_decoded = hbv_job_decode(desc_i.opcode, desc_i.kfmt, Cfg.has_pairing, Cfg.has_g1);
   assign head_job = hbv_job_e'(opcode_decoded[JOB_W-1:0]);
@@ -233,15 +233,15 @@ module hbv_jobs_admit
   end
 
   // STAGE TO THE CONTEXT TABLE
-  assign stage_valid_o  = stage_valid_q;
+  assign stage_valid_o   = stage_valid_q;
   assign head_rejected_o = stage_valid_q && head_bad;
-  assign stage_o        = stage_q;
-  assign stage_params_o = stage_params_q;
-  assign stage_status_o = stage_status_q;
-  assign stage_abort_o  = stage_abort;
-  assign admit_o        = admit;
-  assign admit_ctx_o    = admit_ctx;
-  assign reject_o       = reject;
+  assign stage_o         = stage_q;
+  assign stage_params_o  = stage_params_q;
+  assign stage_status_o  = stage_status_q;
+  assign stage_abort_o   = stage_abort;
+  assign admit_o         = admit;
+  assign admit_ctx_o     = admit_ctx;
+  assign reject_o        = reject;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
