@@ -186,6 +186,7 @@ module hbv_jobs
 
   // ADMISSION
   logic                        stage_valid_q;
+  logic                        stage_pending;
   /* verilator lint_off UNUSEDSIGNAL */  // the validation bits stay in the stage
   hbv_job_stage_t              stage_q;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -218,6 +219,7 @@ module hbv_jobs
       .free_i             (free),
       .closed_i           (stage_closed),
       .stage_valid_o      (stage_valid_q),
+      .stage_pending_o    (stage_pending),
       .head_rejected_o    (head_rejected_o),
       .stage_o            (stage_q),
       .stage_params_o     (stage_params_q),
@@ -622,8 +624,9 @@ module hbv_jobs
 
   // HOST OUTPUTS
   // A descriptor or first beat on offer counts as being validated, so an unlock or a DST commit
-  // in the cycle it is taken is refused.
-  assign jobs_busy_o  = head_valid_i || desc_valid_i || stage_valid_q || (|busy_q);
+  // in the cycle it is taken is refused. A rejected head whose completion is queued no longer
+  // counts while the rest of its entry is read.
+  assign jobs_busy_o  = head_valid_i || desc_valid_i || stage_pending || (|busy_q);
   assign stage_busy_o = stage_valid_q;
   for (genvar c = 0; c < MAX_CONTEXTS; c++) begin : g_gen
     assign ctx_gen_o[c*GEN_W+:GEN_W] = gen_q[c];

@@ -29,6 +29,7 @@ module hbv_jobs_admit
     input logic [MAX_CONTEXTS-1:0] free_i,
     input logic closed_i,  // completion of a rejected descriptor queued
     output logic stage_valid_o,
+    output logic stage_pending_o,  // staged, completion not yet queued
     output logic head_rejected_o,
     output hbv_job_stage_t stage_o,
     output hbv_job_params_t stage_params_o,
@@ -234,6 +235,7 @@ module hbv_jobs_admit
 
   // STAGE TO THE CONTEXT TABLE
   assign stage_valid_o   = stage_valid_q;
+  assign stage_pending_o = stage_valid_q && !stage_closed_q;
   assign head_rejected_o = stage_valid_q && head_bad;
   assign stage_o         = stage_q;
   assign stage_params_o  = stage_params_q;

@@ -1366,7 +1366,9 @@ module tb_hbv_jobs;
     end
     if (chance(p_stale)) begin
       int c = $urandom_range(int'(Cfg.num_contexts) - 1, 0);
-      int g = (gen_of(c) + $urandom_range(15, 1)) % 16;
+      // A past generation, because a later one becomes current once the context is admitted
+      // again while the report waits in its queue.
+      int g = (gen_of(c) + 16 - $urandom_range(8, 1)) % 16;
       event_kind_e kind = event_kind_e'($urandom_range(EV_SCALAR, EV_DMA_FAIL));
       schedule(kind, c, g, 1, ST_INFINITY, 0, 0, 0);
       // a stale scalar failure takes no request of the DRBG model
@@ -1488,7 +1490,10 @@ module tb_hbv_jobs;
       #1;
 
       // busy covers an offered descriptor and every job not yet drained
-      if ((head_valid || desc_valid || entry_open || running_jobs > 0) && !jobs_busy)
+      // A rejected head stops counting once its completion is queued, which the model does not
+      // see, so only a passed head keeps the table busy for the whole entry.
+      if ((head_valid || desc_valid || (entry_open && !entry_head_bad) || running_jobs > 0) &&
+          !jobs_busy)
         error("job table not busy");
       if (entry_open && !head_valid && !stage_busy) error("stage empty while its entry is read");
 
@@ -1510,7 +1515,8 @@ module tb_hbv_jobs;
   // TEST CONTROL
   task automatic wait_all(int limit);
     longint start_cycle = cycle;
-    while ((completed < submitted || jobs_busy) && cycle - start_cycle < limit) step();
+    while ((completed < submitted || jobs_busy || entry_open) && cycle - start_cycle < limit)
+      step();
     if (completed < submitted)
       error($sformatf("timeout: %0d of %0d completed", completed, submitted));
     repeat (40) step();
