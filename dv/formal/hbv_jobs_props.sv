@@ -45,12 +45,12 @@ module hbv_jobs_props
 
   // SHADOW STATE
   // Every descriptor taken (from its head) and not yet completed, by ring index. A passed head
-  // dropped for a read error leaves the set, because its entry is read again. An admitted job is followed in
-  // its context from its admission (the budget output) for as long as the ports tell for certain
-  // that it has not committed. Each phase of a job that runs a routine ends with one barrier, so
-  // the barriers count its phases. Its commit is seen at the ports when a failure report of its
-  // generation, a failing barrier, its last barrier or an abort ends it. The second barrier of
-  // HASH_G2 and HASH_G1 ends the following without a commit, because the result write that
+  // dropped for a read error leaves the set, because its entry is read again. An admitted job is
+  // followed in its context from its admission (the budget output) for as long as the ports tell for
+  // certain that it has not committed. Each phase of a job that runs a routine ends with one
+  // barrier, so the barriers count its phases. Its commit is seen at the ports when a failure report
+  // of its generation, a failing barrier, its last barrier or an abort ends it. The second barrier
+  // of HASH_G2 and HASH_G1 ends the following without a commit, because the result write that
   // follows makes the job immune to an abort.
   logic [Indexes-1:0]              outstanding_q;
   logic [Indexes-1:0]              expect_abort_q;

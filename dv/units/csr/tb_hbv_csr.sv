@@ -2170,8 +2170,9 @@ module tb_hbv_csr;
 
   // An UNINSTANTIATE written before the first beat reaches admission must be accepted and the
   // descriptor validated as uninstantiated (NO_SEED). One written in or after that cycle must be
-  // refused and logged, and the descriptor validated as instantiated. The DRBG model clears INSTANTIATED at
-  // the edge that takes the command or up to 2 cycles later, and 1 is the DRBG's own timing.
+  // refused and logged, and the descriptor validated as instantiated. The DRBG model clears
+  // INSTANTIATED at the edge that takes the command or up to 2 cycles later, and 1 is the DRBG's own
+  // timing.
   task automatic test_drbg_uninstantiate_race();
     int unsigned e = errors;
     int unsigned latency_before;

@@ -2307,8 +2307,8 @@ module tb_hbv_jobs;
     $display("routine failures %0d, reported failures %0d, aborts meeting other events %0d",
              routine_failures, report_failures, collisions);
     $display("aborts of descriptors waiting for a context %0d", aborts_waiting);
-    $display("heads rejected %0d, passed heads dropped %0d, later-beat errors after a rejection %0d",
-             head_rejects, discards, rejected_errors);
+    $display("heads rejected %0d, passed heads dropped %0d, %s %0d", head_rejects, discards,
+             "later-beat errors after a rejection", rejected_errors);
     $display("HASH_G1: OK %0d, result write errors %0d, aborted %0d/%0d/%0d by phase, %s %0d",
              g1_ok, g1_result_errors, g1_aborted[0], g1_aborted[1], g1_aborted[2],
              "aborts after the point of no return", g1_aborts_late);
