@@ -18,8 +18,7 @@ module hbv_cov_jobs
     input logic        [CONST_PARTS-1:0]            const_complete_i,
     input logic                                     jobs_busy_i,
     input logic                                     head_reject_i,      // before the entry's end
-    input logic                                     head_closed_end_i,  // entry ends after that
-    input logic                                     head_dropped_i
+    input logic                                     head_closed_end_i   // entry ends after that
 );
 
   localparam int unsigned NumJobs = 7;
@@ -235,12 +234,11 @@ module hbv_cov_jobs
 `undef HBV_COV_ABORT
 
   // FIRST BEAT OF THE ENTRY
-  // A head rejected before its entry ends, its entry ending after the completion is queued, and
-  // a passed head dropped for a read error.
+  // A head rejected before its entry ends, and its entry ending after the completion is queued.
+  // A passed head dropped for a read error is a point of the ring (passed_head_fails).
   head_rejected : cover property (@(posedge clk_i) disable iff (!rst_ni) head_reject_i);
   head_completion_before_end : cover property (@(posedge clk_i) disable iff (!rst_ni)
       head_closed_end_i);
-  head_dropped : cover property (@(posedge clk_i) disable iff (!rst_ni) head_dropped_i);
 
   // RESET IN MID-TRAFFIC
   // The flag starts clear so that the random initial state never counts as traffic.
@@ -269,6 +267,5 @@ bind hbv_jobs hbv_cov_jobs cov_jobs (
     .const_complete_i (const_complete_i),
     .jobs_busy_i      (jobs_busy_o),
     .head_reject_i    (reject && !u_admit.stage_whole_q),
-    .head_closed_end_i(u_admit.stage_closed_q && desc_drop_i),
-    .head_dropped_i   (u_admit.discard)
+    .head_closed_end_i(u_admit.stage_closed_q && desc_drop_i)
 );
