@@ -2043,14 +2043,56 @@ def stall_probe_cases(cases):
                                                                   record=record), signature_kinds, count)
 
 
+DESC_BUSY_LENGTHS = tuple(32 + 199 * k // 15 for k in range(16))  # 32 to 231 bytes
+DESC_UNKNOWN_OPCODE = 0x08
+DESC_FULL_JOBS = 18  # two queued completions and sixteen contexts
+
+
+def bad_flags_check_g2(cases, name):
+    signature = bytearray(cases.valid_signature())
+    signature[0] &= ~enc.FLAG_C & 0xFF
+    case = cases.new(name, txn.OPC_CHECK_G2)
+    case.desc.sig_addr = case.put(cs.SIG_OFFSET, bytes(signature))
+    return case
+
+
 def stall_descriptor_cases(cases):
     """BAD_LENGTH decided by the msg_len of a descriptor, for each opcode of the build that checks
-    it at admission."""
+    it; descriptors rejected from their first 16 bytes behind a valid one that waits for a
+    context, which sixteen HASH_G2 jobs hold or finished jobs keep while the completion ring is
+    full; and the descriptors of the fetch error cases."""
     probes = StallProbes(cases, cases.build)
     opcodes = [op for op in (txn.OPC_HASH_G2, txn.OPC_HASH_G1, txn.OPC_VERIFY_FAST) if op in txn.BUILDS[cases.build]]
     for opcode in opcodes:
         for length in PROBE_LENGTHS:
             probes.descriptor_length(opcode, length)
+
+    # contexts taken, one waiting for a context, then a rejection, twice
+    for k, length in enumerate(DESC_BUSY_LENGTHS):
+        cases.close(*cases.hash_job(f"desc_busy_{k}", msg_len=length))
+    cases.close(*cases.hash_job("desc_waiting_0", msg_len=64))
+    case, _ = cases.hash_job("desc_behind_length", msg_len=txn.MSG_MAX_BYTES + 1)
+    cases.close(case, Status.BAD_LENGTH)
+    cases.close(*cases.hash_job("desc_waiting_1", msg_len=100))
+    cases.close(cases.new("desc_behind_opcode", DESC_UNKNOWN_OPCODE), Status.INVALID)
+
+    # contexts held by finished jobs while the completion ring is full, then the same pair
+    for k in range(DESC_FULL_JOBS):
+        cases.close(bad_flags_check_g2(cases, f"desc_full_{k}"), Status.BAD_FLAGS)
+    cases.close(bad_flags_check_g2(cases, "desc_full_waiting"), Status.BAD_FLAGS)
+    case, _ = cases.hash_job("desc_full_behind", msg_len=PROBE_LENGTHS["1100"])
+    cases.close(case, Status.BAD_LENGTH)
+
+    # rejected from the first 16 bytes, rejected at admission, rejected on the input, and a follower
+    case, _ = cases.hash_job("fetch_length", msg_len=txn.MSG_MAX_BYTES + 1)
+    cases.close(case, Status.BAD_LENGTH)
+    cases.close(cases.new("fetch_opcode", DESC_UNKNOWN_OPCODE), Status.INVALID)
+    cases.close(cases.new("fetch_count", txn.OPC_VERIFY_AGG, kfmt=txn.KFMT_AFFINE_TRUSTED, count=0),
+                Status.INVALID)
+    case, _ = cases.hash_job("fetch_bad_dst", dst_slot=cs.DST_UNCOMMITTED)
+    cases.close(case, Status.BAD_DST)
+    for name in ("fetch_flags", "fetch_follower"):
+        cases.close(bad_flags_check_g2(cases, name), Status.BAD_FLAGS)
 
 
 def stall_busy_cases(cases):

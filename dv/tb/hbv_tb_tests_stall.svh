@@ -156,9 +156,235 @@ task automatic test_stall_probe();
   end
 endtask
 
+// DESCRIPTOR CHECKS FROM THE FIRST BEAT
+// The opcode, kfmt, count and msg_len checks are decided from the first 16 bytes of a ring entry,
+// so BAD_LENGTH and INVALID of a descriptor are timed from its first beat: with the second beat
+// held, and behind a descriptor that waits in admission for a context.
+localparam int unsigned ST_BAD_LENGTH = 7;
+localparam int unsigned DESC_BUSY_JOBS = 16;
+localparam int unsigned DESC_FULL_JOBS = 18;  // two queued completions and sixteen contexts
+localparam longint DESC_BEHIND_LIMIT = 600_000;  // about 250,000
+localparam longint DESC_FULL_LIMIT = 40_000;  // about 8,000
+localparam longint DESC_FETCH_LIMIT = 10_000;  // about 1,500 for each error
+localparam longint DESC_SETTLE_CYCLES = 300;  // last beat of an entry to the register checks
+
+function automatic logic [63:0] ring_slot(int unsigned index);
+  return SQ_BASE + 64'(index % RING_ENTRIES * DESC_BYTES);
+endfunction
+
+function automatic bit rejected_early(int unsigned status);
+  return status inside {ST_INVALID, ST_BAD_LENGTH};
+endfunction
+
+// Rejection timed from the first beat of its ring entry, which must come after a cycle
+function automatic void desc_measure(string name, int unsigned ring, longint after, string what);
+  job_case_t   job = cases[find_case(name)];
+  logic [63:0] first_beat = ring_slot(ring);
+  longint      latency = deciding_latency(job, first_beat);
+  if (latency < 0) begin
+    check(0, $sformatf("%s: not measured, first beat not read or wrong completion", name));
+    return;
+  end
+  $display("figure: %s %s, %0d cycles from its first beat to the completion write (target %0d)",
+           name, what, latency, STALL_REJECT_TARGET);
+  check(latency <= STALL_REJECT_TARGET, $sformatf(
+        "%s: %0d cycles from the first beat of its ring entry to the completion write, target %0d",
+        name, latency, STALL_REJECT_TARGET));
+  check(read_cycle_of[first_beat] > after, $sformatf(
+        "%s: ring entry read at %0d, while the descriptor ahead waited for a context (until %0d at the earliest)",
+        name, read_cycle_of[first_beat], after));
+endfunction
+
+task automatic desc_all_once(string what);
+  int unsigned seen = completions_seen;
+  wait_cycles(DESC_SETTLE_CYCLES);
+  check(completions_seen == seen && seen == completions_expected, $sformatf(
+        "%s: %0d completions for %0d descriptors", what, completions_seen, completions_expected));
+  host.expect_reg(REG_SQ_HEAD, sq_tail, '1, {what, ": SQ_HEAD"});
+  expect_no_error(what);
+endtask
+
+// Sixteen HASH_G2 jobs take every context and a seventeenth waits in admission, then a
+// descriptor with msg_len 4097; a second valid HASH_G2 and one of an unknown opcode follow. The
+// valid ones ahead take a context each, freed by a finished job, so the first beat of each
+// rejected descriptor comes after as many result writes.
+task automatic desc_behind_running();
+  string       finished[$];
+  string       behind[2] = '{"desc_behind_length", "desc_behind_opcode"};
+  int unsigned ring[2];
+  longint      writes[$];
+  ready_mode_e mode = ready_mode;
+
+  step("descriptors rejected from their first beat behind a valid one waiting for a context");
+  ready_mode = READY_ALWAYS;
+  test_watchdog(DESC_BEHIND_LIMIT, "descriptors behind sixteen HASH_G2 jobs");
+  for (int unsigned k = 0; k < DESC_BUSY_JOBS; k++) begin
+    finished.push_back($sformatf("desc_busy_%0d", k));
+    post(find_case(finished[k]));
+  end
+  for (int unsigned k = 0; k < 2; k++) begin
+    post(find_case($sformatf("desc_waiting_%0d", k)));
+    ring[k] = sq_tail;
+    forget_reads(ring_slot(ring[k]), DESC_BYTES);
+    post(find_case(behind[k]));
+  end
+  doorbell();
+  wait_all(DESC_BEHIND_LIMIT);
+
+  finished.push_back("desc_waiting_0");
+  foreach (finished[k]) begin
+    logic [63:0] out = cases[find_case(finished[k])].out_addr;
+    if (aw_cycle_of.exists(out)) writes.push_back(aw_cycle_of[out]);
+  end
+  writes.sort();
+  foreach (behind[k]) begin
+    desc_measure(behind[k], ring[k], writes.size() > k ? writes[k] : cycle,
+                 "behind a HASH_G2 waiting for a context");
+  end
+  desc_all_once("descriptors behind sixteen HASH_G2 jobs");
+  ready_mode = mode;
+endtask
+
+// The completion ring is full from the start, so two of eighteen CHECK_G2 jobs that fail on their
+// flags fill the completion queue and sixteen keep their contexts. The next waits in admission
+// until the ring is freed, and the descriptor behind it is read only then.
+task automatic desc_behind_finished();
+  int unsigned first = sq_tail;
+  int unsigned ring = (first + DESC_FULL_JOBS + 1) % RING_ENTRIES;
+  int unsigned seen = completions_seen;
+  logic [31:0] head;
+  longint      start;
+  longint      freed;
+
+  step("a descriptor rejected from its first beat behind one waiting for a context held by a finished job");
+  test_watchdog(DESC_FULL_LIMIT, "descriptor behind finished jobs");
+  host.write(REG_CQ_HEAD, (cq_next + 1) % RING_ENTRIES);
+  for (int unsigned k = 0; k < DESC_FULL_JOBS; k++) post(find_case($sformatf("desc_full_%0d", k)));
+  post(find_case("desc_full_waiting"));
+  forget_reads(ring_slot(ring), DESC_BYTES);
+  post(find_case("desc_full_behind"));
+  doorbell();
+  start = cycle;
+  do begin
+    wait_cycles(POLL_CYCLES);
+    host.read(REG_SQ_HEAD, head);
+  end while (head != 32'(ring) && cycle - start < DESC_FULL_LIMIT / 4);
+  wait_cycles(DESC_SETTLE_CYCLES);
+  host.expect_reg(REG_SQ_HEAD, ring, '1, "every context holding a finished job and one descriptor in admission");
+  check(completions_seen == seen, "completion written into a full ring");
+
+  freed = cycle;
+  host.write(REG_CQ_HEAD, cq_next);
+  cq_head = cq_next;
+  wait_all(DESC_FULL_LIMIT / 2);
+  desc_measure("desc_full_behind", ring, freed, "behind a descriptor waiting for a context held by a finished job");
+  desc_all_once("descriptor behind finished jobs");
+endtask
+
+// One error response on one beat of a victim's ring entry, with a follower behind it. A victim
+// rejected from its first 16 bytes keeps that completion and SQ_HEAD passes it; any other victim
+// gets none, SQ_HEAD stays, and RESTART[0] reads it again.
+task automatic desc_fetch_error(string victim_name, int unsigned beat, logic [1:0] resp);
+  job_case_t   victim = cases[find_case(victim_name)];
+  int unsigned index = sq_tail;
+  logic [63:0] slot = ring_slot(index);
+  logic [63:0] next_slot = ring_slot(index + 1);
+  logic [63:0] last_beat = slot + 64'(DESC_BYTES - BEAT_BYTES);
+  bit          kept = rejected_early(victim.status) && beat > 0;
+  int unsigned seen = completions_seen;
+  longint      posted;
+  longint      restarted;
+  string       what = $sformatf("%s, %s on beat %0d of ring entry %0d", victim_name,
+                                resp == RESP_DECERR ? "DECERR" : "SLVERR", beat, index);
+
+  step(what);
+  test_watchdog(DESC_FETCH_LIMIT, what);
+  forget_reads(slot, 2 * DESC_BYTES);
+  add_error(slot + 64'(beat * BEAT_BYTES), BEAT_BYTES, resp, 0);
+  posted = cycle;
+  post(find_case(victim_name));
+  post(find_case("fetch_follower"));
+  doorbell();
+  wait_beat(last_beat, DESC_FETCH_LIMIT / 4);
+  check(read_cycle_of.exists(last_beat), {what, ": last beat not read"});
+  if (kept) wait_completions(seen + 1, STALL_REJECT_TARGET);
+  wait_cycles(DESC_SETTLE_CYCLES);
+
+  check(completions_seen == seen + (kept ? 1 : 0) && expected[victim.tag].pending == !kept,
+        $sformatf("%s: %0d completions before RESTART[0], expected %0d", what,
+                  completions_seen - seen, kept ? 1 : 0));
+  host.expect_reg(REG_SQ_HEAD, kept ? (index + 1) % RING_ENTRIES : index, '1, {what, ": SQ_HEAD"});
+  expect_bit(REG_STATUS, STATUS_SQ_STOPPED, 1, what);
+  expect_bit(REG_STICKY, EV_SQ_FETCH_ERROR - 1, 1, what);
+  expect_bit(REG_IRQ_STATUS, IRQ_ERROR, 1, what);
+  expect_error(EV_SQ_FETCH_ERROR, index, what);
+  expect_no_error(what);
+  check(first_read_in(next_slot, next_slot + 64'(DESC_BYTES), posted) < 0,
+        {what, ": the next entry was read while the queue was stopped"});
+
+  void'(error_windows.pop_back());
+  clear_events();
+  restarted = cycle;
+  host.write(REG_RESTART, 32'h1);
+  wait_all(DESC_FETCH_LIMIT / 2);
+  check((first_read_in(slot, slot + 64'(DESC_BYTES), restarted) >= 0) == !kept, $sformatf(
+        "%s: the entry was %0s after RESTART[0]", what, kept ? "read again" : "not read again"));
+  expect_bit(REG_STATUS, STATUS_SQ_STOPPED, 0, {what, ", after RESTART[0]"});
+  desc_all_once({what, ", after RESTART[0]"});
+endtask
+
+// Every later beat with both error responses for the descriptors rejected from their first 16
+// bytes, each later beat once for those that pass them, and beat 0 for all. A sample of three
+// stands in for the sweep in a build compiled without optimization.
+task automatic desc_fetch_errors(bit sweep);
+  string      early[3] = '{"fetch_length", "fetch_opcode", "fetch_count"};
+  string      late[2] = '{"fetch_bad_dst", "fetch_flags"};
+  logic [1:0] responses[2] = '{RESP_SLVERR, RESP_DECERR};
+
+  if (!sweep) begin
+    desc_fetch_error("fetch_length", 1, RESP_SLVERR);
+    desc_fetch_error("fetch_flags", 3, RESP_DECERR);
+    desc_fetch_error("fetch_opcode", 0, RESP_DECERR);
+    $display("skipped: the other fetch error placements, run in the default build");
+    return;
+  end
+  foreach (early[k]) begin
+    for (int unsigned beat = 1; beat < 4; beat++) begin
+      foreach (responses[r]) desc_fetch_error(early[k], beat, responses[r]);
+    end
+  end
+  foreach (late[k]) begin
+    for (int unsigned beat = 1; beat < 4; beat++) desc_fetch_error(late[k], beat, responses[(beat + k) % 2]);
+  end
+  foreach (early[k]) desc_fetch_error(early[k], 0, responses[k % 2]);
+  foreach (late[k]) desc_fetch_error(late[k], 0, responses[(k + 1) % 2]);
+endtask
+
+// Sixteen HASH_G2 jobs run for about 250,000 cycles, which the build without G1, compiled without
+// optimization, takes minutes to simulate. That build leaves them out and samples the fetch errors.
 task automatic test_stall_descriptor();
-  stall_sweep(has_g1 ? "dv/tests/cases/top_stall_desc.cases" : "dv/tests/cases/top_stall_desc_no_g1.cases",
-              "descriptor lengths behind a stalled beat");
+  load_cases(has_g1 ? "dv/tests/cases/top_stall_desc.cases" : "dv/tests/cases/top_stall_desc_no_g1.cases",
+             RESP_SLVERR);
+  bring_up();
+  if (has_pairing && has_g1) drbg_instantiate(BATCH_ENTROPY, BATCH_NONCE);
+
+  step("descriptor lengths behind a stalled second beat");
+  stall_figures_clear();
+  foreach (cases[i]) begin
+    logic [63:0] deciding;
+    if (!has_prefix(cases[i].name, "stall_desc_")) continue;
+    stall_post(unsigned'(i), deciding);
+    wait_all(STALL_CASE_LIMIT);
+    stall_measure(unsigned'(i), deciding);
+  end
+  stall_report();
+  expect_no_error("descriptor lengths behind a stalled beat");
+
+  if (has_g1) desc_behind_running();
+  else $display("skipped: descriptors behind sixteen HASH_G2 jobs, run in the default build");
+  desc_behind_finished();
+  desc_fetch_errors(has_g1);
+  if (has_pairing && has_g1) batch_checker_finish("descriptor checks from the first beat");
 endtask
 
 // Probes one at a time beside HASH_G2 jobs. While all of them are in field work the probes run
