@@ -318,14 +318,14 @@ task automatic test_rings();
   seen = completions_seen;
   check(seen == completions_expected - 8, $sformatf(
         "%0d completions written into a full ring", seen - (completions_expected - 8)));
-  host.expect_reg(REG_SQ_HEAD, (head + 4) % RING_ENTRIES, '1,
+  host.expect_reg(REG_SQ_HEAD, (head + 3) % RING_ENTRIES, '1,
                   "SQ_HEAD with two completions queued and one waiting in admission");
   expect_bit(REG_STATUS, STATUS_IDLE, 0, "full ring");
   consume(1);
   wait_cycles(5000);
   check(completions_seen == seen + 1, $sformatf(
         "%0d completions after one entry was freed, expected 1", completions_seen - seen));
-  host.expect_reg(REG_SQ_HEAD, (head + 5) % RING_ENTRIES, '1, "SQ_HEAD after one entry was freed");
+  host.expect_reg(REG_SQ_HEAD, (head + 4) % RING_ENTRIES, '1, "SQ_HEAD after one entry was freed");
   wait_all(400_000);
   expect_no_error("full ring, rejected descriptors");
 
@@ -335,12 +335,12 @@ task automatic test_rings();
   head = sq_tail;
   for (int unsigned k = 0; k < contexts + 6; k++) post(find_case($sformatf("ring_check_g2_%0d", k)));
   doorbell();
-  wait_sq_head((head + contexts + 4) % RING_ENTRIES, batch_budget(), "every context holding a finished job");
+  wait_sq_head((head + contexts + 3) % RING_ENTRIES, batch_budget(), "every context holding a finished job");
   wait_cycles(50_000);
   seen = completions_seen;
   check(seen == completions_expected - contexts - 6, $sformatf(
         "%0d completions written into a full ring", seen - (completions_expected - contexts - 6)));
-  host.expect_reg(REG_SQ_HEAD, (head + contexts + 4) % RING_ENTRIES, '1,
+  host.expect_reg(REG_SQ_HEAD, (head + contexts + 3) % RING_ENTRIES, '1,
                   "SQ_HEAD with every context holding a finished job");
   wait_all();
   expect_no_error("full ring, finished jobs");

@@ -322,6 +322,8 @@ task automatic spec_ring_bases();
 endtask
 
 // FETCH CONTROL AND BEAT ERRORS
+// The error falls on a later beat of the second filler, which is rejected from its first 16 bytes,
+// so that filler keeps its completion and SQ_HEAD passes it before the queue stops.
 task automatic fetch_error_on_beat(int unsigned beat, logic [1:0] resp);
   int unsigned seen = completions_seen;
   int unsigned first = sq_tail;
@@ -330,11 +332,11 @@ task automatic fetch_error_on_beat(int unsigned beat, logic [1:0] resp);
             resp, 0);
   for (int unsigned k = 0; k < 3; k++) post(next_filler());
   doorbell();
-  wait_completions(seen + 1, 20_000);
+  wait_completions(seen + 2, 20_000);
   wait_cycles(2000);
-  check(completions_seen == seen + 1, $sformatf("%s: %0d completions, expected 1", what,
+  check(completions_seen == seen + 2, $sformatf("%s: %0d completions, expected 2", what,
                                                 completions_seen - seen));
-  host.expect_reg(REG_SQ_HEAD, (first + 1) % RING_ENTRIES, '1, what);
+  host.expect_reg(REG_SQ_HEAD, (first + 2) % RING_ENTRIES, '1, what);
   expect_bit(REG_STATUS, STATUS_SQ_STOPPED, 1, what);
   expect_bit(REG_STICKY, EV_SQ_FETCH_ERROR - 1, 1, what);
   expect_error(EV_SQ_FETCH_ERROR, (first + 1) % RING_ENTRIES, what);
@@ -428,7 +430,8 @@ endtask
 
 // FULL COMPLETION RING, NO JOB IN FLIGHT
 // CQ_HEAD is set four entries ahead, so the ring fills after three completions. The fillers
-// behind them are rejected at admission, and one of them waits there with no job in flight.
+// behind them are rejected from their first 16 bytes, and one of them waits in admission with no
+// job in flight.
 task automatic spec_full_ring();
   logic [31:0] data;
   int unsigned first;
@@ -444,9 +447,9 @@ task automatic spec_full_ring();
   check(cq_next == (first + 3) % RING_ENTRIES, $sformatf(
         "%0d completions into a ring with room for 3", (cq_next + RING_ENTRIES - first) % RING_ENTRIES));
   host.read(REG_SQ_HEAD, data);
-  check(data >= 32'(first + 6) && data <= 32'(first + 7), $sformatf(
-        "SQ_HEAD %0d, expected %0d or %0d (two queued completions, one descriptor in admission, at most one behind)",
-        data, first + 6, first + 7));
+  check(data == 32'(first + 6), $sformatf(
+        "SQ_HEAD %0d, expected %0d (two queued completions, one descriptor in admission, none read behind it)",
+        data, first + 6));
   host.write(REG_CONST_CTRL, 32'h0);
   expect_bit(REG_STATUS, STATUS_CONST_LOCKED, 1, "unlock with a descriptor in admission");
   expect_error(EV_UNLOCK_REFUSED, 0, "unlock with a descriptor in admission");
@@ -619,43 +622,63 @@ task automatic spec_aborts();
            acknowledged - posted, result.cpl_aw_cycle - posted);
 endtask
 
-// ABORT IN ADMISSION AND BEHIND IT
+// ABORT IN ADMISSION AND OF A DESCRIPTOR BEING READ
 // CQ_HEAD is set one entry ahead, so the completion ring is full from the start. Two CHECK_G2 jobs
-// that fail on their flags fill the completion queue, sixteen more keep their contexts, the next
-// descriptor waits in admission and the one after it is held by the ring fetcher. An abort
-// reaches the first and not the second.
+// that fail on their flags fill the completion queue, sixteen more keep their contexts and the
+// next descriptor waits in admission, so the one after it is not read. An abort reaches the
+// waiting one. Once the ring is freed, the last is read with its second beat held, and an abort
+// taken while it is being read does not reach it.
+localparam int unsigned SPEC_HELD_BEAT_CYCLES = 2_000;
+
 task automatic spec_admission();
   job_case_t   waiting;
   job_case_t   behind;
   logic [31:0] head;
+  logic [63:0] behind_slot;
   int unsigned first;
   longint      start;
+  longint      acknowledged;
   bring_up();
-  step("abort of the descriptor in admission and of the one behind it");
+  step("abort of the descriptor in admission, none read behind it");
   waiting = cases[find_case("held_admission")];
   behind = cases[find_case("held_fetcher")];
   first = sq_tail;
+  behind_slot = SQ_BASE + 64'((first + 19) % RING_ENTRIES * DESC_BYTES);
   host.write(REG_CQ_HEAD, (cq_next + 1) % RING_ENTRIES);
   for (int unsigned k = 0; k < 18; k++) post(find_case($sformatf("busy_g2_%0d", k)));
   post(find_case(waiting.name), ST_ABORTED);
   post(find_case(behind.name));
+  forget_reads(behind_slot, DESC_BYTES);
   doorbell();
   start = cycle;
   do begin
     wait_cycles(POLL_CYCLES);
     host.read(REG_SQ_HEAD, head);
-  end while (head != 32'((first + 20) % RING_ENTRIES) && cycle - start < 20_000);
+  end while (head != 32'((first + 19) % RING_ENTRIES) && cycle - start < 20_000);
   wait_cycles(1000);
-  host.expect_reg(REG_SQ_HEAD, (first + 20) % RING_ENTRIES, '1,
-                  "every context holding a finished job, one descriptor in admission and one behind");
+  host.expect_reg(REG_SQ_HEAD, (first + 19) % RING_ENTRIES, '1,
+                  "every context holding a finished job and one descriptor in admission");
+  check(!any_read(behind_slot, DESC_BYTES), "ring entry read behind the descriptor in admission");
   check(completions_seen == 0, "completion written into a full ring");
   abort(behind.tag);
-  expect_error(EV_ABORT_UNKNOWN_TAG, behind.tag, "abort of the descriptor behind admission");
+  expect_error(EV_ABORT_UNKNOWN_TAG, behind.tag, "abort of the descriptor not yet read");
   abort(waiting.tag);
   wait_cycles(1000);
   expect_no_error("abort of the descriptor in admission");
+  check(!any_read(behind_slot, DESC_BYTES), "ring entry read behind the aborted descriptor in admission");
+
+  step("abort of a descriptor while its ring entry is read");
+  stall_after(behind_slot, SPEC_HELD_BEAT_CYCLES);
+  stall_held = 0;
   host.write(REG_CQ_HEAD, cq_next);
   cq_head = cq_next;
+  wait_beat(behind_slot, 20_000);
+  check(read_cycle_of.exists(behind_slot), "first beat of the last ring entry");
+  abort(behind.tag);
+  acknowledged = cycle;
+  check(!read_cycle_of.exists(behind_slot + 64'(BEAT_BYTES)) && stall_held, $sformatf(
+        "abort acknowledged at %0d, not while the second beat of the entry was held", acknowledged));
+  expect_error(EV_ABORT_UNKNOWN_TAG, behind.tag, "abort of a descriptor being read");
   wait_all();
   expect_no_error("aborts in admission");
 endtask
