@@ -73,10 +73,11 @@ $(BUILD)/lint/slang-%: rtl/hbv_%.f $(RTL_FILES)
 # still being built, so the top-level tests come first: the unit tests then fill the cores while
 # the top-level testbenches are built, and the next pass starts the long top-level runs. The order
 # is that of their CPU times in one run of make -j2 test (test-top-mix 291 s, test-top-abort-pool
-# 256 s, test-top-verify 236 s, down to 55 s for test-top-reset-drain), with the hash to G1 runs
-# and the longer ring reuse run placed by their own times, and test-orf, whose recipe builds its
-# three testbenches, leads the unit tests. test-top-drbg-abort (438 s) leads, and the short forms
-# of test-top-batch (276 s) and test-top-abort-pool (179 s) are placed by their own times.
+# 256 s, test-top-verify 236 s, down to 55 s for test-top-reset-drain), with the hash to G1 runs,
+# the longer ring reuse run and test-top-stall-desc (62 s) placed by their own times, and test-orf,
+# whose recipe builds its three testbenches, leads the unit tests. test-top-drbg-abort (438 s)
+# leads, and the short forms of test-top-batch (276 s) and test-top-abort-pool (179 s) are placed
+# by their own times.
 LONG_TESTS := test-top-drbg-abort test-top-batch-mix test-top-drbg-selftest test-top-drbg-commands \
 	test-top-mix test-top-batch test-top-verify test-top-drain-ports test-top-no-g1-curve \
 	test-top-batch-seed test-top-abort-transport test-top-abort-pairing test-top-abort-pool \
@@ -85,8 +86,8 @@ LONG_TESTS := test-top-drbg-abort test-top-batch-mix test-top-drbg-selftest test
 	test-top-abort-verify test-top-hash-g1-consts test-top-hash test-top-reuse test-top-stale-pair \
 	test-top-sign test-top-no-pairing test-top-verify-rejections test-top-abort \
 	test-top-hash-g1-abort test-top-hash-g1 test-top-drbg-regs test-top-drain-idle \
-	test-top-uninst-race test-top-stall-probe test-top-stall-reject test-top-admission-race \
-	test-top-reset-drain test-orf test-g1 test-g2 test-drbg test-pair test-sched test-map
+	test-top-uninst-race test-top-stall-probe test-top-stall-desc test-top-stall-reject \
+	test-top-admission-race test-top-reset-drain test-orf test-g1 test-g2 test-drbg test-pair test-sched test-map
 test: $(filter $(TOP_TESTS),$(LONG_TESTS)) $(TOP_TESTS) $(filter $(UNIT_TESTS),$(LONG_TESTS)) \
 		$(UNIT_TESTS)
 	@echo "known issues (failing tests that do not fail this target): $(if $(KNOWN_FAIL_TESTS),$(KNOWN_FAIL_TESTS),none)"

@@ -28,9 +28,6 @@ TOP_TESTS += test-top-hash test-top-split test-top-abort test-top-check-g2 test-
 	test-top-abort-pool test-top-abort-pairing test-top-abort-transport test-top-build
 
 # Known failures, each with its reason
-# test-top-stall-desc: BAD_LENGTH of a descriptor's msg_len waits for the whole ring entry, so a held
-# second beat delays it past 1,000 cycles from the offending byte
-KNOWN_FAIL_TESTS += test-top-stall-desc
 
 # Known failures that make test skips because they take too long (make known-slow)
 SLOW_KNOWN_FAIL_TESTS :=
@@ -54,7 +51,7 @@ $(BUILD)/tb/%/hbv_tb_top: $(TB_FILES) $(TB_INCLUDES) dv/tb/hbv_tb_pool_writes.sv
 # Each timed run gives the testbench the cycle limit of the whole run (+cycles), twice its cycles
 # on seed 1 rounded up and at least 20,000. Runs outside make test take twice the cycles of their
 # figure under Measured results. A run without +cycles was not timed on this tree and has only the
-# limits of its waits. The runs of test-top-stall-* and test-top-no-g1-curve have none yet.
+# limits of its waits. The other runs of test-top-stall-* and test-top-no-g1-curve have none yet.
 test-top-regs: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +cycles=380000 +test=regs
 
@@ -404,11 +401,16 @@ $(addprefix test-top-stall-seed-,$(STALL_SEEDS)): test-top-stall-seed-%: $(TB_DE
 	$(TB_NO_PAIRING) $(STALL_SEED_ARGS) +test=stall_reject +pairing=0 || status=1; \
 	exit $$status
 
-# A descriptor's msg_len above 4096 with the second beat of its ring entry held
+# A descriptor's msg_len above 4096 with the second beat of its ring entry held; descriptors
+# rejected from their first 16 bytes behind one that waits for a context, which sixteen HASH_G2
+# jobs hold (default build only) or finished jobs keep while the completion ring is full; fetch
+# errors on each beat of a ring entry (a sample of three without G1)
+TOP_TESTS += test-top-stall-desc
+COV_RUNS_test-top-stall-desc = 2
 test-top-stall-desc: $(TB_DEFAULT) $(TB_NO_G1)
 	status=0; \
-	$(TB_DEFAULT) $(SIM_ARGS) +test=stall_desc || status=1; \
-	$(TB_NO_G1) $(SIM_ARGS) +test=stall_desc +g1=0 || status=1; \
+	$(TB_DEFAULT) $(SIM_ARGS) +cycles=540000 +test=stall_desc || status=1; \
+	$(TB_NO_G1) $(SIM_ARGS) +cycles=23000 +test=stall_desc +g1=0 || status=1; \
 	exit $$status
 
 # Probes of every verify command at the last of 8 records, in rounds beside 12 HASH_G2 jobs until
