@@ -6,7 +6,8 @@ TB_INCLUDES := dv/tb/hbv_tb_tests.svh dv/tb/hbv_tb_tests_transport.svh dv/tb/hbv
 	dv/tb/hbv_tb_tests_admission.svh \
 	dv/tb/hbv_tb_tests_drain.svh \
 	dv/tb/hbv_tb_tests_curve.svh \
-	dv/tb/hbv_tb_tests_stall_write.svh
+	dv/tb/hbv_tb_tests_stall_write.svh \
+	dv/tb/hbv_tb_tests_head.svh
 # The pool write checker reaches into the pair store, which the build without pairing lacks.
 TB_PAIR_FILES = dv/tb/hbv_tb_pool_writes.sv
 # The scalar checker reaches into the DRBG, which only the default build has. It is compiled into
@@ -412,6 +413,13 @@ test-top-stall-desc: $(TB_DEFAULT) $(TB_NO_G1)
 	$(TB_DEFAULT) $(SIM_ARGS) +cycles=540000 +test=stall_desc || status=1; \
 	$(TB_NO_G1) $(SIM_ARGS) +cycles=23000 +test=stall_desc +g1=0 || status=1; \
 	exit $$status
+
+# Unlock, DST commit and UNINSTANTIATE after the completion of a descriptor rejected from its first
+# beat, with the second beat of its entry held, then again once the entry has been read, and a
+# rejected entry whose last two beats fail
+TOP_TESTS += test-top-head-refusals
+test-top-head-refusals: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +cycles=50000 +test=head_refusals
 
 # Probes of every verify command at the last of 8 records, in rounds beside 12 HASH_G2 jobs until
 # they have all completed
