@@ -2273,6 +2273,30 @@ def add_abort_points(path):
     path.write_text("\n".join(lines) + "\n")
 
 
+# RESTART AGAINST ERROR RESPONSES
+def restart_cases(cases):
+    """Short CHECK_G2 jobs whose completion write or descriptor read fails, a job posted after
+    each, and a CHECK_G2 that runs long enough to be in flight while running queues are
+    restarted. Every descriptor is valid, so a failed fetch decides nothing from its first beat."""
+    case = cases.new("restart_bad_flags", txn.OPC_CHECK_G2)
+    case.desc.sig_addr = case.put(cs.SIG_OFFSET, cn.with_flags(cases.valid_signature(), 0, enc.FLAG_C))
+    cases.close(case, Status.BAD_FLAGS)
+    case = cases.new("restart_infinity", txn.OPC_CHECK_G2)
+    case.desc.sig_addr = case.put(cs.SIG_OFFSET, cn.INFINITY_G2)
+    cases.close(case, Status.INFINITY)
+    case = cases.new("restart_follower", txn.OPC_CHECK_G2)
+    case.desc.sig_addr = case.put(cs.SIG_OFFSET, cn.with_flags(cases.valid_signature(), enc.FLAG_I))
+    cases.close(case, Status.BAD_FLAGS)
+    case = cases.new("restart_check_ok", txn.OPC_CHECK_G2)
+    case.desc.sig_addr = case.put(cs.SIG_OFFSET, cases.valid_signature())
+    cases.close(case, Status.OK)
+    for k in range(4):
+        case = cases.new(f"restart_quick_{k}", txn.OPC_CHECK_G2)
+        case.desc.sig_addr = case.put(cs.SIG_OFFSET, cn.INFINITY_G2 if k % 2 else
+                                      cn.with_flags(cases.valid_signature(), 0, enc.FLAG_C))
+        cases.close(case, Status.INFINITY if k % 2 else Status.BAD_FLAGS)
+
+
 def add_offending(path):
     """An offending line, the address of the deciding byte, ahead of each annotated case's end."""
     lines = []
@@ -2367,6 +2391,7 @@ def main(argv=None):
         ("top_stall_desc_no_g1.cases", cs.CaseList(args.seed + 40, build="no_g1"), stall_descriptor_cases),
         ("top_stall_busy.cases", cs.CaseList(args.seed + 41), stall_busy_cases),
         ("top_stall_write.cases", cs.CaseList(args.seed + 42), stall_write_cases),
+        ("top_restart.cases", cs.CaseList(args.seed + 43), restart_cases),
     ]
     for name, cases, fill in lists:
         if args.only and name not in args.only:

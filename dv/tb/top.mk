@@ -455,3 +455,12 @@ test-top-curve-long-default: $(TB_DEFAULT)
 
 test-top-curve-long-no-g1: $(TB_NO_G1)
 	$(TB_NO_G1) $(SIM_ARGS) +test=curve_reject +curve_long +curve_stall +g1=0
+
+# RESTART written from 14 cycles before to 8 after a completion write's error response and a
+# descriptor read's failing last beat, the same against OKAY responses, and RESTART of running
+# queues, idle and with jobs in flight
+TOP_TESTS += test-top-restart
+$(TB_DEFAULT) $(TB_NO_PAIRING) $(TB_NO_G1) $(TB_LAYOUT) $(TB_LONG): dv/tb/hbv_tb_tests_restart.svh
+
+test-top-restart: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +cycles=170000 +test=restart +ready=always
