@@ -119,7 +119,11 @@ The architecture document describes how each part works.
 Figures are from the simulator on this machine unless marked as synthesis or
 layout, and each was measured on fixed seeds by the target named beside it.
 The table below was measured on the current RTL, which is release 1.1 with
-batch verification and the mends listed under Release.
+batch verification and the mends listed under Release. The throughput figures
+of `make perf`, `make perf-g1`, `make perf-robust` and `make perf-batch-parts`
+and the rejection probes were run on tree 5faa3da, whose RTL differs from the
+current one only in the job table's busy output, which the table refusals read
+and none of these runs uses.
 
 | Figure | Measured | Target | Measured by |
 |---|---|---|---|
@@ -127,6 +131,7 @@ batch verification and the mends listed under Release.
 | Scalars back to back, INSTANTIATE with its known-answer test, RESEED | 784 cycles each, 2,331, 2,070 | none | `make test-drbg` |
 | Legendre symbols: 128, 256 | 7,252 and 14,501 cycles (eight engines) | 256 within 30,000 | `make test-fmul` |
 | Parser rejection of a bad flag, range or length byte of every encoding and record, the read held for 2,000 cycles after the beat that carries the byte: that beat to the parser's failure report | at most 5 cycles, seeds 1 to 8 | 1,000 from the offending byte | `make test-parse` |
+| BAD_LENGTH and INVALID of a descriptor, decided from the first 16 bytes of its ring entry: the second beat held 2,000 cycles (HASH_G2, HASH_G1, VERIFY_FAST, msg_len 4,097 to 65,535), and entries behind a descriptor that waits for a context held by sixteen HASH_G2; first beat of the entry to the completion's AWVALID | 9 to 15 cycles; 187 (186 without G1) behind a full completion ring, most of it the queued completion writes ahead | 1,000 | `make test-top-stall-desc` |
 | The same faults at the top level in CHECK_G1, CHECK_G2, VERIFY_FAST, VERIFY_AGG and VERIFY_BATCH, the beat after the deciding byte held for 2,000 cycles (63 placements in the default build, 30 without pairing): deciding byte's beat to the completion's AWVALID | at most 25 cycles | 1,000 | `make test-top-stall-reject` |
 | Every kind of deciding flag, range and length byte at the first, middle and last byte of its beat and on each side of a 4 KiB boundary, in CHECK_G1, CHECK_G2 and the keys, signatures and record lengths of the verify commands at their first, middle and last record (446 placements in the default build, 145 without G1, and the 118 of CHECK_G1 and CHECK_G2 alone without pairing), the beat after the deciding byte held for 2,000 cycles: deciding byte's beat to the completion's AWVALID | at most 24 cycles (17 without G1, 17 without pairing) | 1,000 | `make test-top-stall-probe` |
 | Both stall sweeps on seeds 2 to 5, which change the memory's ready pattern and the initial state but not the placements: worst of each seed from 2 to 5 | probes 25, 26, 29, 26 cycles in the default build, 16, 22, 19, 18 without G1, 18, 17, 20, 19 without pairing; rejections 32, 27, 28, 25 in the default build, 16, 19, 15, 16 without pairing | 1,000 | `make test-top-stall-seeds` |
@@ -137,21 +142,25 @@ batch verification and the mends listed under Release.
 | The same at full length, the fault first, in the middle and last of 128 keys or 127 records (default 69 runs, 12 without G1) | worst of each kind, default build: signature in VERIFY_FAST 642, VERIFY_AGG 742, VERIFY_BATCH 1,538, compressed key in VERIFY_FAST 2,688, VERIFY_AGG 2,003, VERIFY_BATCH 2,313, trusted key in VERIFY_FAST 1,258, VERIFY_AGG 1,147, VERIFY_BATCH 1,036 cycles, each behind 12 HASH_G2; without G1 VERIFY_AGG signature 655, trusted key 950 | 60,000 | `make test-top-curve-long` |
 | NOT_ON_CURVE of the last compressed key of a 127-record VERIFY_BATCH, last byte of the key to the completion write; flag, range and length faults of its records | 1,496 idle, 2,040 behind running jobs, 1,720 for the second of two batches; 11 to 14 cycles for the other faults (one run, seed 1) | 60,000; 1,000 | `make figure-batch-rejections` |
 | Trusted-key screen on the G2 unit (build without G1), ideal field engine | 127 keys in 8,933 cycles, about 70 a key | none | `make test-g2` |
-| 256 HASH_G2 of 32 bytes, 16 in flight, memory ready 50% random: multiplier issue slots used, cycles per completion, linear-lane slots used | 83.8%, 9,372 (2,399,251 cycles for the 256), 42.0% | at least 80%, at most 14,000 | `make perf` |
-| Whole default build, synthesis, built with 150 ps held back, slack against 2.5 ns | 839,020 cells, 150,188 registers, 183,849.3 um², 222 fakeregfile_128x64 macros, slack 153 ps | 2.5 ns | `make synth` |
-| Units alone, synthesis, slack at 2.5 ns with 150 ps held back | csr 271, dma 199, drbg 157, fmul 188, g1 186, g2 277, jobs 194, map 269, orf 178, pair 231, pair_pages 264, parse 160, sched 178, xmd 166 ps (csr, dma, g2, jobs and parse after the mends, the others on the tree before them) | at least 150 ps | `make synth-<unit>` |
+| 256 HASH_G2 of 32 bytes, 16 in flight, memory ready 50% random: multiplier issue slots used, cycles per completion, linear-lane slots used | 83.7%, 9,378 (2,400,799 cycles for the 256), 41.9% | at least 80%, at most 14,000 | `make perf` |
+| Whole default build, synthesis, built with 150 ps held back, slack against 2.5 ns | 840,019 cells, 150,185 registers, 183,884.4 um², 222 fakeregfile_128x64 macros, slack 156 ps | 2.5 ns | `make synth` |
+| Units alone, synthesis, slack at 2.5 ns with 150 ps held back | csr 254, dma 199, drbg 157, fmul 188, g1 186, g2 277, jobs 218, map 269, orf 178, pair 231, pair_pages 264, parse 160, sched 178, xmd 166 ps (csr and jobs with the descriptor head checks; dma, g2 and parse after the earlier mends; the others on the tree before them) | at least 150 ps | `make synth-<unit>` |
 | hbv_fmul laid out alone (eight Jacobi engines, pins of each bus on the edge facing its partner): cells, area, utilisation; WC and BC setup / hold after detailed routing and extraction, router DRC, unrouted nets | 765,301 cells without fill, 102,416.0 um², 50.6%; WC +115.40 / +41.10 ps, BC +938.47 / +5.47 ps, 0 DRC, 0 unrouted | no negative slack, 0, 0 | `make pnr-fmul` |
-| hbv_top at four contexts with hbv_drbg, hbv_fmul as a macro, die 770 by 678 um: cells, area, utilisation; WC and BC setup / hold after detailed routing and extraction, router DRC, unrouted nets | 588,391 cells without fill and 157 macros, 315,833.0 um², 61.2%; WC +7.36 / +26.32 ps, BC +584.28 / +14.09 ps, 0 DRC, 0 unrouted. The worst WC setup path ends at the port `m_axi_awaddr[39]`, the worst register end at `u_dma` (+12.27 ps). The floorplan centres the operand store on hbv_fmul's pins and places the ports at least 0.5 um apart | no negative slack, 0, 0 | `make pnr-top` |
-| Equivalence of the units of both layout builds (19 jobs, hbv_drbg among them), then the routed netlists against the joined netlists | 19 of 19 unit jobs, 21 of 21 in `make eqv-routed`: routed hbv_fmul 72,333 registers paired and 4,166 unpaired, routed hbv_top 57,289 paired and 745 unpaired, each unpaired register read only by cells that layout removed | every job proved | `make eqv`, `make eqv-routed` |
+| hbv_top at four contexts with hbv_drbg, hbv_fmul as a macro, die 770 by 678 um: cells, area, utilisation; WC and BC setup / hold after detailed routing and extraction, router DRC, unrouted nets | 579,572 cells without fill and 157 macros, 313,818.0 um², 60.8%; WC +66.08 / +59.92 ps, BC +814.39 / +6.28 ps, 0 DRC, 0 unrouted. The worst WC setup path ends in `u_xmd`, the worst port at `s_axil_wready` (+406.07 ps). The floorplan centres the operand store on hbv_fmul's pins and places the ports at least 0.5 um apart, and placement fills the core to a density of 0.45 | no negative slack, 0, 0 | `make pnr-top` |
+| Equivalence of the units of both layout builds (19 jobs, hbv_drbg among them), then the routed netlists against the joined netlists | 19 of 19 unit jobs, 21 of 21 in `make eqv-routed`: routed hbv_fmul 72,333 registers paired and 4,166 unpaired, routed hbv_top 57,286 paired and 745 unpaired, each unpaired register read only by cells that layout removed | every job proved | `make eqv`, `make eqv-routed` |
 | Gate-level runs: reset from unknown state, one HASH_G2, one HASH_G1, on the stitched four-context netlists and on the default netlist of `make synth` | all six pass; HASH_G2 73,434 cycles, HASH_G1 34,720 cycles, every control output known after reset | pass | `make gl-reset`, `make gl-hash`, `make gl-hash-g1`, `make gl-reset-default`, `make gl-hash-default`, `make gl-hash-g1-default` |
 | Mutants | 48 rows: 41 killed, 6 proved equivalent, 1 waived (M51) | every row killed, proved or waived (at most two) | `make mutants` |
 | Line / branch coverage of `rtl/` over the runs of `make test` | 2,061 of 2,062 lines, 1,387 of 1,387 branches; 34 cover points listed with their reason, every other point hit | at least 90% / 90% | `make coverage` |
 | [r]pk with affine conversion, multiplier slots, on the ideal field engine | 1,009 (r = 2^63) to 1,412 (2^64 − 1) | none (about 1,450 budgeted) | `make test-g1` |
 | [r]σ into the sum, multiplier slots, on the ideal field engine | 1,458 (r = 2^63) to 2,574 (2^64 − 1), about 2,295 for a random scalar | none (about 2,500 budgeted) | `make test-g2` |
 | Signature check of a record (decompression, subgroup check, STORE), multiplier slots | 3,484 | none (about 3,300 budgeted, design review, Review of batch verification) | `make test-g2` |
+| 256 HASH_G1 of 32 bytes with a 43-byte DST, 16 in flight, memory ready 50% random: cycles per completion; multiplier / linear-lane issue slots used | 2,947 (754,504 cycles for the 256); 79.6% / 28.1% | at most 3,500; none | `make perf-g1` |
+| VERIFY_FAST with 64 AFFINE_TRUSTED keys, idle engine, doorbell to completion write | 273,645 cycles (the four-context build not run again) | at most 300,000 | `make figure-verify-fast` |
+| Good-job throughput with half the jobs malformed: cycles per good completion for 256 good jobs alone, then with a malformed job after each good one. The malformed jobs take every command and error status, among them a VERIFY_AGG of 127 records whose last key lies outside the subgroup, and ten descriptors that end INVALID at admission | 9,382 alone, 10,204 with the malformed jobs, 8.1% lower | at most 10% lower | `make perf-robust` |
+| BAD_FLAGS, X_OUT_OF_RANGE of a signature or key, BAD_LENGTH of a message or record, in both verify commands, idle; NOT_ON_CURVE there | 10 to 14 cycles; 566 to 2,343 | 1,000; 60,000 | `make test-top-verify-rejections` |
 | 16 VERIFY_BATCH of 8 records in flight, memory ready 50% random: cycles per verified signature, multiplier issue slots used | 27,711 (3,547,044 cycles for the 128), 83.7% | at most 30,000; none | `make perf-batch-parts` |
-| Same run against the same 128 signatures as VERIFY_AGG jobs of one record, 16 in flight: VERIFY_BATCH cycles per signature as a share of VERIFY_AGG's | 59.7% (VERIFY_AGG 46,445 cycles per signature, multiplier 78.6%) | at most 75% | `make perf-batch-parts` |
-| Same run with a malformed batch after each good one: good-signature throughput | 9.2% lower (27,710 cycles per good signature alone, 30,521 with the malformed batches) | at most 10% lower | `make perf-batch-parts` |
+| Same run against the same 128 signatures as VERIFY_AGG jobs of one record, 16 in flight: VERIFY_BATCH cycles per signature as a share of VERIFY_AGG's | 59.8% (VERIFY_AGG 46,325 cycles per signature, multiplier 78.8%) | at most 75% | `make perf-batch-parts` |
+| Same run with a malformed batch after each good one: good-signature throughput | 9.3% lower (27,710 cycles per good signature alone, 30,563 with the malformed batches) | at most 10% lower | `make perf-batch-parts` |
 
 Figures on the ideal field engine (`make test-map`, `make test-g1`, `make
 test-g2`, `make test-pair`) count sequencer steps against a random-latency
@@ -167,13 +176,8 @@ that tree only.
 
 | Figure | Release 1.1 | Target | Measured by |
 |---|---|---|---|
-| 256 HASH_G1 of 32 bytes with a 43-byte DST, 16 in flight, memory ready 50% random: cycles per completion | 2,939 (752,476 cycles for the 256) | at most 3,500 | `make perf-g1` |
-| Same run: multiplier / linear-lane issue slots used | 79.8% / 28.1% | none | `make perf-g1` |
 | One HASH_G1 of 32 bytes with a 43-byte DST, idle engine, doorbell to completion | 34,702 cycles (34,704 in `make perf-g1`), the same in the four-context build | at most 50,000 | `make test-top-hash-g1`, `make perf-g1`, `make test-top-layout-hash` |
 | One HASH_G1 of 4,096 bytes with a 43-byte DST, idle engine | 51,086 cycles, bound by SHA-256 (73 blocks on one stream), the same in the four-context build | none (the budgets are for 32-byte messages) | `make test-top-hash-g1`, `make test-top-layout-hash` |
-| VERIFY_FAST with 64 AFFINE_TRUSTED keys, idle engine, doorbell to completion write | 273,645 cycles, the same in the four-context build | at most 300,000 | `make figure-verify-fast`, `make test-top-layout-verify-fast` |
-| Good-job throughput with half the jobs malformed: cycles per good completion for 256 good jobs alone, then with a malformed job after each good one. The malformed jobs take every command and error status, among them a VERIFY_AGG of 127 records whose last key lies outside the subgroup, and ten descriptors that end INVALID at admission | 9,379 alone (2,401,015 cycles from the start to the last completion write, the same by the performance counters), 10,201 with the malformed jobs, 8.1% lower | at most 10% lower | `make perf-robust` |
-| BAD_FLAGS, X_OUT_OF_RANGE of a signature or key, BAD_LENGTH of a message or record, in both verify commands, idle | 11 to 20 cycles | 1,000 | `make test-top-verify-rejections` |
 | VERIFY_AGG of 127 records plus the signature, every pool page granted | both jobs end with the model's status (OK, and INVALID for the one changed message; the log gives the pass count, not the status), 51 ms of simulated time each (about 20.4 million cycles with bring-up), 4,943 and 5,174 s of CPU at -O2 with coverage on, run side by side | none | `make test-top-verify-agg-127`, `make test-top-verify-agg-127-invalid` |
 | One HASH_G2 of 32 bytes, idle, doorbell to completion | 73,435 cycles, the same in the four-context build | none | `make test-top-hash`, `make test-top-layout-hash` |
 | 16 HASH_G2 of 32 bytes in flight, idle engine, doorbell to the last completion | 178,965 cycles | none | `make test-top-hash` |
@@ -287,7 +291,6 @@ twice, and VERIFY_AGG OK and INVALID.
 
 | Issue | Reason |
 |---|---|
-| The top's layout has little WC setup margin | the routed four-context top has its least WC setup slack on the memory master's write address (Measured results). A change that lengthens the memory master's address path may need the layout again |
 | Sign-off of the layouts uses one RC model for both corners | the platform's extraction rules hold a single model, so the BC hold figures of `make pnr` are not checked on minimum capacitance. Timing is not repaired after detailed routing, as the flow has no such step. Both layouts met without it. The top keeps 40 ps of hold in hand through the clock tree's repair, and its BC hold figures after routing rest on that single RC model |
 | The routed chains compare hbv_fmul and the golden of its wrapper as stand-ins | the routed hbv_top's job compares hbv_fmul at the pins of its abstract's Liberty model. The inside of hbv_fmul is proved by its own chain, not in the same job, and the timing of the model is part of neither proof. The golden of hbv_fmul's wrapper (3 cells) is the synthesis tool's elaboration rather than the RTL, because the wrapper passes type parameters to its lanes, which a netlist cannot pass on to a black box |
 | Synthesis for layout unit by unit makes hbv_fmul larger | each Karatsuba product is built for free inputs (the halves of `u_m` and `u_mp` that their constant input leaves unused are not trimmed) and no logic is shared across the lanes. On release 1.1 the joined netlist of `make eqv` had 625,068 cells and 73,403 registers against 431,482 and 64,844 of one flat synthesis, and the layout of `make pnr` removed 36,467 unread instances |
@@ -306,20 +309,18 @@ twice, and VERIFY_AGG OK and INVALID.
 | Ring index reuse is shown at two rewrite points | `make test-top-ring-reuse` posts a VERIFY_FAST, a VERIFY_AGG and a HASH_G2 at ring indices 0 to 2, takes the ring round with rejected fillers and writes new jobs at those indices twice while the first jobs run: about 4,100 cycles in, and at a fixed 300,000 cycles, about 16,000 and 43,000 cycles before the first VERIFY_FAST and VERIFY_AGG complete. The new verify jobs run through their hash and pairing (OK, INVALID and OK, then INVALID, OK and OK), and each has messages and signatures unlike those of the job it replaces, which the generator checks against the model: a job that ends OK would fail on its predecessor's message or signature. A job that ends INVALID is signed over its predecessor's message, so it shows a message taken from the wrong job but not a signature. The late rewrite point is a fixed cycle count and must be moved if the microcode's timing changes. A tag and an index reused together are run only by the ring reuse group of `make test-top-spec`, which aborts its long jobs, and two jobs with the same tag, ring index and expected status cannot be told apart by the checker, as by a host. The job table's proof and its unit testbench never reuse an index before its completion |
 | Keys that sum to infinity are reached through the aggregate in three cases only | `fast_keys_sum_to_infinity` (k and r − k, compressed), `fast_keys_sum_to_infinity_affine` and `fast_three_keys_sum_to_infinity` sign the message with another secret, so the signature is a valid point of G2 and the job ends INFINITY on the aggregate key, in the model's cases and at the top level (`make test-top-verify`). The cases whose signature is the infinity encoding are `fast_opposite_keys_infinity_signature`, `fast_opposite_affine_keys_infinity_signature` and `fast_three_keys_infinity_signature`, and end INFINITY on the signature. The cases of the model's directed list are checked by the model only; their top-level counterparts run in `make test-top-verify` |
 | Host-visible rules without a top-level test | the high-word latch of the 64-bit counters needs 2^32 cycles. The cycle of an admission cannot be seen at the ports, so an unlock and an admission in one cycle, and the DST commit's copy window, are checked only by `make test-top-admission-race`, which places the write at every cycle from 10 before to 10 after the descriptor's last beat. An opcode that a build lacks, ahead of BAD_DST, is run by `make test-top-no-g1`, which is outside `make test`. INVALID ahead of NO_CONSTANTS is checked by the job table's unit test only. PERF_CYCLES after reset is bounded from above only |
-| Specification checks that assume what the specification leaves open | the admission group of `make test-top-spec` expects two queued completions and a descriptor held behind admission (SQ_HEAD 20 entries ahead), which the specification gives only as upper bounds. RESTART of a running queue is expected to do nothing. Reads of write-only registers are checked for their response only |
+| Specification checks that assume what the specification leaves open | the admission and full-ring groups of `make test-top-spec`, `make test-top-rings` and the full-ring case of `make test-top-stall-desc` expect exactly two queued completions and one descriptor in admission while the completion ring is full (SQ_HEAD 19 entries ahead in the admission group), which the specification gives only as upper bounds. Reads of write-only registers are checked for their response only |
 | An abort in the cycle a read error ends its job | the interface specification (Abort) gives the rule. A host cannot tell that an ABORT whose write response first became valid in the cycle the job ends was seen, because the job still ends with BUS_ERROR and the abort logs nothing. The aborts group of `make test-top-spec` checks only that its abort came after the failing beat, so an abort two cycles after it would fail there with a message about the missing log entry. It holds the failing read until the abort is in and aborts after the error beat, but no top-level test reaches the two cycles between, which only the job table's unit testbench does with its same-cycle collisions |
 | Layout removes unread registers | each unit is synthesized alone, so it keeps logic for outputs that the block never reads, and the floorplan step removes it. The routed proofs list these registers unpaired (Measured results), each with its reason (read only by cells that layout removed), and fail if one of them is read by a kept cell or an output |
 | The throughput figures of `make perf` and `make perf-robust` are of different jobs | `make perf` runs the 256 HASH_G2 jobs of its own case file, and `make perf-robust` the 256 good jobs of another. Both run with memory ready half of the time on the same seed |
-| The build without G1 runs in CI only in part | `make test` runs that build in `make test-top-batch-absent`, `make test-top-no-g1-curve`, `make test-top-drain-idle`, `make test-top-drain-ports`, `make test-top-stall-probe`, `make test-top-curve` and the known failure `make test-top-stall-desc`, and `make test-jobs` runs its refusal of HASH_G1. Its full top-level test, `make test-top-no-g1`, is outside `make test`, and CI runs it only on the copy of mutant row M33, whose change is proved equivalent to the design. The refusal of HASH_G1 at the top level (INVALID, also with a bad DST and with 4,097 bytes) is a case of that test alone |
+| The build without G1 runs in CI only in part | `make test` runs that build in `make test-top-batch-absent`, `make test-top-no-g1-curve`, `make test-top-drain-idle`, `make test-top-drain-ports`, `make test-top-stall-probe`, `make test-top-curve` and `make test-top-stall-desc` (without the sixteen HASH_G2 behind which descriptors wait for a context, about 300 s of CPU in that build's unoptimized testbench, and with three of the fetch-error cases), and `make test-jobs` runs its refusal of HASH_G1. Its full top-level test, `make test-top-no-g1`, is outside `make test`, and CI runs it only on the copy of mutant row M33, whose change is proved equivalent to the design. The refusal of HASH_G1 at the top level (INVALID, also with a bad DST and with 4,097 bytes) is a case of that test alone |
 | A hash result at infinity is not reached at the top level | no message is known to hash to infinity, for either hash. The infinity encoding (0x40, then zeros) is checked in `make test-parse` for results of two and four words, with single zero words that must not count as infinity. u1 = −u0 is checked in two halves: `make test-map` checks that the map's two images are opposite points, and `make test-g1` that opposite images give two zero result words; no run takes one u pair through both units |
 | HASH_G1 rules checked below the top level only | an `out_addr` that is not aligned to a beat is tried at unit level only, because the top-level checker counts whole beats, and so is an abort against a failing HASH_G1 result write. An abort of a HASH_G1 during its result write is not shown to come before the last write response. The abort phases of HASH_G1 are placed by a share of the timed run, and the cover points tell apart only the first two phase rows. A write to a locked table is tried at the top only at entry 70, and in the register block's unit test at entry 80, both in the G2 part, so no locked write to a G1 entry is tried, and a table whose entry 128 is left short is never tried. The BAD_LENGTH latency of HASH_G1 is not timed, BAD_DST with slot 8 is not tried, the message read errors are SLVERR only, and a reserved entry shows only through a wrong result |
-| Release 1.2 is not named | the batch throughput targets were met once, by `make perf-batch-parts`, which runs the three parts of `make perf-batch` as separate runs on one seed (one run, on a loaded machine). The single run of `make perf-batch` was stopped in its third part (its first two parts gave the same batch figure and 59.5% against VERIFY_AGG), and `make test-top-batch-127` / `-invalid` were not run to the end (the OK case passed 12 million cycles with no failed check before it was stopped), so the 127-record batch is not shown to complete at the top level. The margin of the malformed-batch figure is small (9.2% against 10%). `make figure-batch-rejections` has passed once (Measured results). The unit figure behind the NOT_ON_CURVE target is the 256 Legendre symbols of `make test-fmul`. The DRBG has assertions but no formal properties, the job table's proof admits no VERIFY_BATCH (its harness answers no scalar request), and the gate-level runs hold no VERIFY_BATCH |
+| Release 1.2 is not named | the batch throughput targets were met once, by `make perf-batch-parts`, which runs the three parts of `make perf-batch` as separate runs on one seed (one run, on a loaded machine). The single run of `make perf-batch` was stopped in its third part (its first two parts gave the same batch figure and 59.5% against VERIFY_AGG), and `make test-top-batch-127` / `-invalid` were not run to the end (the OK case passed 12 million cycles with no failed check before it was stopped), so the 127-record batch is not shown to complete at the top level. The margin of the malformed-batch figure is small (9.3% against 10%). `make figure-batch-rejections` has passed once (Measured results). The unit figure behind the NOT_ON_CURVE target is the 256 Legendre symbols of `make test-fmul`. The DRBG has assertions but no formal properties, the job table's proof admits no VERIFY_BATCH (its harness answers no scalar request), and the gate-level runs hold no VERIFY_BATCH |
 | RESEED takes longer than estimated | it takes more than twice the 900 cycles first estimated (Measured results, `make test-drbg`), because each Hash_df output block of a reseed takes two compressions on the one round pipeline. No target is set for the DRBG commands, and the scalar latency target excludes a running command |
 | The DRBG's known-answer test does not exercise C | the compared Hashgen block depends on V alone. The stream comparison of `make test-drbg` and the top-level scalar checker do exercise C |
-| A RESTART in the cycle of a completion write's error response can hang the completion queue | found by a sweep of RESTART against a failing completion write on the ring, which is not in the tests: with RESTART[1] taken one cycle before the error response, CQ_WRITE_ERROR is logged but CQ_STOPPED reads 0 and CQ_TAIL does not move, and a second RESTART does not recover it, so the queue waits until reset. RESTARTs 2 to 7 cycles before or 0 to 3 after behaved as the interface specification (Error log) says. By reading, the submission side has the same race, but there the queue does not stop and fetches the same entry again. Not mended, and the specification does not yet say that a RESTART of a queue that is not stopped has no effect |
 | The DRBG tests run in the default build only | the four-context layout build has no scalar checker, so `make test-top-drbg-*` and the batch tests are not run there |
 | Batch aborts aimed only in part | the top-level tests aim their aborts of a VERIFY_BATCH at its per-record rows (waiting for its scalar, during a generate, mid-ladder), and `make test-top-uninst-race` also aborts one in its signature pass. The cover points of an abort in its ten other phase rows are listed as unhit in the coverage exclusions |
-| BAD_LENGTH of a descriptor's `msg_len` misses the 1,000-cycle target behind a held beat or a full job table | a descriptor is validated whole and in ring order at admission, and a fetch error on its last beat leaves it without a completion (interface specification, Rings and Error log). A HASH_G2, HASH_G1 or VERIFY_FAST whose msg_len is 4,097, 0x1100 or 0xFFFF, with the second beat of its ring entry held for 2,000 cycles, completes about 2,015 cycles after the beat that carries byte 7, in the default build and the build without G1, so `make test-top-stall-desc` is a known failure. By reading the RTL, a descriptor behind one that waits for a free context waits as long, which no test times. Not mended |
 | CI on two cores takes about 120 minutes, over the aim and at the limit | `.ci/run` took 126 min 51 s on two cores of tree 85ce47a (CI time), over the 120-minute limit. The current tree needs 233 min of CPU on eight cores, so about 117 minutes on two, with no margin. Most of it is the top-level simulations (about 6,400 s of CPU) and the cold builds of the top-level testbenches. Not cut further |
 | Mutant M51 is waived | its fault changes the reset value of a DRBG flag that the idle state clears before any use (dv/mutants/known_survivors.txt); no proof was run |
 
@@ -333,11 +334,14 @@ The current tree adds randomized batch verification with hbv_drbg and follows
 version 1.2 of the interface specification (BUILD reads VERSION_MAJOR 1 and
 VERSION_MINOR 2). It also mends the memory master's BUS_IDLE, the DRBG's
 UNINSTANTIATE against admission, the parser's rejection from a partial word
-and the trusted-key screen of the build without G1. Its RTL is that of tree
-27e62b5, on which synthesis, both layouts, both equivalence chains and the six
-gate-level runs pass. Release 1.2 is not named (Known issues). By our reading
-of the Known issues, none of them is a data corruption, and one is a hang, the
-RESTART race of the completion queue.
+and the trusted-key screen of the build without G1. It decides a descriptor's
+INVALID and BAD_LENGTH from the first 16 bytes of its ring entry, reads an
+entry only when admission holds no descriptor, and takes a RESTART ahead of an
+error response in the same cycle, which no longer hangs either queue. Its RTL
+is that of tree 94657c3, on which synthesis, both layouts (hbv_fmul's gave the
+figures of its earlier run), both equivalence chains and the six gate-level
+runs pass. Release 1.2 is not named (Known issues). By our reading of the Known
+issues, none of them is a data corruption or a hang.
 
 ## Conformance
 
