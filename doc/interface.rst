@@ -540,7 +540,7 @@ inputs hold more than one fault may complete with the status of any of them.
 Descriptor fields are checked in the order of the table below, and only where
 the opcode uses them. The opcode, kfmt, count and msg_len checks (INVALID and
 BAD_LENGTH) are decided from the first 16 bytes of the entry as soon as they
-arrive. The rest (BAD_DST, NO_CONSTANTS, NO_SEED) are checked at admission,
+arrive with an OKAY response. The rest (BAD_DST, NO_CONSTANTS, NO_SEED) are checked at admission,
 once the whole entry has arrived. A count or kfmt out of range gives
 INVALID. An opcode that the build lacks also gives INVALID, ahead of every
 other field check. The build without the pairing lacks VERIFY_FAST,
