@@ -2293,6 +2293,104 @@ def add_offending(path):
     path.write_text("\n".join(lines) + "\n")
 
 
+# RING STRESS
+# A pool of short descriptors for the random ring test, one tag each. Most are decided from the
+# first 16 bytes of the ring entry or at admission, the checks with a bad encoding take a context
+# and end within a few hundred cycles, and the valid checks and hashes run their field work.
+RING_OPCODES_UNKNOWN = (0x00, 0x08, 0x09, 0x0F, 0x10, 0x3F, 0x40, 0x7F, 0x80, 0xC3, 0xFE, 0xFF)
+RING_VERIFY = (txn.OPC_VERIFY_FAST, txn.OPC_VERIFY_AGG, txn.OPC_VERIFY_BATCH)
+
+
+def ring_random_cases(cases):
+    rng = cases.rng
+
+    def descriptor(name, opcode, expected, **fields):
+        case = cases.new(name, opcode, **fields)
+        case.desc.msg_addr = case.base + cs.MSG_OFFSET
+        case.desc.key_addr = case.base + cs.KEY_OFFSET
+        case.desc.sig_addr = case.base + cs.SIG_OFFSET
+        case.desc.out_addr = case.base + cs.OUT_OFFSET
+        return cases.close(case, expected)
+
+    def long_length():
+        return rng.choice((4097, 4098, 0x1100, 0x8000, 0xFFFF, rng.randrange(4097, 0x10000)))
+
+    def good_count(opcode):
+        return rng.randrange(1, (txn.MAX_KEYS if opcode == txn.OPC_VERIFY_FAST else txn.MAX_PAIRS) + 1)
+
+    def bad_count(opcode):
+        top = txn.MAX_KEYS if opcode == txn.OPC_VERIFY_FAST else txn.MAX_PAIRS
+        return rng.choice((0, top + 1, rng.randrange(top + 1, 0x10000), 0xFFFF))
+
+    def bad_slot():
+        return rng.choice((cs.DST_UNCOMMITTED, 4, 6, 7, 8, rng.randrange(9, 256)))
+
+    for k in range(20):
+        descriptor(f"ring_opcode_{k}", RING_OPCODES_UNKNOWN[k % len(RING_OPCODES_UNKNOWN)], Status.INVALID,
+                   kfmt=rng.randrange(256), count=rng.randrange(0x10000), dst_slot=rng.randrange(256),
+                   msg_len=rng.choice((0, 32, long_length())))
+    for k in range(10):
+        opcode = RING_VERIFY[k % 3]
+        descriptor(f"ring_kfmt_{k}", opcode, Status.INVALID, kfmt=rng.randrange(2, 256), count=good_count(opcode),
+                   dst_slot=rng.choice((cs.DST_MAIN, bad_slot())), msg_len=rng.choice((32, long_length())))
+    for k in range(10):
+        opcode = RING_VERIFY[k % 3]
+        descriptor(f"ring_count_{k}", opcode, Status.INVALID, kfmt=rng.randrange(2), count=bad_count(opcode),
+                   dst_slot=rng.choice((cs.DST_MAIN, bad_slot())), msg_len=rng.choice((32, long_length())))
+    for k in range(14):
+        opcode = (txn.OPC_HASH_G2, txn.OPC_HASH_G1, txn.OPC_VERIFY_FAST)[k % 3]
+        descriptor(f"ring_length_{k}", opcode, Status.BAD_LENGTH, kfmt=rng.randrange(2), count=good_count(opcode),
+                   dst_slot=rng.choice((cs.DST_MAIN, 2, bad_slot())), msg_len=long_length())
+    for k in range(10):
+        opcode = (txn.OPC_HASH_G2, txn.OPC_HASH_G1, txn.OPC_VERIFY_FAST, txn.OPC_VERIFY_AGG,
+                  txn.OPC_VERIFY_BATCH)[k % 5]
+        descriptor(f"ring_dst_{k}", opcode, Status.BAD_DST, kfmt=rng.randrange(2), count=good_count(opcode),
+                   dst_slot=bad_slot(), msg_len=rng.randrange(4097))
+    for k in range(4):
+        case = cases.new(f"ring_no_seed_{k}", txn.OPC_VERIFY_BATCH, kfmt=rng.randrange(2),
+                         count=good_count(txn.OPC_VERIFY_BATCH), dst_slot=rng.choice(sorted(cs.DST_TABLE)))
+        case.desc.key_addr = case.base + cs.RECORD_OFFSET
+        case.unseeded = True
+        cases.close(case, Status.NO_SEED)
+
+    # checks that end on their encoding
+    for k in range(24):
+        g2 = k % 2 == 0
+        opcode = txn.OPC_CHECK_G2 if g2 else txn.OPC_CHECK_G1
+        valid = cases.valid_signature() if g2 else enc.g1_compress(G1.mul(G1_GEN, cases.secret()))
+        coordinates = len(valid) // 48
+        kind = k // 2 % 4
+        if kind == 0:
+            data, expected = cn.with_flags(valid, 0, enc.FLAG_C), Status.BAD_FLAGS
+        elif kind == 1:
+            data, expected = cn.with_flags(valid, enc.FLAG_I), Status.BAD_FLAGS
+        elif kind == 2:
+            words = [5] * coordinates
+            words[rng.randrange(coordinates)] = rng.choice((P, P + 1, (1 << 381) - 1))
+            data, expected = cn.raw_x_encoding(words, enc.FLAG_C), Status.X_OUT_OF_RANGE
+        else:
+            data, expected = (cn.INFINITY_G2 if g2 else cn.INFINITY_G1), Status.INFINITY
+        case = cases.new(f"ring_encoding_{k}", opcode, kfmt=rng.randrange(256), count=rng.randrange(0x10000),
+                         msg_len=rng.randrange(0x10000), dst_slot=rng.randrange(256))
+        if g2:
+            case.desc.sig_addr = case.put(cs.SIG_OFFSET, data)
+        else:
+            case.desc.key_addr = case.put(cs.KEY_OFFSET, data)
+        cases.close(case, expected)
+
+    # checks and hashes that run their field work
+    for k in range(16):
+        case = cases.new(f"ring_check_{k}", txn.OPC_CHECK_G2 if k % 2 == 0 else txn.OPC_CHECK_G1)
+        if k % 2 == 0:
+            case.desc.sig_addr = case.put(cs.SIG_OFFSET, cases.valid_signature())
+        else:
+            case.desc.key_addr = case.put(cs.KEY_OFFSET, enc.g1_compress(G1.mul(G1_GEN, cases.secret())))
+        cases.close(case, Status.OK)
+    for k in range(3):
+        cases.close(*cases.hash_job(f"ring_hash_g2_{k}", msg_len=rng.randrange(1, 64)))
+        hash_g1(cases, f"ring_hash_g1_{k}", msg_len=rng.randrange(1, 64))
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(prog="python3 dv/tb/gen_cases.py")
     parser.add_argument("--out", default="dv/tests/cases")
@@ -2367,6 +2465,7 @@ def main(argv=None):
         ("top_stall_desc_no_g1.cases", cs.CaseList(args.seed + 40, build="no_g1"), stall_descriptor_cases),
         ("top_stall_busy.cases", cs.CaseList(args.seed + 41), stall_busy_cases),
         ("top_stall_write.cases", cs.CaseList(args.seed + 42), stall_write_cases),
+        ("top_ring_random.cases", cs.CaseList(args.seed + 43), ring_random_cases),
     ]
     for name, cases, fill in lists:
         if args.only and name not in args.only:

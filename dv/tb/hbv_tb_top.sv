@@ -522,6 +522,7 @@ module hbv_tb_top;
   `include "hbv_tb_tests_drain.svh"
   `include "hbv_tb_tests_curve.svh"
   `include "hbv_tb_tests_stall_write.svh"
+  `include "hbv_tb_tests_ring_random.svh"
 
   // SEQUENCE
   string test_name;
@@ -553,7 +554,7 @@ module hbv_tb_top;
     #0.5 rst_n = 1'b0;
     fabric_rst_n = 1'b0;
     reset_dut();
-    if (!(test inside {"regs", "rings", "validate", "hash", "split", "abort", "perf", "no_pairing", "check_g2", "check_g1", "reset_drain", "verify", "verify_agg_127", "verify_figure", "mix", "no_g1", "verify_latency", "perf_robust", "verify_busy", "sign", "reuse", "stale_pair", "pool", "rewrite", "abort_verify", "abort_pool", "abort_pairing", "build", "abort_agg_wait", "spec", "abort_transport", "ring_reuse", "hash_g1", "hash_g1_mix", "hash_g1_abort", "hash_g1_consts", "perf_g1", "drbg_regs", "drbg_commands", "drbg_selftest", "drbg_abort", "drbg_reset", "batch_mix", "perf_batch", "batch_reject_figures", "drbg_latency", "batch", "batch_rejections", "batch_seed", "batch_absent", "batch_127", "stall_reject", "no_g1_curve", "drain_idle", "uninst_race", "admission_race", "seed_race", "drain_ports", "curve_reject", "stall_probe", "stall_desc", "stall_busy", "stall_write"})) begin
+    if (!(test inside {"regs", "rings", "validate", "hash", "split", "abort", "perf", "no_pairing", "check_g2", "check_g1", "reset_drain", "verify", "verify_agg_127", "verify_figure", "mix", "no_g1", "verify_latency", "perf_robust", "verify_busy", "sign", "reuse", "stale_pair", "pool", "rewrite", "abort_verify", "abort_pool", "abort_pairing", "build", "abort_agg_wait", "spec", "abort_transport", "ring_reuse", "hash_g1", "hash_g1_mix", "hash_g1_abort", "hash_g1_consts", "perf_g1", "drbg_regs", "drbg_commands", "drbg_selftest", "drbg_abort", "drbg_reset", "batch_mix", "perf_batch", "batch_reject_figures", "drbg_latency", "batch", "batch_rejections", "batch_seed", "batch_absent", "batch_127", "stall_reject", "no_g1_curve", "drain_idle", "uninst_race", "admission_race", "seed_race", "drain_ports", "curve_reject", "stall_probe", "stall_desc", "stall_busy", "stall_write", "ring_random"})) begin
       $fatal(1, "unknown test %s", test);
     end
     test_name = test;
@@ -1061,6 +1062,14 @@ module hbv_tb_top;
     wait (test_go);
     if (test_name == "stall_write") begin
       test_stall_write();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "ring_random") begin
+      test_ring_random();
       end_test();
     end
   end

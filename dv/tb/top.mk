@@ -455,3 +455,24 @@ test-top-curve-long-default: $(TB_DEFAULT)
 
 test-top-curve-long-no-g1: $(TB_NO_G1)
 	$(TB_NO_G1) $(SIM_ARGS) +test=curve_reject +curve_long +curve_stall +g1=0
+
+# RANDOM RING STRESS
+# Short descriptors in random batches against held and failing descriptor beats, failing
+# completion writes with their responses held, RESTARTs near the errors, a completion ring held
+# full and aborts of tags in admission
+TOP_TESTS += test-top-ring-random
+$(TB_DEFAULT) $(TB_NO_PAIRING) $(TB_NO_G1) $(TB_LAYOUT) $(TB_LONG): dv/tb/hbv_tb_tests_ring_random.svh
+
+test-top-ring-random: $(TB_DEFAULT)
+	$(TB_DEFAULT) $(SIM_ARGS) +test=ring_random
+
+# Outside make test: ten times the batches, valid hashes among them, on seeds 1 to 4
+RING_RANDOM_SEEDS := 1 2 3 4
+.PHONY: test-top-ring-random-long
+test-top-ring-random-long: $(TB_DEFAULT)
+	status=0; \
+	for seed in $(RING_RANDOM_SEEDS); do \
+		$(TB_DEFAULT) $(patsubst +verilator+seed+%,+verilator+seed+$$seed,$(SIM_ARGS)) +test=ring_random \
+			+ring_random_long || status=1; \
+	done; \
+	exit $$status
