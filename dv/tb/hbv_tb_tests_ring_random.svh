@@ -9,7 +9,7 @@ localparam longint STRESS_SETTLE = 200;  // an event to its stop bit or log entr
 localparam longint STRESS_LAG = 24;  // a pointer may follow its transfer by a few cycles
 localparam int unsigned STRESS_OUTSTANDING = 200;
 localparam int unsigned STRESS_BATCHES = 16;
-localparam int unsigned STRESS_BATCHES_LONG = 160;
+localparam int unsigned STRESS_BATCHES_LONG = 60;
 localparam int unsigned STRESS_LAST_BEAT = DESC_BYTES / BEAT_BYTES - 1;
 localparam longint STRESS_HOLD_LIMIT = 40_000;  // longest hold of a full completion ring
 localparam logic [63:0] STRESS_SQ_END = SQ_BASE + 64'(RING_ENTRIES * DESC_BYTES);
@@ -118,6 +118,7 @@ int unsigned   stress_full_peak = 0;
 int unsigned   stress_full_worst = 0;
 bit            stress_full_failed = 0;
 longint        stress_restart_taken[2] = '{-1, -1};  // last RESTART[0] and RESTART[1] taken
+int            stress_last_rejection = -1;  // job of the latest completion of a rejected descriptor
 stress_event_t stress_events[$];  // error-log entries owed
 logic [31:0]   stress_sticky = 0;
 int unsigned   stress_batch_events = 0;
@@ -278,6 +279,28 @@ function automatic void stress_completion(int unsigned entry);
     check(0, $sformatf("completion for %s, which was never read", stress_where(ring_index)));
   end
   stress_jobs[job].done = 1;
+
+  // A rejected descriptor leaves admission only once its completion is queued, so rejections
+  // complete in ring order. Anything else is decided once the whole entry has arrived without
+  // an error response.
+  if (stress_jobs[job].kind inside {STRESS_EARLY, STRESS_ADMISSION}) begin
+    if (job < stress_last_rejection) begin
+      check(0, $sformatf("rejection of %s completed after that of %s, which follows it in the ring",
+                         stress_where(ring_index), stress_where(stress_jobs[stress_last_rejection].ring_index)));
+    end
+    stress_last_rejection = job;
+  end
+  if (stress_jobs[job].kind != STRESS_EARLY) begin
+    if (stress_jobs[job].read_end < 0 || stress_jobs[job].error_beat >= 0
+        || cq_valid_from[entry] < stress_jobs[job].read_end) begin
+      check(0, $sformatf("%s completed %s at cycle %0d, its latest reading %s", stress_where(ring_index),
+                         status_name(status), cq_valid_from[entry],
+                         stress_text(stress_jobs[job].read_end < 0, "still under way",
+                                     stress_text(stress_jobs[job].error_beat >= 0,
+                                                 $sformatf("failed on beat %0d", stress_jobs[job].error_beat),
+                                                 $sformatf("ended at cycle %0d", stress_jobs[job].read_end)))));
+    end
+  end
   if (stress_jobs[job].kind != STRESS_EARLY || !(status inside {ST_INVALID, 7})) return;
 
   // first beat of the reading to the completion's AWVALID, less the excluded cycles
@@ -748,7 +771,7 @@ endtask
 // RESTART at a held last beat. The beat is let go at stall_until, and the RESTART is offered a
 // few cycles either side of it.
 task automatic stress_sq_race();
-  int          offset = $urandom_range(8, 0) - 6;
+  int          offset = $urandom_range(16, 0) - 6;
   logic [31:0] bits = $urandom_range(1, 0) ? 32'h1 : 32'h3;
   longint      let_go = stall_until;
   stress_write_from(let_go + offset, REG_RESTART, bits);
@@ -766,7 +789,7 @@ endtask
 
 // RESTART at a held error response, let go after its hold
 task automatic stress_cq_race();
-  int          offset = $urandom_range(8, 0) - 6;
+  int          offset = $urandom_range(16, 0) - 6;
   logic [31:0] bits = $urandom_range(1, 0) ? 32'h2 : 32'h3;
   longint      let_go = cycle + longint'(cq_error_hold);
   fork

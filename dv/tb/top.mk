@@ -464,7 +464,7 @@ TOP_TESTS += test-top-ring-random
 $(TB_DEFAULT) $(TB_NO_PAIRING) $(TB_NO_G1) $(TB_LAYOUT) $(TB_LONG): dv/tb/hbv_tb_tests_ring_random.svh
 
 test-top-ring-random: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +test=ring_random
+	$(TB_DEFAULT) $(SIM_ARGS) +cycles=560000 +test=ring_random
 
 # Outside make test: ten times the batches, valid hashes among them, on seeds 1 to 4
 RING_RANDOM_SEEDS := 1 2 3 4
