@@ -466,13 +466,14 @@ $(TB_DEFAULT) $(TB_NO_PAIRING) $(TB_NO_G1) $(TB_LAYOUT) $(TB_LONG): dv/tb/hbv_tb
 test-top-ring-random: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +cycles=560000 +test=ring_random
 
-# Outside make test: ten times the batches, valid hashes among them, on seeds 1 to 4
+# Outside make test: 60 batches, valid hashes among them, on seeds 1 to 4 (about 10 minutes of CPU
+# a seed)
 RING_RANDOM_SEEDS := 1 2 3 4
 .PHONY: test-top-ring-random-long
 test-top-ring-random-long: $(TB_DEFAULT)
 	status=0; \
 	for seed in $(RING_RANDOM_SEEDS); do \
-		$(TB_DEFAULT) $(patsubst +verilator+seed+%,+verilator+seed+$$seed,$(SIM_ARGS)) +test=ring_random \
+		$(TB_DEFAULT) $(patsubst +verilator+seed+%,+verilator+seed+$$seed,$(SIM_ARGS)) +cycles=5600000 +test=ring_random \
 			+ring_random_long || status=1; \
 	done; \
 	exit $$status
