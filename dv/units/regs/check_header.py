@@ -89,7 +89,7 @@ def parse_fields(text):
         high = int(match.group(1))
         low = int(match.group(2)) if match.group(2) else high
         rest = match.group(3)
-        named = re.match(rf"^({NAME})(?:\s*\(.*\)|:.*)?$", rest)
+        named = re.match(rf"^({NAME})(?:\s*\(.*\))?(?:\.\s.*|:.*)?$", rest)
         fields.append({"name": named.group(1) if named else None, "high": high, "low": low})
     return fields
 
