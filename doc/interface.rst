@@ -143,8 +143,7 @@ Byte strobes are ignored, so every write is a full-word write.
      - RESTART
      - WO
      - n/a
-     - [0] SQ (restart the submission queue), [1] CQ (restart the completion queue).
-       A RESTART of a queue that is not stopped has no effect.
+     - [0] SQ (restart the submission queue), [1] CQ (restart the completion queue)
    * - 0x040
      - IRQ_STATUS
      - RW1C
@@ -540,14 +539,13 @@ inputs hold more than one fault may complete with the status of any of them.
 Descriptor fields are checked in the order of the table below, and only where
 the opcode uses them. The opcode, kfmt, count and msg_len checks (INVALID and
 BAD_LENGTH) are decided from the first 16 bytes of the entry as soon as they
-arrive with an OKAY response. The rest (BAD_DST, NO_CONSTANTS, NO_SEED) are checked at admission,
-once the whole entry has arrived. A count or kfmt out of range gives
-INVALID. An opcode that the build lacks also gives INVALID, ahead of every
-other field check. The build without the pairing lacks VERIFY_FAST,
+arrive with an OKAY response. The rest (BAD_DST, NO_CONSTANTS, NO_SEED) are
+checked at admission, once the whole entry has arrived. A count or kfmt out of
+range gives INVALID. An opcode that the build lacks also gives INVALID, ahead
+of every other field check. The build without the pairing lacks VERIFY_FAST,
 VERIFY_AGG and VERIFY_BATCH. The build without G1 lacks CHECK_G1, VERIFY_FAST,
-VERIFY_BATCH and HASH_G1, and it takes
-VERIFY_AGG only with AFFINE_TRUSTED keys, so a VERIFY_AGG with COMPRESSED keys
-gives INVALID there.
+VERIFY_BATCH and HASH_G1, and it takes VERIFY_AGG only with AFFINE_TRUSTED
+keys, so a VERIFY_AGG with COMPRESSED keys gives INVALID there.
 
 .. list-table::
    :header-rows: 1
@@ -616,9 +614,9 @@ status, and an abort does not reach it. An abort of a tag that matches no such
 job logs ABORT_UNKNOWN_TAG and has no other effect. An abort also reaches a
 descriptor that has been read whole and waits in admission for a free context,
 which then completes with ABORTED. It does not reach a descriptor still being
-read. The error-log entry of an abort may appear a few
-cycles after the write response of ABORT. An abort and a completion of the same
-job in one cycle resolve in favor of the completion.
+read. The error-log entry of an abort may appear a few cycles after the write
+response of ABORT. An abort and a completion of the same job in one cycle
+resolve in favor of the completion.
 
 A job whose read gets SLVERR or DECERR ends with BUS_ERROR two cycles after the
 first such beat is accepted. An ABORT whose write response first becomes valid
@@ -689,12 +687,11 @@ entry keeps its value. Writing 1 to CONST_CTRL.LOCK locks the table. Writing 0
 unlocks it, which is refused (STICKY.UNLOCK_REFUSED) while a job is in flight
 or a descriptor is being validated, or while a fetched descriptor waits for
 admission. Here and in the refusals of a DST commit and an UNINSTANTIATE, a
-descriptor counts as being validated from the cycle after the R handshake of the
-first beat of its ring entry, and a rejected one counts until its completion is
-queued. A
-write of 0 to an unlocked table changes nothing and is never refused. An
-unlock and an admission in the same cycle resolve in favor of the admission,
-so the unlock is refused.
+descriptor counts as being validated from the cycle after the R handshake of
+the first beat of its ring entry, and a rejected one counts until its
+completion is queued. A write of 0 to an unlocked table changes nothing and is
+never refused. An unlock and an admission in the same cycle resolve in favor
+of the admission, so the unlock is refused.
 
 Each loaded entry has a written bit. A reset and every accepted unlock of a
 locked table clear all of them, and the accepted twelfth word of an entry sets
@@ -856,8 +853,9 @@ An event that finds the log full sets STICKY.ERRLOG_OVERFLOW and is not logged.
      - DRBG_SELFTEST_FAILED: the known-answer test of an INSTANTIATE failed
      - 0
 
-The RESTART bounds of SQ_FETCH_ERROR and CQ_WRITE_ERROR hold when the
-responses of all earlier register writes have been taken.
+A RESTART of a queue that is not stopped has no effect. The RESTART bounds of
+SQ_FETCH_ERROR and CQ_WRITE_ERROR hold when the responses of all earlier
+register writes have been taken.
 
 Ordering rules
 --------------
