@@ -303,9 +303,10 @@ Host side
 ``hbv_csr`` holds the registers, the rings' pointers, the DST slots, the
 constant-table staging, the error log and the interrupt. It fetches descriptors
 and writes completions through ``hbv_dma``, and moves the completion tail only
-after the write response of the entry. An entry is fetched only while admission
-holds no descriptor, and its first 16 bytes go to admission as soon as they
-arrive, so the opcode, kfmt, count and msg_len checks do not wait for the rest.
+after the write response of the entry. It fetches an entry when the interface
+specification (Rings) allows, and passes the entry's first 16 bytes to
+admission as soon as they arrive, so the checks decided from them (interface
+specification, Status) do not wait for the rest.
 
 ``hbv_dma`` is the AXI4 master. It realigns reads so that every client receives
 its bytes packed from the first byte, and issues a read burst only when the

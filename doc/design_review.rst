@@ -101,8 +101,9 @@ First review
      - A bus error on a descriptor fetch or on a completion write lost a
        completion or replayed an old one.
      - medium
-     - The ring pointer holds, that queue stops, the error is logged and
-       interrupts, and the host's restart retries the same access.
+     - That queue stops, the error is logged and interrupts, and the ring
+       pointer and the host's restart follow the interface specification
+       (Error log), so no descriptor loses or repeats its completion.
      - ``test-csr`` (fetch and completion errors, then restart, one completion
        per descriptor).
    * - R9
