@@ -259,7 +259,7 @@ each top-level row on half the job slots, or one on two or three cores
 (`MUTANT_TOP_JOBS`), beside the equivalence proofs of the surviving rows. Most
 rows find their objects in the cache that `make test` filled.
 
-Four top-level tests run part of their cases in CI, and their full forms are
+Five top-level tests run part of their cases in CI, and their full forms are
 targets of their own. The table gives these and the other targets outside CI.
 
 | Target outside CI | What it adds to the form in CI |
@@ -271,6 +271,7 @@ targets of their own. The table gives these and the other targets outside CI.
 | `make test-top-verify-agg-127`, `make test-top-verify-agg-127-invalid` | VERIFY_AGG of 127 records on a binary of its own at -O2 |
 | `make test-top-abort-agg-wait` | VERIFY_AGG jobs of two records, each holding the last free pool page in turn beside a blocker of 15 pages, four of them aborted at 10 to 90% of the span from the end of their hashing to their timed completion while the next one waits for that page (1,476,713 cycles, 551 and 594 s of CPU in two runs on a loaded machine) |
 | `make test-top-no-g1` | the whole test of the build without G1, which CI runs only on the copy of mutant row M33 |
+| `make test-top-ring-random-long` | 60 random batches where `make test-top-ring-random` runs 16, with valid HASH_G2 and HASH_G1 jobs among them, on seeds 1 to 4 |
 | `make test-top-drain-ports-wide` | DRAIN from 12 cycles before to 6 cycles after each burst of `make test-top-drain-ports`, with every result write and its 4 KiB split in all three builds and the later readings of keys and records in the verify commands. It passed on the current RTL in all three builds (221,404, 87,834 and 110,993 checks, about 9,300 s of CPU on a loaded machine) |
 | `make test-top-stall-seeds` | `make test-top-stall-probe` and `make test-top-stall-reject` on seeds 2 to 5 in every build that takes them (about 540 s of CPU for the four seeds, `make test-top-stall-seed-<n>` for one) |
 | `make test-top-stall-write` | flag, range and length faults of CHECK_G1, CHECK_G2 and VERIFY_AGG and VERIFY_BATCH records, each deciding beat let go at offsets across a completion write of another job and the results of a HASH_G1 and a split HASH_G2, some with the write response held (102 placements, 343 s of CPU) |
@@ -333,15 +334,14 @@ synthesis, both layouts, both equivalence chains and the gate-level runs pass.
 The current tree adds randomized batch verification with hbv_drbg and follows
 version 1.2 of the interface specification (BUILD reads VERSION_MAJOR 1 and
 VERSION_MINOR 2). It also mends the memory master's BUS_IDLE, the DRBG's
-UNINSTANTIATE against admission, the parser's rejection from a partial word
-and the trusted-key screen of the build without G1. It decides a descriptor's
-INVALID and BAD_LENGTH from the first 16 bytes of its ring entry, reads an
-entry only when admission holds no descriptor, and takes a RESTART ahead of an
-error response in the same cycle, which no longer hangs either queue. Its RTL
-is that of tree 94657c3, on which synthesis, both layouts (hbv_fmul's gave the
-figures of its earlier run), both equivalence chains and the six gate-level
-runs pass. Release 1.2 is not named (Known issues). By our reading of the Known
-issues, none of them is a data corruption or a hang.
+UNINSTANTIATE against admission, the parser's rejection from a partial word,
+the trusted-key screen of the build without G1, the timing of a
+descriptor's INVALID and BAD_LENGTH (interface specification, Status) and a
+RESTART in the cycle of an error response (interface specification, Error
+log). Its RTL is that of tree 94657c3, on which synthesis, both layouts
+(hbv_fmul's gave the figures of its earlier run), both equivalence chains and
+the six gate-level runs pass. Release 1.2 is not named (Known issues). By our
+reading of the Known issues, none of them is a data corruption or a hang.
 
 ## Conformance
 
