@@ -143,7 +143,8 @@ Byte strobes are ignored, so every write is a full-word write.
      - RESTART
      - WO
      - n/a
-     - [0] SQ (restart the submission queue), [1] CQ (restart the completion queue)
+     - [0] SQ (restart the submission queue), [1] CQ (restart the completion queue).
+       A RESTART of a queue that is not stopped has no effect.
    * - 0x040
      - IRQ_STATUS
      - RW1C
@@ -603,9 +604,10 @@ error changes that. Only HASH_G2 and HASH_G1 have a point of no return, which a
 job reaches when its field work has finished and the block starts the write of
 its result. An ABORT reaches such a job only if its write (address and data) is
 taken at least 10 cycles before the cycle in which the first AWVALID of the
-result is asserted. When the job runs alone and the responses of all earlier
-register writes have been taken, this bound is exact, and an ABORT taken 10 or
-more cycles ahead aborts the job. An ABORT taken later has no effect on the job,
+result is asserted. When the job runs alone, the responses of all earlier
+register writes have been taken and the event of each refused one among them has
+reached the error log, this bound is exact, and an ABORT taken 10 or more cycles
+ahead aborts the job. An ABORT taken later has no effect on the job,
 which completes with OK or, if a write response is SLVERR or DECERR, with
 BUS_ERROR.
 
@@ -853,9 +855,9 @@ An event that finds the log full sets STICKY.ERRLOG_OVERFLOW and is not logged.
      - DRBG_SELFTEST_FAILED: the known-answer test of an INSTANTIATE failed
      - 0
 
-A RESTART of a queue that is not stopped has no effect. The RESTART bounds of
-SQ_FETCH_ERROR and CQ_WRITE_ERROR hold when the responses of all earlier
-register writes have been taken.
+The RESTART bounds of SQ_FETCH_ERROR and CQ_WRITE_ERROR hold when the
+responses of all earlier register writes have been taken and the event of each
+refused one among them has reached the error log.
 
 Ordering rules
 --------------
