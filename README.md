@@ -317,7 +317,7 @@ twice, and VERIFY_AGG OK and INVALID.
 | The build without G1 runs in CI only in part | `make test` runs that build in `make test-top-batch-absent`, `make test-top-no-g1-curve`, `make test-top-drain-idle`, `make test-top-drain-ports`, `make test-top-stall-probe`, `make test-top-curve` and `make test-top-stall-desc` (without the sixteen HASH_G2 behind which descriptors wait for a context, about 300 s of CPU in that build's unoptimized testbench, and with three of the fetch-error cases), and `make test-jobs` runs its refusal of HASH_G1. Its full top-level test, `make test-top-no-g1`, is outside `make test`, and CI runs it only on the copy of mutant row M33, whose change is proved equivalent to the design. The refusal of HASH_G1 at the top level (INVALID, also with a bad DST and with 4,097 bytes) is a case of that test alone |
 | A hash result at infinity is not reached at the top level | no message is known to hash to infinity, for either hash. The infinity encoding (0x40, then zeros) is checked in `make test-parse` for results of two and four words, with single zero words that must not count as infinity. u1 = −u0 is checked in two halves: `make test-map` checks that the map's two images are opposite points, and `make test-g1` that opposite images give two zero result words; no run takes one u pair through both units |
 | HASH_G1 rules checked below the top level only | an `out_addr` that is not aligned to a beat is tried at unit level only, because the top-level checker counts whole beats, and so is an abort against a failing HASH_G1 result write. An abort of a HASH_G1 during its result write is not shown to come before the last write response. The abort phases of HASH_G1 are placed by a share of the timed run, and the cover points tell apart only the first two phase rows. A write to a locked table is tried at the top only at entry 70, and in the register block's unit test at entry 80, both in the G2 part, so no locked write to a G1 entry is tried, and a table whose entry 128 is left short is never tried. The BAD_LENGTH latency of HASH_G1 is not timed, BAD_DST with slot 8 is not tried, the message read errors are SLVERR only, and a reserved entry shows only through a wrong result |
-| Release 1.2 is not named | the batch throughput targets were met once, by `make perf-batch-parts`, which runs the three parts of `make perf-batch` as separate runs on one seed (one run, on a loaded machine). The single run of `make perf-batch` was stopped in its third part (its first two parts gave the same batch figure and 59.5% against VERIFY_AGG), and `make test-top-batch-127` / `-invalid` were not run to the end (the OK case passed 12 million cycles with no failed check before it was stopped), so the 127-record batch is not shown to complete at the top level. The margin of the malformed-batch figure is small (9.3% against 10%). `make figure-batch-rejections` has been run once on the current RTL, on seed 1 (Measured results). The unit figure behind the NOT_ON_CURVE target is the 256 Legendre symbols of `make test-fmul`. The DRBG has assertions but no formal properties, the job table's proof admits no VERIFY_BATCH (its harness answers no scalar request), and the gate-level runs hold no VERIFY_BATCH |
+| Release 1.2 is not named | the batch throughput targets were met by `make perf-batch-parts`, which runs the three parts of `make perf-batch` as separate runs on one seed (one run of the current RTL, on a loaded machine). The single run of `make perf-batch` was stopped in its third part (its first two parts gave the same batch figure and 59.5% against VERIFY_AGG), and `make test-top-batch-127` / `-invalid` were not run to the end (the OK case passed 12 million cycles with no failed check before it was stopped), so the 127-record batch is not shown to complete at the top level. The margin of the malformed-batch figure is small (9.3% against 10%). `make figure-batch-rejections` has been run once on the current RTL, on seed 1 (Measured results). The unit figure behind the NOT_ON_CURVE target is the 256 Legendre symbols of `make test-fmul`. The DRBG has assertions but no formal properties, the job table's proof admits no VERIFY_BATCH (its harness answers no scalar request), and the gate-level runs hold no VERIFY_BATCH |
 | RESEED takes longer than estimated | it takes more than twice the 900 cycles first estimated (Measured results, `make test-drbg`), because each Hash_df output block of a reseed takes two compressions on the one round pipeline. No target is set for the DRBG commands, and the scalar latency target excludes a running command |
 | The DRBG's known-answer test does not exercise C | the compared Hashgen block depends on V alone. The stream comparison of `make test-drbg` and the top-level scalar checker do exercise C |
 | The DRBG tests run in the default build only | the four-context layout build has no scalar checker, so `make test-top-drbg-*` and the batch tests are not run there |
