@@ -76,6 +76,29 @@ eqy_proof M48 rtl/pkg/hbv_pkg.sv rtl/seq/hbv_seq_pkg.sv rtl/seq/hbv_exp_rom_pkg.
 eqy_proof M52 rtl/pkg/hbv_pkg.sv rtl/common/hbv_sha256_round.sv rtl/drbg/hbv_drbg_kat_pkg.sv \
   rtl/drbg/hbv_drbg.sv
 
+# MITER
+# The original unit and the mutant copy, its module renamed, side by side in one harness whose
+# outputs SymbiYosys proves equal by k-induction.
+miter_proof() {
+  local id=$1 module=$2 proof=${1,,} folder
+  shift 2
+  chosen_row "$id" || return 0
+  folder=$work/$proof
+  mkdir -p "$folder"
+  cp "$@" "dv/mutants/proofs/$proof.sby" "dv/mutants/proofs/${module}_${proof}_miter.sv" "$folder/"
+  if mutant_copy "$id" "$folder/mutant" &&
+     perl -i -pe "s/^module $module\$/module ${module}_$proof/" "$folder/mutant/$module.sv" &&
+     (cd "$folder" && sby -f "$proof.sby" prove cover > "$work/$proof.log" 2>&1); then
+    echo "$id proved: $(grep -h -o 'successful proof by k-induction' "$folder/${proof}_prove/logfile.txt")"
+    proved=$((proved + 1))
+  else
+    echo "$id proof failed: $work/$proof.log"
+    failed=$((failed + 1))
+  fi
+}
+
+miter_proof M56 hbv_jobs_admit rtl/pkg/hbv_pkg.sv rtl/jobs/hbv_jobs_pkg.sv rtl/jobs/hbv_jobs_admit.sv
+
 cd "$root"
 
 # A row that says it is proved equivalent but has no proof above fails here.
