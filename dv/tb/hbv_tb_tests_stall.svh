@@ -345,7 +345,7 @@ task automatic desc_fetch_errors(bit sweep);
     desc_fetch_error("fetch_length", 1, RESP_SLVERR);
     desc_fetch_error("fetch_flags", 3, RESP_DECERR);
     desc_fetch_error("fetch_opcode", 0, RESP_DECERR);
-    $display("skipped: the other fetch error placements, run in the default build");
+    $display("skipped: the other fetch error placements, run in the default build and with +stall_desc_full");
     return;
   end
   foreach (early[k]) begin
@@ -361,8 +361,11 @@ task automatic desc_fetch_errors(bit sweep);
 endtask
 
 // Sixteen HASH_G2 jobs run for about 250,000 cycles, which the build without G1, compiled without
-// optimization, takes minutes to simulate. That build leaves them out and samples the fetch errors.
+// optimization, takes minutes to simulate. That build leaves them out and samples the fetch errors
+// unless +stall_desc_full is given.
 task automatic test_stall_descriptor();
+  bit full = has_g1 || $test$plusargs("stall_desc_full");
+
   load_cases(has_g1 ? "dv/tests/cases/top_stall_desc.cases" : "dv/tests/cases/top_stall_desc_no_g1.cases",
              RESP_SLVERR);
   bring_up();
@@ -380,10 +383,10 @@ task automatic test_stall_descriptor();
   stall_report();
   expect_no_error("descriptor lengths behind a stalled beat");
 
-  if (has_g1) desc_behind_running();
-  else $display("skipped: descriptors behind sixteen HASH_G2 jobs, run in the default build");
+  if (full) desc_behind_running();
+  else $display("skipped: descriptors behind sixteen HASH_G2 jobs, run in the default build and with +stall_desc_full");
   desc_behind_finished();
-  desc_fetch_errors(has_g1);
+  desc_fetch_errors(full);
   if (has_pairing && has_g1) batch_checker_finish("descriptor checks from the first beat");
 endtask
 

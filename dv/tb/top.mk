@@ -414,6 +414,12 @@ test-top-stall-desc: $(TB_DEFAULT) $(TB_NO_G1)
 	$(TB_NO_G1) $(SIM_ARGS) +cycles=23000 +test=stall_desc +g1=0 || status=1; \
 	exit $$status
 
+# Outside make test: the same test in the build without G1 with the descriptors behind sixteen
+# HASH_G2 jobs and every fetch error placement (about 263,000 cycles, 630 s of CPU)
+.PHONY: test-top-stall-desc-no-g1-full
+test-top-stall-desc-no-g1-full: $(TB_NO_G1)
+	$(TB_NO_G1) $(SIM_ARGS) +cycles=530000 +test=stall_desc +g1=0 +stall_desc_full
+
 # Unlock, DST commit and UNINSTANTIATE after the completion of a descriptor rejected from its first
 # beat, with the second beat of its entry held, then again once the entry has been read, and a
 # rejected entry whose last two beats fail
