@@ -1975,11 +1975,14 @@ class StallProbes:
         case.desc.key_addr = relocate(case, case.desc.key_addr, table_bytes, start)
         self.close(case, start + byte, Status.BAD_LENGTH)
 
-    def descriptor_length(self, opcode, length):
+    def descriptor_length(self, opcode, length, keys="g1", count=1):
         """A descriptor's msg_len, decided by byte 7 of the ring entry, which the testbench knows."""
-        name = f"stall_desc_{txn.OPCODE_NAMES[opcode].lower()}_{length}_at_{DESC_LENGTH_BYTE}"
+        kind = txn.OPCODE_NAMES[opcode].lower()
+        if (keys, count) != ("g1", 1):
+            kind += f"_{keys}_{count}"
+        name = f"stall_desc_{kind}_{length}_at_{DESC_LENGTH_BYTE}"
         if opcode == txn.OPC_VERIFY_FAST:
-            case = self.builder(opcode, name, 1, "g1", msg_len=PROBE_LENGTHS[length])
+            case = self.builder(opcode, name, count, keys, msg_len=PROBE_LENGTHS[length])
         else:
             case, _ = self.cases.hash_job(name, msg_len=PROBE_LENGTHS[length])
             case.desc.opcode = opcode
@@ -2066,6 +2069,9 @@ def stall_descriptor_cases(cases):
     for opcode in opcodes:
         for length in PROBE_LENGTHS:
             probes.descriptor_length(opcode, length)
+    if txn.OPC_VERIFY_FAST in opcodes:
+        for keys, count in (("trusted", 1), ("g1", 128), ("trusted", 128)):
+            probes.descriptor_length(txn.OPC_VERIFY_FAST, "1100", keys, count)
 
     # contexts taken, one waiting for a context, then a rejection, twice
     for k, length in enumerate(DESC_BUSY_LENGTHS):
