@@ -131,7 +131,7 @@ busy output, which the table refusals read and none of these runs uses.
 | Scalars back to back, INSTANTIATE with its known-answer test, RESEED | 784 cycles each, 2,331, 2,070 | none | `make test-drbg` |
 | Legendre symbols: 128, 256 | 7,252 and 14,501 cycles (eight engines) | 256 within 30,000 | `make test-fmul` |
 | Parser rejection of a bad flag, range or length byte of every encoding and record, the read held for 2,000 cycles after the beat that carries the byte: that beat to the parser's failure report | at most 5 cycles, seeds 1 to 8 | 1,000 from the offending byte | `make test-parse` |
-| BAD_LENGTH and INVALID of a descriptor, decided from the first 16 bytes of its ring entry: the second beat held 2,000 cycles (HASH_G2, HASH_G1, VERIFY_FAST, msg_len 4,097 to 65,535), and entries behind a descriptor that waits for a context held by sixteen HASH_G2; first beat of the entry to the completion's AWVALID | 9 to 15 cycles; 187 (186 without G1) behind a full completion ring, most of it the queued completion writes ahead | 1,000 | `make test-top-stall-desc` |
+| BAD_LENGTH and INVALID of a descriptor, decided from the first 16 bytes of its ring entry: the second beat held 2,000 cycles (HASH_G2, HASH_G1, VERIFY_FAST with one compressed key, msg_len 4,097, 4,352 and 65,535, and VERIFY_FAST with one trusted key and with 128 keys of each format, msg_len 4,352), and entries behind a descriptor that waits for a context held by sixteen HASH_G2; first beat of the entry to the completion's AWVALID | 9 to 15 cycles; 173 (186 without G1) behind a full completion ring, most of it the queued completion writes ahead | 1,000 | `make test-top-stall-desc` |
 | The same faults at the top level in CHECK_G1, CHECK_G2, VERIFY_FAST, VERIFY_AGG and VERIFY_BATCH, the beat after the deciding byte held for 2,000 cycles (63 placements in the default build, 30 without pairing): deciding byte's beat to the completion's AWVALID | at most 25 cycles | 1,000 | `make test-top-stall-reject` |
 | Every kind of deciding flag, range and length byte at the first, middle and last byte of its beat and on each side of a 4 KiB boundary, in CHECK_G1, CHECK_G2 and the keys, signatures and record lengths of the verify commands at their first, middle and last record (446 placements in the default build, 145 without G1, and the 118 of CHECK_G1 and CHECK_G2 alone without pairing), the beat after the deciding byte held for 2,000 cycles: deciding byte's beat to the completion's AWVALID | at most 24 cycles (17 without G1, 17 without pairing) | 1,000 | `make test-top-stall-probe` |
 | Both stall sweeps on seeds 2 to 5, which change the memory's ready pattern and the initial state but not the placements: worst of each seed from 2 to 5 | probes 25, 26, 29, 26 cycles in the default build, 16, 22, 19, 18 without G1, 18, 17, 20, 19 without pairing; rejections 32, 27, 28, 25 in the default build, 16, 19, 15, 16 without pairing | 1,000 | `make test-top-stall-seeds` |
