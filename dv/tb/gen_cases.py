@@ -20,6 +20,23 @@ from hbv_model.field import P, R_ORDER  # noqa: E402
 FILLER_OPCODE = 0x00
 
 
+def point_check(cases, name, opcode, data, **fields):
+    """A CHECK_G2 with data as its signature, or a CHECK_G1 with data as its key."""
+    case = cases.new(name, opcode, **fields)
+    if opcode == txn.OPC_CHECK_G2:
+        case.desc.sig_addr = case.put(cs.SIG_OFFSET, data)
+    else:
+        case.desc.key_addr = case.put(cs.KEY_OFFSET, data)
+    return case
+
+
+def valid_encoding(cases, opcode):
+    """A signature that passes CHECK_G2, or a key that passes CHECK_G1."""
+    if opcode == txn.OPC_CHECK_G2:
+        return cases.valid_signature()
+    return enc.g1_compress(G1.mul(G1_GEN, cases.secret()))
+
+
 def hash_cases(cases):
     cases.close(*cases.hash_job("hash_one"))
     for length in (0, 1, 32, 4096):
@@ -2049,11 +2066,7 @@ DESC_FULL_JOBS = 18  # two queued completions and sixteen contexts
 
 
 def bad_flags_check_g2(cases, name):
-    signature = bytearray(cases.valid_signature())
-    signature[0] &= ~enc.FLAG_C & 0xFF
-    case = cases.new(name, txn.OPC_CHECK_G2)
-    case.desc.sig_addr = case.put(cs.SIG_OFFSET, bytes(signature))
-    return case
+    return point_check(cases, name, txn.OPC_CHECK_G2, cn.with_flags(cases.valid_signature(), 0, enc.FLAG_C))
 
 
 def stall_descriptor_cases(cases):
@@ -2320,23 +2333,16 @@ def restart_cases(cases):
     """Short CHECK_G2 jobs whose completion write or descriptor read fails, a job posted after
     each, and a CHECK_G2 that runs long enough to be in flight while running queues are
     restarted. Every descriptor is valid, so a failed fetch decides nothing from its first beat."""
-    case = cases.new("restart_bad_flags", txn.OPC_CHECK_G2)
-    case.desc.sig_addr = case.put(cs.SIG_OFFSET, cn.with_flags(cases.valid_signature(), 0, enc.FLAG_C))
-    cases.close(case, Status.BAD_FLAGS)
-    case = cases.new("restart_infinity", txn.OPC_CHECK_G2)
-    case.desc.sig_addr = case.put(cs.SIG_OFFSET, cn.INFINITY_G2)
-    cases.close(case, Status.INFINITY)
-    case = cases.new("restart_follower", txn.OPC_CHECK_G2)
-    case.desc.sig_addr = case.put(cs.SIG_OFFSET, cn.with_flags(cases.valid_signature(), enc.FLAG_I))
-    cases.close(case, Status.BAD_FLAGS)
-    case = cases.new("restart_check_ok", txn.OPC_CHECK_G2)
-    case.desc.sig_addr = case.put(cs.SIG_OFFSET, cases.valid_signature())
-    cases.close(case, Status.OK)
+    cases.close(bad_flags_check_g2(cases, "restart_bad_flags"), Status.BAD_FLAGS)
+    cases.close(point_check(cases, "restart_infinity", txn.OPC_CHECK_G2, cn.INFINITY_G2), Status.INFINITY)
+    cases.close(point_check(cases, "restart_follower", txn.OPC_CHECK_G2,
+                            cn.with_flags(cases.valid_signature(), enc.FLAG_I)), Status.BAD_FLAGS)
+    cases.close(point_check(cases, "restart_check_ok", txn.OPC_CHECK_G2, cases.valid_signature()), Status.OK)
     for k in range(4):
-        case = cases.new(f"restart_quick_{k}", txn.OPC_CHECK_G2)
-        case.desc.sig_addr = case.put(cs.SIG_OFFSET, cn.INFINITY_G2 if k % 2 else
-                                      cn.with_flags(cases.valid_signature(), 0, enc.FLAG_C))
-        cases.close(case, Status.INFINITY if k % 2 else Status.BAD_FLAGS)
+        if k % 2:
+            cases.close(point_check(cases, f"restart_quick_{k}", txn.OPC_CHECK_G2, cn.INFINITY_G2), Status.INFINITY)
+        else:
+            cases.close(bad_flags_check_g2(cases, f"restart_quick_{k}"), Status.BAD_FLAGS)
 
 
 def add_offending(path):
@@ -2423,7 +2429,7 @@ def ring_random_cases(cases):
     for k in range(24):
         g2 = k % 2 == 0
         opcode = txn.OPC_CHECK_G2 if g2 else txn.OPC_CHECK_G1
-        valid = cases.valid_signature() if g2 else enc.g1_compress(G1.mul(G1_GEN, cases.secret()))
+        valid = valid_encoding(cases, opcode)
         coordinates = len(valid) // 48
         kind = k // 2 % 4
         if kind == 0:
@@ -2436,22 +2442,14 @@ def ring_random_cases(cases):
             data, expected = cn.raw_x_encoding(words, enc.FLAG_C), Status.X_OUT_OF_RANGE
         else:
             data, expected = (cn.INFINITY_G2 if g2 else cn.INFINITY_G1), Status.INFINITY
-        case = cases.new(f"ring_encoding_{k}", opcode, kfmt=rng.randrange(256), count=rng.randrange(0x10000),
-                         msg_len=rng.randrange(0x10000), dst_slot=rng.randrange(256))
-        if g2:
-            case.desc.sig_addr = case.put(cs.SIG_OFFSET, data)
-        else:
-            case.desc.key_addr = case.put(cs.KEY_OFFSET, data)
-        cases.close(case, expected)
+        cases.close(point_check(cases, f"ring_encoding_{k}", opcode, data, kfmt=rng.randrange(256),
+                                count=rng.randrange(0x10000), msg_len=rng.randrange(0x10000),
+                                dst_slot=rng.randrange(256)), expected)
 
     # checks and hashes that run their field work
     for k in range(16):
-        case = cases.new(f"ring_check_{k}", txn.OPC_CHECK_G2 if k % 2 == 0 else txn.OPC_CHECK_G1)
-        if k % 2 == 0:
-            case.desc.sig_addr = case.put(cs.SIG_OFFSET, cases.valid_signature())
-        else:
-            case.desc.key_addr = case.put(cs.KEY_OFFSET, enc.g1_compress(G1.mul(G1_GEN, cases.secret())))
-        cases.close(case, Status.OK)
+        opcode = txn.OPC_CHECK_G2 if k % 2 == 0 else txn.OPC_CHECK_G1
+        cases.close(point_check(cases, f"ring_check_{k}", opcode, valid_encoding(cases, opcode)), Status.OK)
     for k in range(3):
         cases.close(*cases.hash_job(f"ring_hash_g2_{k}", msg_len=rng.randrange(1, 64)))
         hash_g1(cases, f"ring_hash_g1_{k}", msg_len=rng.randrange(1, 64))
