@@ -259,6 +259,16 @@ module tb_hbv_csr;
   assign ring_rsp_valid  = response_gate ? gate_rsp_valid : dma_wr_rsp_valid[CLIENT_RING];
   assign ring_rsp        = response_gate ? gate_rsp : dma_wr_rsp;
 
+  task automatic wait_entry_held();
+    while (beats_held.size() < 4) @(posedge clk);
+    @(negedge clk);
+  endtask
+
+  task automatic let_beats(int unsigned n);
+    beats_let = n;
+    while (beats_let != 0) @(posedge clk);
+  endtask
+
   always_comb begin
     dma_rd_req_valid               = '0;
     dma_rd_req_valid[CLIENT_RING]  = rd_req_valid;
@@ -477,6 +487,28 @@ module tb_hbv_csr;
 
   task automatic cycles(int unsigned n);
     repeat (n) @(posedge clk);
+  endtask
+
+  // MEMORY FAULTS
+  function automatic logic [63:0] sq_beat(int unsigned index, int unsigned beat);
+    return SqBase + 64'(64 * (index % 256) + 16 * beat);
+  endfunction
+
+  function automatic logic [63:0] cq_entry(int unsigned index);
+    return CqBase + 64'(16 * (index % 256));
+  endfunction
+
+  // An error response on the 16 bytes at addr
+  function automatic void fail_beat(logic [63:0] addr, logic [1:0] resp);
+    u_mem.store.windows.push_back('{lo: addr, hi: addr + 16, resp: resp});
+  endfunction
+
+  // The faults cleared and the submission queue restarted, then n descriptors run
+  task automatic restart_fetch(int unsigned n);
+    u_mem.store.windows.delete();
+    reg_write(RESTART, 32'h1);
+    run_jobs(n);
+    expect_reg(STATUS, 32'h11, "running after restart");
   endtask
 
   // JOB TABLE MODEL
@@ -1167,10 +1199,8 @@ module tb_hbv_csr;
   task automatic test_fetch_error();
     int unsigned e = errors;
     int unsigned first = sq_tail;
-    logic [63:0] bad;
     clear_events();
-    bad = SqBase + 64'(64 * ((sq_tail + 5) % 256) + 32);
-    u_mem.store.windows.push_back('{lo: bad, hi: bad + 16, resp: AXI_RESP_SLVERR});
+    fail_beat(sq_beat(sq_tail + 5, 2), AXI_RESP_SLVERR);
     post(12);
     run_jobs(5);
     cycles(200);
@@ -1183,10 +1213,7 @@ module tb_hbv_csr;
     reg_write(RESTART, 32'h1);
     cycles(200);
     expect_reg(STATUS, 32'h13, "stopped again on retry");
-    u_mem.store.windows.delete();
-    reg_write(RESTART, 32'h1);
-    run_jobs(7);
-    expect_reg(STATUS, 32'h11, "running after restart");
+    restart_fetch(7);
     if (!exactly_once(first, 12)) error("completion count");
     clear_events();
     report("descriptor fetch error and restart", e);
@@ -1207,10 +1234,8 @@ module tb_hbv_csr;
     rests_before = rests;
     ar_before    = u_mem.ar_count;
     post(2);
-    while (beats_held.size() < 4) @(posedge clk);
-    @(negedge clk);
-    beats_let = 1;
-    while (beats_let != 0) @(posedge clk);
+    wait_entry_held();
+    let_beats(1);
     cycles(2);
     if (last_head_cycle != first_beat_cycle + 1)
       error($sformatf("head %0d cycles after its beat", last_head_cycle - first_beat_cycle));
@@ -1218,14 +1243,11 @@ module tb_hbv_csr;
     expect_reg(CQ_TAIL, 32'(8'(cq_head + 1)), "completion written while the rest is held");
     expect_reg(SQ_HEAD, 32'(first), "SQ_HEAD before the last beat");
     if (u_mem.ar_count != ar_before + 1) error("entry fetched behind a rejected head");
-    beats_let = 3;
-    while (beats_let != 0) @(posedge clk);
+    let_beats(3);
     cycles(20);
     expect_reg(SQ_HEAD, 32'((first + 1) % 256), "SQ_HEAD after the last beat");
-    while (beats_held.size() < 4) @(posedge clk);
-    @(negedge clk);
-    beats_let = 4;
-    while (beats_let != 0) @(posedge clk);
+    wait_entry_held();
+    let_beats(4);
     cycles(20);
     if (rests != rests_before) error("rest of a rejected entry offered as a descriptor");
     reject_heads = 1'b0;
@@ -1264,10 +1286,8 @@ module tb_hbv_csr;
     int unsigned first = sq_tail;
     int unsigned heads_before;
     int unsigned drops_before;
-    logic [63:0] bad;
     clear_events();
-    bad = SqBase + 64'(64 * ((first + 1) % 256) + 48);
-    u_mem.store.windows.push_back('{lo: bad, hi: bad + 16, resp: AXI_RESP_SLVERR});
+    fail_beat(sq_beat(first + 1, 3), AXI_RESP_SLVERR);
     heads_before = heads;
     drops_before = drops;
     post(3);
@@ -1279,10 +1299,7 @@ module tb_hbv_csr;
     if (heads != heads_before + 2) error($sformatf("%0d heads", heads - heads_before));
     if (stage_held) error("dropped head kept in the stage");
     if (taken.size() != 1) error($sformatf("%0d descriptors taken", taken.size()));
-    u_mem.store.windows.delete();
-    reg_write(RESTART, 32'h1);
-    run_jobs(3);
-    expect_reg(STATUS, 32'h11, "running after restart");
+    restart_fetch(3);
     if (heads != heads_before + 4) error("failed entry not read again");
     if (!exactly_once(first, 3)) error("completion count");
     clear_events();
@@ -1297,10 +1314,8 @@ module tb_hbv_csr;
     int unsigned drops_before;
     int unsigned ar_before;
     int unsigned rests_before;
-    logic [63:0] bad;
     clear_events();
-    bad = SqBase + 64'(64 * (first % 256) + 32);
-    u_mem.store.windows.push_back('{lo: bad, hi: bad + 16, resp: AXI_RESP_SLVERR});
+    fail_beat(sq_beat(first, 2), AXI_RESP_SLVERR);
     reject_index = int'(first % 256);
     drops_before = drops;
     rests_before = rests;
@@ -1316,12 +1331,9 @@ module tb_hbv_csr;
     drain_completions(1);
     if (u_mem.ar_count != ar_before + 1) error("entry fetched behind the stopped queue");
     if (rests != rests_before) error("rest of a rejected entry offered");
-    u_mem.store.windows.delete();
     reject_index = -1;
-    reg_write(RESTART, 32'h1);
-    run_jobs(1);
+    restart_fetch(1);
     if (!exactly_once(first, 2)) error("completion count");
-    expect_reg(STATUS, 32'h11, "running after restart");
     clear_events();
     report("later-beat error after a rejected head", e);
   endtask
@@ -1341,17 +1353,14 @@ module tb_hbv_csr;
     int unsigned e = errors;
     int unsigned first = sq_tail;
     int unsigned hits;
-    logic [63:0] bad;
     logic [31:0] value;
     clear_events();
 
     // submission queue, error on the last beat
-    bad = SqBase + 64'(64 * (first % 256) + 48);
-    u_mem.store.windows.push_back('{lo: bad, hi: bad + 16, resp: AXI_RESP_SLVERR});
+    fail_beat(sq_beat(first, 3), AXI_RESP_SLVERR);
     beat_gate = 1'b1;
     post(1);
-    while (beats_held.size() < 4) @(posedge clk);
-    @(negedge clk);
+    wait_entry_held();
     beats_let = 3;
     beat_on_sq_restart = 1'b1;
     hits = sq_restart_hits;
@@ -1373,8 +1382,7 @@ module tb_hbv_csr;
 
     // completion queue, error response
     first = sq_tail;
-    bad = CqBase + 64'(16 * cq_head);
-    u_mem.store.windows.push_back('{lo: bad, hi: bad + 16, resp: AXI_RESP_DECERR});
+    fail_beat(cq_entry(cq_head), AXI_RESP_DECERR);
     response_gate = 1'b1;
     post(1);
     while (taken.size() < 1) @(posedge clk);
@@ -1406,11 +1414,9 @@ module tb_hbv_csr;
   task automatic test_write_error();
     int unsigned e = errors;
     int unsigned first = sq_tail;
-    logic [63:0] bad;
     logic [31:0] value;
     clear_events();
-    bad = CqBase + 64'(16 * ((cq_head + 3) % 256));
-    u_mem.store.windows.push_back('{lo: bad, hi: bad + 16, resp: AXI_RESP_DECERR});
+    fail_beat(cq_entry(cq_head + 3), AXI_RESP_DECERR);
     post(10);
     while (taken.size() < 10) @(posedge clk);
     complete_taken(8'(ST_OK));
@@ -2250,7 +2256,6 @@ module tb_hbv_csr;
     int unsigned first = sq_tail;
     logic [31:0] entry;
     logic [31:0] rest[$];
-    logic [63:0] bad;
     clear_events();
 
     // each event alone
@@ -2305,8 +2310,7 @@ module tb_hbv_csr;
     clear_events();
 
     // in the cycle of a descriptor fetch error
-    bad = SqBase + 64'(64 * (sq_tail % 256));
-    u_mem.store.windows.push_back('{lo: bad, hi: bad + 16, resp: AXI_RESP_SLVERR});
+    fail_beat(sq_beat(sq_tail, 0), AXI_RESP_SLVERR);
     drbg_fetch_hits = 0;
     drbg_on_fetch_error = 1'b1;
     post(1);
