@@ -110,6 +110,10 @@ package hbv_tb_pkg;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [1:0] RESP_DECERR = 2'b11;
 
+  function automatic string resp_name(logic [1:0] resp);
+    return resp == RESP_SLVERR ? "SLVERR" : resp == RESP_DECERR ? "DECERR" : "OKAY";
+  endfunction
+
   // TEST COUNTS
   /* verilator lint_off PROCASSINIT */
   int unsigned checks_passed = 0;

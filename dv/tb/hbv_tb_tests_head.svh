@@ -48,7 +48,6 @@ task automatic test_head_refusals();
   job_case_t   job;
   logic [63:0] entry;
   longint      start;
-  logic [31:0] status;
 
   load_cases("dv/tests/cases/top_stall_desc.cases", RESP_SLVERR);
   test_watchdog(HEAD_TEST_CYCLES, "descriptors rejected from their first beat");
@@ -108,7 +107,6 @@ task automatic test_head_refusals();
   host.write(REG_RESTART, 32'h1);
   submit(index);
   wait_all(20_000);
-  host.read(REG_STATUS, status);
-  check(!status[STATUS_SQ_STOPPED], $sformatf("STATUS after RESTART[0] reads %h", status));
+  expect_bit(REG_STATUS, STATUS_SQ_STOPPED, 0, "after RESTART[0]");
   expect_no_error("after RESTART[0]");
 endtask

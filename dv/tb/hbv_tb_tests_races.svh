@@ -118,12 +118,14 @@ function automatic bit any_read(logic [63:0] addr, int unsigned bytes);
   return 0;
 endfunction
 
-task automatic release_reads_at(longint at);
+// The read or write hold is let go at the falling edge before rising edge `at`
+task automatic release_hold_at(bit writes, longint at);
   @(negedge clk);
   while (cycle < at - 1) @(negedge clk);
-  check(cycle == at - 1, $sformatf("read hold timed for cycle %0d released at cycle %0d", at,
-                                   cycle + 1));
-  read_hold = 0;
+  check(cycle == at - 1, $sformatf("%s hold timed for cycle %0d released at cycle %0d",
+                                   writes ? "write" : "read", at, cycle + 1));
+  if (writes) write_hold = 0;
+  else read_hold = 0;
 endtask
 
 // STATUS.BUS_IDLE UNDER DRAIN
@@ -312,7 +314,7 @@ task automatic write_at_descriptor(int unsigned index, logic [11:0] addr, logic 
   release_at = cycle + 16 + (offset < -RACE_RELEASE_BEATS ? -offset - RACE_RELEASE_BEATS : 0);
   fork
     begin
-      release_reads_at(release_at);
+      release_hold_at(0, release_at);
       if (hold_bytes > 0) hold_reads(hold_addr, hold_bytes);
     end
     host.write_at(addr, data, release_at + RACE_RELEASE_BEATS + offset);

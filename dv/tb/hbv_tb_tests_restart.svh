@@ -44,8 +44,6 @@ restart_burst_t restart_reads[$];  // last beat taken
 restart_burst_t restart_w_open[$];  // address taken, data pending
 restart_burst_t restart_b_open[16][$];
 restart_burst_t restart_r_open[16][$];
-longint         restart_lite_aw = -1;
-longint         restart_lite_w = -1;
 int unsigned    restart_lite_open = 0;  // register writes whose response is not yet taken
 int unsigned    restart_lite_open_at_aw = 0;  // the same, when the last write address was taken
 /* verilator lint_on PROCASSINIT */
@@ -96,11 +94,9 @@ always @(posedge clk) begin
   end
   if (s_axil_bvalid && s_axil_bready && restart_lite_open > 0) restart_lite_open--;
   if (s_axil_awvalid && s_axil_awready) begin
-    restart_lite_aw = restart_edges;
     restart_lite_open_at_aw = restart_lite_open;
     restart_lite_open++;
   end
-  if (s_axil_wvalid && s_axil_wready) restart_lite_w = restart_edges;
 end
 
 function automatic void restart_forget();
@@ -135,20 +131,6 @@ function automatic bit restart_data_taken(logic [63:0] addr);
   return 0;
 endfunction
 
-function automatic string restart_resp_name(logic [1:0] resp);
-  return resp == RESP_SLVERR ? "SLVERR" : resp == RESP_DECERR ? "DECERR" : "OKAY";
-endfunction
-
-// The read or write hold is let go at the falling edge before rising edge `at`
-task automatic restart_release_at(bit writes, longint at);
-  @(negedge clk);
-  while (cycle < at - 1) @(negedge clk);
-  check(cycle == at - 1, $sformatf("%s hold timed for cycle %0d released at cycle %0d",
-                                   writes ? "write" : "read", at, cycle + 1));
-  if (writes) write_hold = 0;
-  else read_hold = 0;
-endtask
-
 // HELPERS
 int unsigned restart_hangs = 0;
 
@@ -175,9 +157,9 @@ task automatic restart_placed(logic [63:0] addr, bit is_write, longint restart_a
     @(negedge clk);
     restart_finished(addr, is_write, found);
   end
-  check(restart_lite_aw == restart_at && restart_lite_w == restart_at, $sformatf(
-        "%s: RESTART taken at cycles %0d and %0d, placed at %0d", what, restart_lite_aw,
-        restart_lite_w, restart_at));
+  check(lite_aw_cycle == restart_at && lite_w_cycle == restart_at, $sformatf(
+        "%s: RESTART taken at cycles %0d and %0d, placed at %0d", what, lite_aw_cycle, lite_w_cycle,
+        restart_at));
   check(restart_lite_open_at_aw == 0, $sformatf(
         "%s: %0d earlier register writes without their response at the RESTART", what,
         restart_lite_open_at_aw));
@@ -188,8 +170,8 @@ task automatic restart_placed(logic [63:0] addr, bit is_write, longint restart_a
   end
   check(found[0].done == done_at && found[0].resp == resp, $sformatf(
         "%s: held %s at %h finished at cycle %0d with %s, placed at %0d with %s", what,
-        is_write ? "write" : "read", addr, found[0].done, restart_resp_name(found[0].resp), done_at,
-        restart_resp_name(resp)));
+        is_write ? "write" : "read", addr, found[0].done, resp_name(found[0].resp), done_at,
+        resp_name(resp)));
   if (!is_write) begin
     check(found[0].error_beat == error_at, $sformatf(
           "%s: first failing beat at cycle %0d, placed at %0d", what, found[0].error_beat,
@@ -201,6 +183,76 @@ task automatic restart_wait(longint limit, string what, output bit done);
   wait_all(limit, 0, 1);
   done = completions_seen == completions_expected && cq_head == cq_next;
   if (!done) $display("  %s: %0d of %0d completions", what, completions_seen, completions_expected);
+endtask
+
+task automatic restart_begin(string what);
+  step(what);
+  test_watchdog(RESTART_CASE_CYCLES, what);
+  restart_forget();
+  error_windows.delete();
+endtask
+
+// A held write is seen once its data is taken, a held read once its address is
+function automatic bit restart_held(bit is_write, logic [63:0] addr);
+  return is_write ? restart_data_taken(addr) : read_hold_ar >= 0;
+endfunction
+
+task automatic restart_wait_held(bit is_write, logic [63:0] addr, string what, output bit seen);
+  longint start = cycle;
+  @(negedge clk);
+  while (!restart_held(is_write, addr) && cycle - start < RESTART_WAIT_CYCLES) @(negedge clk);
+  seen = restart_held(is_write, addr);
+  if (!seen) begin
+    check(0, $sformatf("%s: %s not seen", what, is_write ? "completion write" : "descriptor read"));
+    restart_recover(what);
+  end
+endtask
+
+// The RESTART placed offset cycles from the held burst's response or last beat
+function automatic void restart_plan(int offset, output longint restart_at, output longint burst_at);
+  longint plan = cycle + RESTART_LEAD;
+  restart_at = offset < 0 ? plan : plan + longint'(offset);
+  burst_at = offset < 0 ? plan - longint'(offset) : plan;
+endfunction
+
+// A queue stopped on its entry must stay stopped until a further RESTART, which is then written
+task automatic restart_stays_stopped(bit is_write, logic [63:0] addr, int unsigned index, int unsigned seen,
+                                     string what);
+  int unsigned stopped_bit = is_write ? STATUS_CQ_STOPPED : STATUS_SQ_STOPPED;
+  logic [11:0] pointer = is_write ? REG_CQ_TAIL : REG_SQ_HEAD;
+  string       bit_name = is_write ? "CQ_STOPPED" : "SQ_STOPPED";
+  string       pointer_name = is_write ? "CQ_TAIL" : "SQ_HEAD";
+  expect_bit(REG_STATUS, stopped_bit, 1, {what, ", ", bit_name});
+  host.expect_reg(pointer, index, '1, {what, ", ", pointer_name, " while stopped"});
+  wait_cycles(RESTART_STOP_CYCLES);
+  check(restart_starts_at(addr, is_write) == 1 && completions_seen == seen, $sformatf(
+        "%s: entry %s %0d times and %0d completions without a further RESTART", what,
+        is_write ? "written" : "read", restart_starts_at(addr, is_write), completions_seen - seen));
+  expect_bit(REG_STATUS, stopped_bit, 1, $sformatf("%s, %s %0d cycles on", what, bit_name,
+                                                    RESTART_STOP_CYCLES));
+  host.expect_reg(pointer, index, '1, {what, ", ", pointer_name, " before the further RESTART"});
+  host.write(REG_RESTART, is_write ? 32'h2 : 32'h1);
+endtask
+
+// The entry is transferred once more after an error and exactly once otherwise, and the job is
+// consumed. A case with no completion is left to a reset.
+task automatic restart_again(bit is_write, logic [63:0] addr, int unsigned ring_index, int unsigned seen,
+                             bit failing, bit stopped, string what, output bit hung);
+  restart_burst_t found[$];
+  bit             done;
+  wait_completions(seen + 1, RESTART_WAIT_CYCLES);
+  hung = completions_seen != seen + 1;
+  if (hung) begin
+    check(0, $sformatf("%s: no completion for ring index %0d%s", what, ring_index,
+                       stopped ? " after the further RESTART" : ""));
+    restart_recover(what);
+    return;
+  end
+  restart_finished(addr, is_write, found);
+  check(found.size() == (failing ? 2 : 1) && found[found.size()-1].resp == RESP_OKAY, $sformatf(
+        "%s: entry %s %0d times", what, is_write ? "written" : "read", found.size()));
+  restart_wait(RESTART_WAIT_CYCLES, what, done);
+  check(done, $sformatf("%s: job not consumed", what));
 endtask
 
 // Exactly one completion of the job since `from` in the completion log, both queues running and
@@ -247,41 +299,27 @@ task automatic restart_cq_case(int offset, logic [1:0] resp, logic [31:0] value)
   int unsigned    from = unsigned'(completion_log.size());
   bit             failing = resp != RESP_OKAY;
   bit             stopped = failing && offset < 0;
-  longint         start;
-  longint         plan;
   longint         response_at;
   longint         restart_at;
-  bit             done;
-  logic    [31:0] status;
-  restart_burst_t found[$];
+  bit             seen_held;
+  bit             hung;
   string what = $sformatf("%s completion write at entry %0d, RESTART %h taken %0d cycles from its response",
-                          restart_resp_name(resp), entry_index, value, offset);
+                          resp_name(resp), entry_index, value, offset);
 
-  step(what);
-  test_watchdog(RESTART_CASE_CYCLES, what);
-  restart_forget();
-  error_windows.delete();
+  restart_begin(what);
   if (failing) add_error(entry, CPL_BYTES, resp, 1);
   hold_writes(entry, CPL_BYTES);
   submit(job);
 
   // The response is decided when the data is taken, so the window goes before the entry is
   // written again
-  start = cycle;
-  @(negedge clk);
-  while (!restart_data_taken(entry) && cycle - start < RESTART_WAIT_CYCLES) @(negedge clk);
-  if (!restart_data_taken(entry)) begin
-    check(0, $sformatf("%s: completion write not seen", what));
-    restart_recover(what);
-    return;
-  end
+  restart_wait_held(1, entry, what, seen_held);
+  if (!seen_held) return;
   error_windows.delete();
 
-  plan = cycle + RESTART_LEAD;
-  restart_at = offset < 0 ? plan : plan + longint'(offset);
-  response_at = offset < 0 ? plan - longint'(offset) : plan;
+  restart_plan(offset, restart_at, response_at);
   fork
-    restart_release_at(1, response_at - RESTART_B_DELAY);
+    release_hold_at(1, response_at - RESTART_B_DELAY);
     host.write_at(REG_RESTART, value, restart_at);
   join
   @(negedge clk);
@@ -289,36 +327,10 @@ task automatic restart_cq_case(int offset, logic [1:0] resp, logic [31:0] value)
 
   // A RESTART ahead of the error response leaves the queue stopped on the entry
   if (failing) expect_error(EV_CQ_WRITE_ERROR, entry_index, what);
-  if (stopped) begin
-    host.read(REG_STATUS, status);
-    check(status[STATUS_CQ_STOPPED], $sformatf("%s: STATUS reads %h, CQ_STOPPED clear", what,
-                                               status));
-    host.expect_reg(REG_CQ_TAIL, entry_index, '1, {what, ", CQ_TAIL while stopped"});
-    wait_cycles(RESTART_STOP_CYCLES);
-    check(restart_starts_at(entry, 1) == 1 && completions_seen == seen, $sformatf(
-          "%s: entry written %0d times without a further RESTART", what,
-          restart_starts_at(entry, 1)));
-    host.read(REG_STATUS, status);
-    check(status[STATUS_CQ_STOPPED], $sformatf(
-          "%s: STATUS reads %h %0d cycles on, CQ_STOPPED clear", what, status,
-          RESTART_STOP_CYCLES));
-    host.expect_reg(REG_CQ_TAIL, entry_index, '1, {what, ", CQ_TAIL before the further RESTART"});
-    host.write(REG_RESTART, 32'h2);
-  end
+  if (stopped) restart_stays_stopped(1, entry, entry_index, seen, what);
 
-  // The entry is written once more after an error response, and exactly once otherwise
-  wait_completions(seen + 1, RESTART_WAIT_CYCLES);
-  if (completions_seen != seen + 1) begin
-    check(0, $sformatf("%s: entry %0d not written again%s", what, entry_index,
-                       stopped ? " after the further RESTART" : ""));
-    restart_recover(what);
-    return;
-  end
-  restart_finished(entry, 1, found);
-  check(found.size() == (failing ? 2 : 1) && found[found.size()-1].resp == RESP_OKAY, $sformatf(
-        "%s: entry %0d written %0d times", what, entry_index, found.size()));
-  restart_wait(RESTART_WAIT_CYCLES, what, done);
-  check(done, $sformatf("%s: job not consumed", what));
+  restart_again(1, entry, ring_index, seen, failing, stopped, what, hung);
+  if (hung) return;
   host.expect_reg(REG_CQ_TAIL, (entry_index + 1) % RING_ENTRIES, '1, {what, ", CQ_TAIL"});
   host.expect_reg(REG_SQ_HEAD, sq_tail, '1, {what, ", SQ_HEAD"});
   check(restart_starts_at(SQ_BASE + 64'(ring_index * DESC_BYTES), 0) == 1, $sformatf(
@@ -342,39 +354,26 @@ task automatic restart_sq_case(int offset, int unsigned beat, logic [1:0] resp, 
   bit             failing = resp != RESP_OKAY;
   bit             stopped = failing && offset < 0;
   longint         start;
-  longint         plan;
   longint         last_at;
   longint         restart_at;
-  bit             done;
-  logic    [31:0] status;
+  bit             seen_held;
+  bit             hung;
   restart_burst_t found[$];
   string what = $sformatf("%s on beat %0d of the descriptor read at ring index %0d, RESTART %h taken %0d cycles from its last beat",
-                          restart_resp_name(resp), beat, ring_index, value, offset);
+                          resp_name(resp), beat, ring_index, value, offset);
 
-  step(what);
-  test_watchdog(RESTART_CASE_CYCLES, what);
-  restart_forget();
-  error_windows.delete();
+  restart_begin(what);
   if (failing) add_error(slot + 64'(beat * BEAT_BYTES), BEAT_BYTES, resp, 0);
   hold_reads(slot, DESC_BYTES);
   submit(job);
-
-  start = cycle;
-  @(negedge clk);
-  while (read_hold_ar < 0 && cycle - start < RESTART_WAIT_CYCLES) @(negedge clk);
-  if (read_hold_ar < 0) begin
-    check(0, $sformatf("%s: descriptor read not seen", what));
-    restart_recover(what);
-    return;
-  end
+  restart_wait_held(0, slot, what, seen_held);
+  if (!seen_held) return;
 
   // The window goes once the last beat is taken, so a second reading of the entry gets OKAY
-  plan = cycle + RESTART_LEAD;
-  restart_at = offset < 0 ? plan : plan + longint'(offset);
-  last_at = offset < 0 ? plan - longint'(offset) : plan;
+  restart_plan(offset, restart_at, last_at);
   fork
     begin
-      restart_release_at(0, last_at - RESTART_R_DELAY);
+      release_hold_at(0, last_at - RESTART_R_DELAY);
       start = cycle;
       do begin
         @(negedge clk);
@@ -390,36 +389,10 @@ task automatic restart_sq_case(int offset, int unsigned beat, logic [1:0] resp, 
 
   // A RESTART ahead of the last beat leaves the queue stopped at the entry
   if (failing) expect_error(EV_SQ_FETCH_ERROR, ring_index, what);
-  if (stopped) begin
-    host.read(REG_STATUS, status);
-    check(status[STATUS_SQ_STOPPED], $sformatf("%s: STATUS reads %h, SQ_STOPPED clear", what,
-                                               status));
-    host.expect_reg(REG_SQ_HEAD, ring_index, '1, {what, ", SQ_HEAD while stopped"});
-    wait_cycles(RESTART_STOP_CYCLES);
-    check(restart_starts_at(slot, 0) == 1 && completions_seen == seen, $sformatf(
-          "%s: entry read %0d times and %0d completions without a further RESTART", what,
-          restart_starts_at(slot, 0), completions_seen - seen));
-    host.read(REG_STATUS, status);
-    check(status[STATUS_SQ_STOPPED], $sformatf(
-          "%s: STATUS reads %h %0d cycles on, SQ_STOPPED clear", what, status,
-          RESTART_STOP_CYCLES));
-    host.expect_reg(REG_SQ_HEAD, ring_index, '1, {what, ", SQ_HEAD before the further RESTART"});
-    host.write(REG_RESTART, 32'h1);
-  end
+  if (stopped) restart_stays_stopped(0, slot, ring_index, seen, what);
 
-  // The entry is read once more after an error, and exactly once otherwise
-  wait_completions(seen + 1, RESTART_WAIT_CYCLES);
-  if (completions_seen != seen + 1) begin
-    check(0, $sformatf("%s: no completion for ring index %0d%s", what, ring_index,
-                       stopped ? " after the further RESTART" : ""));
-    restart_recover(what);
-    return;
-  end
-  restart_finished(slot, 0, found);
-  check(found.size() == (failing ? 2 : 1) && found[found.size()-1].error_beat < 0, $sformatf(
-        "%s: entry read %0d times", what, found.size()));
-  restart_wait(RESTART_WAIT_CYCLES, what, done);
-  check(done, $sformatf("%s: job not consumed", what));
+  restart_again(0, slot, ring_index, seen, failing, stopped, what, hung);
+  if (hung) return;
   host.expect_reg(REG_SQ_HEAD, sq_tail, '1, {what, ", SQ_HEAD"});
   restart_once(tag, ring_index, from, what);
   restart_follow(what);

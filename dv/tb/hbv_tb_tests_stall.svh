@@ -294,8 +294,8 @@ task automatic desc_fetch_error(string victim_name, int unsigned beat, logic [1:
   int unsigned seen = completions_seen;
   longint      posted;
   longint      restarted;
-  string       what = $sformatf("%s, %s on beat %0d of ring entry %0d", victim_name,
-                                resp == RESP_DECERR ? "DECERR" : "SLVERR", beat, index);
+  string       what = $sformatf("%s, %s on beat %0d of ring entry %0d", victim_name, resp_name(resp), beat,
+                                index);
 
   step(what);
   test_watchdog(DESC_FETCH_LIMIT, what);
