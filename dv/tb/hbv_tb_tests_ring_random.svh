@@ -82,7 +82,6 @@ bit            sq_stop_either = 0;  // a RESTART[0] taken in the cycle of the st
 longint        sq_stop_cycle = -1;
 longint        sq_stop_changed = 0;
 int unsigned   sq_stop_entry = 0;
-longint        sq_restart_cycle = -1;
 stress_step_t  sq_head_steps[$];
 
 // COMPLETION QUEUE MODEL
@@ -94,7 +93,6 @@ bit            cq_stop_either = 0;
 longint        cq_stop_cycle = -1;
 longint        cq_stop_changed = 0;
 int unsigned   cq_stop_entry = 0;
-longint        cq_restart_cycle = -1;
 stress_step_t  cq_tail_steps[$];
 longint        cq_valid_from[RING_ENTRIES];  // first AWVALID cycle of the latest write of each entry
 longint        cq_valid_excluded[RING_ENTRIES];
@@ -167,6 +165,96 @@ function automatic string stress_where(int unsigned entry);
                    stress_jobs[job].tag);
 endfunction
 
+function automatic void stress_owe(int unsigned code, int unsigned info);
+  stress_events.push_back('{code: code, info: info});
+  stress_sticky[code-1] = 1'b1;
+  stress_batch_events++;
+endfunction
+
+function automatic int stress_burst_of(ref stress_burst_t bursts[$], input logic [3:0] id);
+  foreach (bursts[i]) if (bursts[i].id == id) return i;
+  return -1;
+endfunction
+
+// QUEUE STOPS
+// Queue 0 is the submission queue, stopped by a descriptor read with a failing beat, and queue 1
+// the completion queue, stopped by an error response. Each helper takes the stop model of one.
+function automatic string stress_stop_cause(int queue);
+  return queue == 0 ? "the last beat" : "the error response";
+endfunction
+
+function automatic string stress_race_name(int queue);
+  return $sformatf("RESTART[%0d] in the cycle of %s", queue, stress_stop_cause(queue));
+endfunction
+
+function automatic void stress_stop(int queue, int unsigned entry, ref bit stop, ref bit either,
+                                    ref longint stop_cycle, ref longint changed, ref int unsigned stop_entry);
+  stress_owe(queue == 0 ? EV_SQ_FETCH_ERROR : EV_CQ_WRITE_ERROR, entry);
+  stop = 1;
+  either = 0;
+  stop_cycle = cycle;
+  changed = cycle;
+  stop_entry = entry;
+endfunction
+
+function automatic void stress_restart_queue(int queue, ref bit stop, ref bit either, ref longint changed,
+                                             input longint stop_cycle);
+  stress_restart_taken[queue] = cycle;
+  if (stop && stop_cycle == cycle) either = 1;
+  else if (stop) begin
+    stop = 0;
+    either = 0;
+    changed = cycle;
+  end
+endfunction
+
+// A transfer of a stopped queue, which a RESTART taken in the cycle of the stop allows
+function automatic void stress_moved(int queue, int unsigned entry, ref bit stop, ref bit either,
+                                     ref longint changed, input longint stop_cycle);
+  if (!stop) return;
+  if (either) begin
+    stop = 0;
+    either = 0;
+    changed = cycle;
+    stress_count({stress_race_name(queue), ": queue restarted"});
+  end else if (queue == 0) begin
+    check(0, $sformatf("fetch of %s while the submission queue is stopped since cycle %0d",
+                       stress_where(entry), stop_cycle));
+  end else begin
+    check(0, $sformatf("completion entry %0d written while the completion queue is stopped since cycle %0d",
+                       entry, stop_cycle));
+  end
+endfunction
+
+// The stop bit of STATUS once settled. A RESTART taken in the cycle of the stop is resolved by
+// what the bit shows.
+function automatic void stress_settled(int queue, logic [31:0] data, longint start, ref bit stop, ref bit either,
+                                       ref longint changed, input longint stop_cycle);
+  bit shown = data[queue == 0 ? STATUS_SQ_STOPPED : STATUS_CQ_STOPPED];
+  if (changed > start - STRESS_SETTLE) return;
+  if (either) begin
+    either = 0;
+    if (!shown) begin
+      stop = 0;
+      changed = cycle;
+    end
+    stress_count({stress_race_name(queue), stress_text(shown, ": queue stopped", ": queue restarted")});
+  end else begin
+    check(shown == stop, $sformatf("STATUS %h: %s %0b, expected %0b (%s error at cycle %0d, RESTART[%0d] at %0d)",
+                                   data, queue == 0 ? "SQ_STOPPED" : "CQ_STOPPED", shown, stop,
+                                   queue == 0 ? "fetch" : "write", stop_cycle, queue, stress_restart_taken[queue]));
+  end
+endfunction
+
+// A RESTART offered near a stop, counted by where it was taken
+task automatic stress_race_placed(int queue, longint delta);
+  string restart = $sformatf("RESTART[%0d]", queue);
+  string cause = stress_stop_cause(queue);
+  stress_count(delta < 0 ? {restart, " before ", cause} : delta == 0 ? stress_race_name(queue)
+               : {restart, " after ", cause});
+  if (trace) step($sformatf("%s %0d cycles from %s", restart, delta, cause));
+endtask
+
 // DESCRIPTOR READS
 function automatic void stress_fetch(int unsigned entry);
   int job = stress_owner[entry];
@@ -188,17 +276,7 @@ function automatic void stress_fetch(int unsigned entry);
       stress_step(sq_head_steps, entry);
     end
   end
-  if (sq_stop) begin
-    if (sq_stop_either) begin
-      sq_stop = 0;
-      sq_stop_either = 0;
-      sq_stop_changed = cycle;
-      stress_count("RESTART[0] in the cycle of the last beat: queue restarted");
-    end else begin
-      check(0, $sformatf("fetch of %s while the submission queue is stopped since cycle %0d",
-                         stress_where(entry), sq_stop_cycle));
-    end
-  end
+  stress_moved(0, entry, sq_stop, sq_stop_either, sq_stop_changed, sq_stop_cycle);
   if (!stress_jobs[job].taken) begin
     stress_jobs[job].taken = 1;
     stress_taken++;
@@ -219,14 +297,7 @@ function automatic void stress_reading_end(int unsigned entry, int job);
       error_windows.delete(i);
     end
   end
-  stress_events.push_back('{code: EV_SQ_FETCH_ERROR, info: entry});
-  stress_sticky[EV_SQ_FETCH_ERROR-1] = 1'b1;
-  stress_batch_events++;
-  sq_stop = 1;
-  sq_stop_either = 0;
-  sq_stop_cycle = cycle;
-  sq_stop_changed = cycle;
-  sq_stop_entry = entry;
+  stress_stop(0, entry, sq_stop, sq_stop_either, sq_stop_cycle, sq_stop_changed, sq_stop_entry);
   stress_count($sformatf("descriptor fetch error on beat %0d", stress_jobs[job].error_beat));
   if (stress_jobs[job].kind == STRESS_EARLY && stress_jobs[job].error_beat > 0) begin
     stress_fetch_next = (entry + 1) % RING_ENTRIES;
@@ -314,12 +385,7 @@ function automatic void stress_completion(int unsigned entry);
 endfunction
 
 function automatic void stress_write_address();
-  stress_burst_t burst;
-  burst.id = m_axi_awid;
-  burst.addr = m_axi_awaddr;
-  burst.beats = 32'(m_axi_awlen) + 1;
-  burst.done = 0;
-  stress_writes.push_back(burst);
+  stress_writes.push_back('{id: m_axi_awid, addr: m_axi_awaddr, beats: 32'(m_axi_awlen) + 1, done: 0});
   if (m_axi_awaddr >= CQ_BASE && m_axi_awaddr < STRESS_CQ_END) begin
     int unsigned entry = 32'((m_axi_awaddr - CQ_BASE) / 64'(CPL_BYTES));
     cq_valid_from[entry] = stress_aw_from;
@@ -327,29 +393,13 @@ function automatic void stress_write_address();
     check(entry == cq_write_next, $sformatf("completion written to entry %0d, expected %0d", entry,
                                             cq_write_next));
     cq_write_next = (entry + 1) % RING_ENTRIES;
-    if (cq_stop) begin
-      if (cq_stop_either) begin
-        cq_stop = 0;
-        cq_stop_either = 0;
-        cq_stop_changed = cycle;
-        stress_count("RESTART[1] in the cycle of the error response: queue restarted");
-      end else begin
-        check(0, $sformatf("completion entry %0d written while the completion queue is stopped since cycle %0d",
-                           entry, cq_stop_cycle));
-      end
-    end
+    stress_moved(1, entry, cq_stop, cq_stop_either, cq_stop_changed, cq_stop_cycle);
   end
 endfunction
 
 function automatic void stress_write_response();
-  int          index = -1;
+  int          index = stress_burst_of(stress_writes, m_axi_bid);
   logic [63:0] addr;
-  foreach (stress_writes[i]) begin
-    if (stress_writes[i].id == m_axi_bid) begin
-      index = i;
-      break;
-    end
-  end
   if (index < 0) return;
   addr = stress_writes[index].addr;
   stress_writes.delete(index);
@@ -359,22 +409,10 @@ function automatic void stress_write_response();
     check(entry == cq_tail_model, $sformatf("write response of completion entry %0d, CQ_TAIL at %0d",
                                             entry, cq_tail_model));
     if (m_axi_bresp != RESP_OKAY) begin
-      stress_events.push_back('{code: EV_CQ_WRITE_ERROR, info: entry});
-      stress_sticky[EV_CQ_WRITE_ERROR-1] = 1'b1;
-      stress_batch_events++;
-      cq_stop = 1;
-      cq_stop_either = 0;
-      cq_stop_cycle = cycle;
-      cq_stop_changed = cycle;
-      cq_stop_entry = entry;
+      stress_stop(1, entry, cq_stop, cq_stop_either, cq_stop_cycle, cq_stop_changed, cq_stop_entry);
       cq_write_next = entry;
-      stress_count(stress_text(m_axi_bresp == RESP_SLVERR, "completion write SLVERR", "completion write DECERR"));
-      foreach (error_windows[i]) begin
-        if (error_windows[i].on_write && error_windows[i].lo == addr) begin
-          error_windows.delete(i);
-          break;
-        end
-      end
+      stress_count({"completion write ", resp_name(m_axi_bresp)});
+      stress_forget_write_error(addr);
     end else begin
       stress_completion(entry);
       cq_tail_model = (entry + 1) % RING_ENTRIES;
@@ -389,26 +427,8 @@ endfunction
 function automatic void stress_register_write(logic [11:0] addr, logic [31:0] data);
   case (addr)
     REG_RESTART: begin
-      if (data[0]) begin
-        stress_restart_taken[0] = cycle;
-        if (sq_stop && sq_stop_cycle == cycle) sq_stop_either = 1;
-        else if (sq_stop) begin
-          sq_stop = 0;
-          sq_stop_either = 0;
-          sq_stop_changed = cycle;
-          sq_restart_cycle = cycle;
-        end
-      end
-      if (data[1]) begin
-        stress_restart_taken[1] = cycle;
-        if (cq_stop && cq_stop_cycle == cycle) cq_stop_either = 1;
-        else if (cq_stop) begin
-          cq_stop = 0;
-          cq_stop_either = 0;
-          cq_stop_changed = cycle;
-          cq_restart_cycle = cycle;
-        end
-      end
+      if (data[0]) stress_restart_queue(0, sq_stop, sq_stop_either, sq_stop_changed, sq_stop_cycle);
+      if (data[1]) stress_restart_queue(1, cq_stop, cq_stop_either, cq_stop_changed, cq_stop_cycle);
     end
     REG_CQ_HEAD: cq_head_model = 32'(data[7:0]);
     REG_SQ_TAIL: begin
@@ -427,15 +447,9 @@ endfunction
 // The monitor's locals live in these functions, because a declaration in an always block is
 // initialized once only.
 function automatic void stress_read_beat();
-  int          index = -1;
+  int          index = stress_burst_of(stress_reads, m_axi_rid);
   logic [63:0] beat;
   bit          last;
-  foreach (stress_reads[i]) begin
-    if (stress_reads[i].id == m_axi_rid) begin
-      index = i;
-      break;
-    end
-  end
   if (index < 0) return;
   beat = (stress_reads[index].addr & ~64'hF) + 64'(stress_reads[index].done * BEAT_BYTES);
   stress_reads[index].done++;
@@ -448,12 +462,7 @@ function automatic void stress_read_beat();
 endfunction
 
 function automatic void stress_read_address();
-  stress_burst_t burst;
-  burst.id = m_axi_arid;
-  burst.addr = m_axi_araddr;
-  burst.beats = 32'(m_axi_arlen) + 1;
-  burst.done = 0;
-  stress_reads.push_back(burst);
+  stress_reads.push_back('{id: m_axi_arid, addr: m_axi_araddr, beats: 32'(m_axi_arlen) + 1, done: 0});
   if (m_axi_araddr >= SQ_BASE && m_axi_araddr < STRESS_SQ_END) begin
     check(m_axi_araddr[5:0] == 0 && m_axi_arlen == 8'(STRESS_LAST_BEAT), $sformatf(
           "descriptor read at %h of %0d beats", m_axi_araddr, m_axi_arlen + 1));
@@ -695,42 +704,12 @@ task automatic stress_check_head();
         "SQ_HEAD reads %h, descriptors read to ring index %0d", data, stress_fetch_next));
 endtask
 
-// STATUS once its stop bits have settled. A RESTART taken in the cycle of its error is resolved
-// by what the bit shows.
 task automatic stress_check_status();
   logic [31:0] data;
   longint      start = cycle;
   host.read(REG_STATUS, data);
-  if (sq_stop_changed <= start - STRESS_SETTLE) begin
-    if (sq_stop_either) begin
-      sq_stop_either = 0;
-      if (!data[STATUS_SQ_STOPPED]) begin
-        sq_stop = 0;
-        sq_stop_changed = cycle;
-      end
-      stress_count(stress_text(data[STATUS_SQ_STOPPED], "RESTART[0] in the cycle of the last beat: queue stopped",
-                               "RESTART[0] in the cycle of the last beat: queue restarted"));
-    end else begin
-      check(data[STATUS_SQ_STOPPED] == sq_stop, $sformatf(
-            "STATUS %h: SQ_STOPPED %0b, expected %0b (fetch error at cycle %0d, RESTART[0] at %0d)", data,
-            data[STATUS_SQ_STOPPED], sq_stop, sq_stop_cycle, stress_restart_taken[0]));
-    end
-  end
-  if (cq_stop_changed <= start - STRESS_SETTLE) begin
-    if (cq_stop_either) begin
-      cq_stop_either = 0;
-      if (!data[STATUS_CQ_STOPPED]) begin
-        cq_stop = 0;
-        cq_stop_changed = cycle;
-      end
-      stress_count(stress_text(data[STATUS_CQ_STOPPED], "RESTART[1] in the cycle of the error response: queue stopped",
-                               "RESTART[1] in the cycle of the error response: queue restarted"));
-    end else begin
-      check(data[STATUS_CQ_STOPPED] == cq_stop, $sformatf(
-            "STATUS %h: CQ_STOPPED %0b, expected %0b (write error at cycle %0d, RESTART[1] at %0d)", data,
-            data[STATUS_CQ_STOPPED], cq_stop, cq_stop_cycle, stress_restart_taken[1]));
-    end
-  end
+  stress_settled(0, data, start, sq_stop, sq_stop_either, sq_stop_changed, sq_stop_cycle);
+  stress_settled(1, data, start, cq_stop, cq_stop_either, cq_stop_changed, cq_stop_cycle);
 endtask
 
 // Pop the error log and match each entry with an event owed, in any order
@@ -761,9 +740,7 @@ task automatic stress_abort(int job, bit reaches);
     expected[stress_jobs[job].tag].alt_status = ST_FROM_CASE;
     stress_jobs[job].aborted = 1;
   end else begin
-    stress_events.push_back('{code: EV_ABORT_UNKNOWN_TAG, info: stress_jobs[job].tag});
-    stress_sticky[EV_ABORT_UNKNOWN_TAG-1] = 1'b1;
-    stress_batch_events++;
+    stress_owe(EV_ABORT_UNKNOWN_TAG, stress_jobs[job].tag);
   end
   abort(stress_jobs[job].tag);
 endtask
@@ -778,13 +755,7 @@ task automatic stress_sq_race();
   sq_race_armed = 0;
   wait_cycles(4);
   while (stress_reading == sq_race_entry && cycle < let_go + 2_000) @(posedge clk);
-  if (sq_stop_cycle >= let_go - 8) begin
-    longint delta = stress_restart_taken[0] - sq_stop_cycle;
-    stress_count(stress_text(delta < 0, "RESTART[0] before the last beat",
-                             stress_text(delta == 0, "RESTART[0] in the cycle of the last beat",
-                                         "RESTART[0] after the last beat")));
-    if (trace) step($sformatf("RESTART[0] %0d cycles from the last beat", delta));
-  end
+  if (sq_stop_cycle >= let_go - 8) stress_race_placed(0, stress_restart_taken[0] - sq_stop_cycle);
 endtask
 
 // RESTART at a held error response, let go after its hold
@@ -805,13 +776,7 @@ task automatic stress_cq_race();
     while (cq_stop_cycle < let_go && cycle - waited < 2_000) @(posedge clk);
     check(cq_stop_cycle >= let_go, $sformatf("no error response of completion entry %0d within 2,000 cycles",
                                               cq_error_entry));
-    begin
-      longint delta = stress_restart_taken[1] - cq_stop_cycle;
-      stress_count(stress_text(delta < 0, "RESTART[1] before the error response",
-                               stress_text(delta == 0, "RESTART[1] in the cycle of the error response",
-                                           "RESTART[1] after the error response")));
-      if (trace) step($sformatf("RESTART[1] %0d cycles from the error response", delta));
-    end
+    stress_race_placed(1, stress_restart_taken[1] - cq_stop_cycle);
   end
 endtask
 
@@ -827,14 +792,17 @@ task automatic stress_arm_completion_error(bit race);
   cq_error_hold = race || $urandom_range(1, 0) ? $urandom_range(400, 10) : 0;
 endtask
 
-task automatic stress_clear_completion_error();
-  logic [63:0] addr = CQ_BASE + 64'(cq_error_entry * CPL_BYTES);
+function automatic void stress_forget_write_error(logic [63:0] addr);
   foreach (error_windows[i]) begin
     if (error_windows[i].on_write && error_windows[i].lo == addr) begin
       error_windows.delete(i);
       break;
     end
   end
+endfunction
+
+task automatic stress_clear_completion_error();
+  stress_forget_write_error(CQ_BASE + 64'(cq_error_entry * CPL_BYTES));
   write_hold = 0;
   cq_error_armed = 0;
 endtask
