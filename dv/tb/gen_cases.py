@@ -2532,6 +2532,8 @@ def main(argv=None):
         ("top_stall_busy.cases", cs.CaseList(args.seed + 41), stall_busy_cases),
         ("top_stall_write.cases", cs.CaseList(args.seed + 42), stall_write_cases),
         ("top_restart.cases", cs.CaseList(args.seed + 43), restart_cases),
+        ("top_restart_no_g1.cases", cs.CaseList(args.seed + 45, build="no_g1"), restart_cases),
+        ("top_restart_no_pairing.cases", cs.CaseList(args.seed + 46, build="no_pairing"), restart_cases),
         ("top_ring_random.cases", cs.CaseList(args.seed + 44), ring_random_cases),
     ]
     for name, cases, fill in lists:

@@ -7,6 +7,8 @@
 // nothing. Every case ends with a job posted behind it, which must complete.
 localparam int RESTART_FIRST = -14;
 localparam int RESTART_LAST = 8;
+localparam int RESTART_NEAR_FIRST = -3;
+localparam int RESTART_NEAR_LAST = 2;
 localparam longint RESTART_LEAD = 8;  // planning edge to the first placed handshake
 localparam longint RESTART_B_DELAY = 1;  // hold released to the B handshake
 localparam longint RESTART_R_DELAY = 4;  // hold released to the last of four descriptor beats
@@ -476,34 +478,59 @@ task automatic restart_in_flight();
   restart_follow(what);
 endtask
 
+// Under +restart_near only the offsets from RESTART_NEAR_FIRST to RESTART_NEAR_LAST run, and the
+// jobs in flight are left out
+int restart_first = RESTART_FIRST;
+int restart_last = RESTART_LAST;
+
+function automatic int restart_from(int first);
+  return first > restart_first ? first : restart_first;
+endfunction
+
+function automatic int restart_to(int last);
+  return last < restart_last ? last : restart_last;
+endfunction
+
 task automatic test_restart();
-  load_cases("dv/tests/cases/top_restart.cases", RESP_SLVERR);
+  string path = !has_pairing ? "dv/tests/cases/top_restart_no_pairing.cases"
+              : !has_g1      ? "dv/tests/cases/top_restart_no_g1.cases"
+              : "dv/tests/cases/top_restart.cases";
+  if ($test$plusargs("restart_near")) begin
+    restart_first = RESTART_NEAR_FIRST;
+    restart_last  = RESTART_NEAR_LAST;
+  end
+  load_cases(path, RESP_SLVERR);
+  read_build();
   bring_up();
 
   restart_idle(32'h1);
   restart_idle(32'h2);
   restart_idle(32'h3);
 
-  for (int offset = RESTART_FIRST; offset <= RESTART_LAST; offset++) begin
+  for (int offset = restart_first; offset <= restart_last; offset++) begin
     restart_cq_case(offset, RESP_SLVERR, 32'h2);
   end
-  for (int offset = -2; offset <= 1; offset++) restart_cq_case(offset, RESP_DECERR, 32'h2);
-  for (int offset = RESTART_FIRST; offset <= RESTART_LAST; offset++) begin
+  for (int offset = restart_from(-2); offset <= restart_to(1); offset++) begin
+    restart_cq_case(offset, RESP_DECERR, 32'h2);
+  end
+  for (int offset = restart_first; offset <= restart_last; offset++) begin
     restart_cq_case(offset, RESP_OKAY, offset % 2 == 0 ? 32'h3 : 32'h2);
   end
 
-  for (int offset = RESTART_FIRST; offset <= RESTART_LAST; offset++) begin
+  for (int offset = restart_first; offset <= restart_last; offset++) begin
     restart_sq_case(offset, RESTART_DESC_BEATS - 1, RESP_SLVERR, 32'h1);
   end
-  for (int offset = -5; offset <= 1; offset++) restart_sq_case(offset, 1, RESP_SLVERR, 32'h1);
-  for (int offset = -1; offset <= 0; offset++) begin
+  for (int offset = restart_from(-5); offset <= restart_to(1); offset++) begin
+    restart_sq_case(offset, 1, RESP_SLVERR, 32'h1);
+  end
+  for (int offset = restart_from(-1); offset <= restart_to(0); offset++) begin
     restart_sq_case(offset, RESTART_DESC_BEATS - 1, RESP_DECERR, 32'h1);
   end
-  for (int offset = RESTART_FIRST; offset <= RESTART_LAST; offset++) begin
+  for (int offset = restart_first; offset <= restart_last; offset++) begin
     restart_sq_case(offset, 0, RESP_OKAY, offset % 2 == 0 ? 32'h3 : 32'h1);
   end
 
-  restart_in_flight();
+  if (!$test$plusargs("restart_near")) restart_in_flight();
   run_limit = 0;
   check(restart_hangs == 0, $sformatf("%0d cases left a queue that did not recover", restart_hangs));
 endtask

@@ -468,12 +468,28 @@ test-top-curve-long-no-g1: $(TB_NO_G1)
 
 # RESTART written from 14 cycles before to 8 after a completion write's error response and a
 # descriptor read's failing last beat, the same against OKAY responses, and RESTART of running
-# queues, idle and with jobs in flight
+# queues, idle and with jobs in flight. The builds without G1 and without pairing run the offsets
+# from 3 before to 2 after (+restart_near) and leave out the jobs in flight, because their
+# testbenches are compiled without optimization. Their whole sweeps run in test-top-restart-full.
 TOP_TESTS += test-top-restart
+COV_RUNS_test-top-restart = 3
 $(TB_DEFAULT) $(TB_NO_PAIRING) $(TB_NO_G1) $(TB_LAYOUT) $(TB_LONG): dv/tb/hbv_tb_tests_restart.svh
 
-test-top-restart: $(TB_DEFAULT)
-	$(TB_DEFAULT) $(SIM_ARGS) +cycles=170000 +test=restart +ready=always
+test-top-restart: $(TB_DEFAULT) $(TB_NO_G1) $(TB_NO_PAIRING)
+	status=0; \
+	$(TB_DEFAULT) $(SIM_ARGS) +cycles=170000 +test=restart +ready=always || status=1; \
+	$(TB_NO_G1) $(SIM_ARGS) +cycles=36000 +test=restart +ready=always +g1=0 +restart_near || status=1; \
+	$(TB_NO_PAIRING) $(SIM_ARGS) +cycles=36000 +test=restart +ready=always +pairing=0 +restart_near \
+		|| status=1; \
+	exit $$status
+
+# Outside make test: the whole sweep in the builds without G1 and without pairing
+.PHONY: test-top-restart-full
+test-top-restart-full: $(TB_NO_G1) $(TB_NO_PAIRING)
+	status=0; \
+	$(TB_NO_G1) $(SIM_ARGS) +cycles=170000 +test=restart +ready=always +g1=0 || status=1; \
+	$(TB_NO_PAIRING) $(SIM_ARGS) +cycles=170000 +test=restart +ready=always +pairing=0 || status=1; \
+	exit $$status
 
 # RANDOM RING STRESS
 # Short descriptors in random batches against held and failing descriptor beats, failing
