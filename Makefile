@@ -82,12 +82,13 @@ LONG_TESTS := test-top-drbg-abort test-top-batch-mix test-top-drbg-selftest test
 	test-top-mix test-top-batch test-top-verify test-top-drain-ports test-top-no-g1-curve \
 	test-top-batch-seed test-top-abort-transport test-top-abort-pairing test-top-abort-pool \
 	test-top-verify-busy test-top-ring-reuse test-top-hash-g1-mix test-top-batch-rejections \
-	test-top-curve test-top-drbg-reset test-top-pool test-top-check-g2 test-top-check-g1 \
-	test-top-abort-verify test-top-hash-g1-consts test-top-hash test-top-reuse test-top-stale-pair \
-	test-top-sign test-top-no-pairing test-top-verify-rejections test-top-abort \
-	test-top-hash-g1-abort test-top-hash-g1 test-top-drbg-regs test-top-drain-idle \
+	test-top-curve test-top-ring-random test-top-restart test-top-drbg-reset test-top-pool \
+	test-top-check-g2 test-top-check-g1 test-top-abort-verify test-top-hash-g1-consts test-top-hash \
+	test-top-reuse test-top-stale-pair test-top-sign test-top-no-pairing test-top-verify-rejections \
+	test-top-abort test-top-hash-g1-abort test-top-hash-g1 test-top-drbg-regs test-top-drain-idle \
 	test-top-uninst-race test-top-stall-probe test-top-stall-desc test-top-stall-reject \
-	test-top-admission-race test-top-reset-drain test-orf test-g1 test-g2 test-drbg test-pair test-sched test-map
+	test-top-admission-race test-top-reset-drain test-orf test-g1 test-g2 test-drbg test-pair \
+	test-sched test-map
 test: $(filter $(TOP_TESTS),$(LONG_TESTS)) $(TOP_TESTS) $(filter $(UNIT_TESTS),$(LONG_TESTS)) \
 		$(UNIT_TESTS)
 	@echo "known issues (failing tests that do not fail this target): $(if $(KNOWN_FAIL_TESTS),$(KNOWN_FAIL_TESTS),none)"
