@@ -259,7 +259,7 @@ each top-level row on half the job slots, or one on two or three cores
 (`MUTANT_TOP_JOBS`), beside the equivalence proofs of the surviving rows. Most
 rows find their objects in the cache that `make test` filled.
 
-Five top-level tests run part of their cases in CI, and their full forms are
+Seven top-level tests run part of their cases in CI, and their full forms are
 targets of their own. The table gives these and the other targets outside CI.
 
 | Target outside CI | What it adds to the form in CI |
@@ -271,6 +271,8 @@ targets of their own. The table gives these and the other targets outside CI.
 | `make test-top-verify-agg-127`, `make test-top-verify-agg-127-invalid` | VERIFY_AGG of 127 records on a binary of its own at -O2 |
 | `make test-top-abort-agg-wait` | VERIFY_AGG jobs of two records, each holding the last free pool page in turn beside a blocker of 15 pages, four of them aborted at 10 to 90% of the span from the end of their hashing to their timed completion while the next one waits for that page (1,476,713 cycles, 551 and 594 s of CPU in two runs on a loaded machine) |
 | `make test-top-no-g1` | the whole test of the build without G1, which CI runs only on the copy of mutant row M33 |
+| `make test-top-restart-full` | the whole RESTART sweep (14 cycles before to 8 after each error response, and RESTART of running queues with jobs in flight) in the builds without G1 and without pairing, where `make test-top-restart` runs offsets −3 to +2 there and the whole sweep in the default build only. It passed on the current RTL (62,700 checks in each build, about 350 s of CPU for the two) |
+| `make test-top-stall-desc-no-g1-full` | the descriptors behind sixteen HASH_G2 jobs and all 29 fetch-error placements in the build without G1, which `make test-top-stall-desc` leaves out there. It passed on the current RTL (19,352 checks, 263,117 cycles, about 600 s of CPU) |
 | `make test-top-ring-random-long` | 60 random batches where `make test-top-ring-random` runs 16, with valid HASH_G2 and HASH_G1 jobs among them, on seeds 1 to 4 |
 | `make test-top-drain-ports-wide` | DRAIN from 12 cycles before to 6 cycles after each burst of `make test-top-drain-ports`, with every result write and its 4 KiB split in all three builds and the later readings of keys and records in the verify commands. It passed on the current RTL in all three builds (221,404, 87,834 and 110,993 checks, about 9,300 s of CPU on a loaded machine) |
 | `make test-top-stall-seeds` | `make test-top-stall-probe` and `make test-top-stall-reject` on seeds 2 to 5 in every build that takes them (about 540 s of CPU for the four seeds, `make test-top-stall-seed-<n>` for one) |
@@ -314,7 +316,7 @@ twice, and VERIFY_AGG OK and INVALID.
 | An abort in the cycle a read error ends its job | the interface specification (Abort) gives the rule. A host cannot tell that an ABORT whose write response first became valid in the cycle the job ends was seen, because the job still ends with BUS_ERROR and the abort logs nothing. The aborts group of `make test-top-spec` checks only that its abort came after the failing beat, so an abort two cycles after it would fail there with a message about the missing log entry. It holds the failing read until the abort is in and aborts after the error beat, but no top-level test reaches the two cycles between, which only the job table's unit testbench does with its same-cycle collisions |
 | Layout removes unread registers | each unit is synthesized alone, so it keeps logic for outputs that the block never reads, and the floorplan step removes it. The routed proofs list these registers unpaired (Measured results), each with its reason (read only by cells that layout removed), and fail if one of them is read by a kept cell or an output |
 | The throughput figures of `make perf` and `make perf-robust` are of different jobs | `make perf` runs the 256 HASH_G2 jobs of its own case file, and `make perf-robust` the 256 good jobs of another. Both run with memory ready half of the time on the same seed |
-| The build without G1 runs in CI only in part | `make test` runs that build in `make test-top-batch-absent`, `make test-top-no-g1-curve`, `make test-top-drain-idle`, `make test-top-drain-ports`, `make test-top-stall-probe`, `make test-top-curve` and `make test-top-stall-desc` (without the sixteen HASH_G2 behind which descriptors wait for a context, about 300 s of CPU in that build's unoptimized testbench, and with three of the fetch-error cases), and `make test-jobs` runs its refusal of HASH_G1. Its full top-level test, `make test-top-no-g1`, is outside `make test`, and CI runs it only on the copy of mutant row M33, whose change is proved equivalent to the design. The refusal of HASH_G1 at the top level (INVALID, also with a bad DST and with 4,097 bytes) is a case of that test alone |
+| The build without G1 runs in CI only in part | `make test` runs that build in `make test-top-batch-absent`, `make test-top-no-g1-curve`, `make test-top-drain-idle`, `make test-top-drain-ports`, `make test-top-stall-probe`, `make test-top-curve`, `make test-top-stall-desc` (without the sixteen HASH_G2 behind which descriptors wait for a context, and with three of the fetch-error cases, whose full form is `make test-top-stall-desc-no-g1-full`) and `make test-top-restart` (offsets −3 to +2, whose full form is `make test-top-restart-full`), and `make test-jobs` runs its refusal of HASH_G1. Its full top-level test, `make test-top-no-g1`, is outside `make test`, and CI runs it only on the copy of mutant row M33, whose change is proved equivalent to the design. The refusal of HASH_G1 at the top level (INVALID, also with a bad DST and with 4,097 bytes) is a case of that test alone |
 | A hash result at infinity is not reached at the top level | no message is known to hash to infinity, for either hash. The infinity encoding (0x40, then zeros) is checked in `make test-parse` for results of two and four words, with single zero words that must not count as infinity. u1 = −u0 is checked in two halves: `make test-map` checks that the map's two images are opposite points, and `make test-g1` that opposite images give two zero result words; no run takes one u pair through both units |
 | HASH_G1 rules checked below the top level only | an `out_addr` that is not aligned to a beat is tried at unit level only, because the top-level checker counts whole beats, and so is an abort against a failing HASH_G1 result write. An abort of a HASH_G1 during its result write is not shown to come before the last write response. The abort phases of HASH_G1 are placed by a share of the timed run, and the cover points tell apart only the first two phase rows. A write to a locked table is tried at the top only at entry 70, and in the register block's unit test at entry 80, both in the G2 part, so no locked write to a G1 entry is tried, and a table whose entry 128 is left short is never tried. The BAD_LENGTH latency of HASH_G1 is not timed, BAD_DST with slot 8 is not tried, the message read errors are SLVERR only, and a reserved entry shows only through a wrong result |
 | Release 1.2 is not named | the batch throughput targets were met by `make perf-batch-parts`, which runs the three parts of `make perf-batch` as separate runs on one seed (one run of the current RTL, on a loaded machine). The single run of `make perf-batch` was stopped in its third part (its first two parts gave the same batch figure and 59.5% against VERIFY_AGG), and `make test-top-batch-127` / `-invalid` were not run to the end (the OK case passed 12 million cycles with no failed check before it was stopped), so the 127-record batch is not shown to complete at the top level. The margin of the malformed-batch figure is small (9.3% against 10%). `make figure-batch-rejections` has been run once on the current RTL, on seed 1 (Measured results). The unit figure behind the NOT_ON_CURVE target is the 256 Legendre symbols of `make test-fmul`. The DRBG has assertions but no formal properties, the job table's proof admits no VERIFY_BATCH (its harness answers no scalar request), and the gate-level runs hold no VERIFY_BATCH |
