@@ -75,7 +75,6 @@ int unsigned   stress_pool_hash[$];
 
 // SUBMISSION QUEUE MODEL
 int unsigned   stress_fetch_next = 0;
-bit            stress_fetch_either = 0;  // a rejected entry whose first beat failed: read again or passed
 int unsigned   stress_rung_tail = 0;  // SQ_TAIL as last written
 bit            sq_stop = 0;
 bit            sq_stop_either = 0;  // a RESTART[0] taken in the cycle of the stop
@@ -170,8 +169,7 @@ endfunction
 // DESCRIPTOR READS
 function automatic void stress_fetch(int unsigned entry);
   int job = stress_owner[entry];
-  bit in_order = entry == stress_fetch_next
-      || (stress_fetch_either && entry == (stress_fetch_next + 1) % RING_ENTRIES);
+  bit in_order = entry == stress_fetch_next;
   if (job < 0 || !stress_jobs[job].rung) begin
     check(0, $sformatf("fetch of %s, which the host has not rung", stress_where(entry)));
     return;
@@ -179,14 +177,8 @@ function automatic void stress_fetch(int unsigned entry);
   if (!in_order) begin
     check(0, $sformatf("fetch of %s, expected ring index %0d", stress_where(entry), stress_fetch_next));
   end
-  if (stress_fetch_either) begin
-    stress_fetch_either = 0;
-    stress_count(stress_text(entry == stress_fetch_next, "rejected entry with a failing first beat read again",
-                             "rejected entry with a failing first beat passed"));
-    if (entry != stress_fetch_next) begin
-      stress_fetch_next = entry;
-      stress_step(sq_head_steps, entry);
-    end
+  if (stress_jobs[job].kind == STRESS_EARLY && stress_jobs[job].error_beat == 0) begin
+    stress_count("rejected entry with a failing first beat read again");
   end
   if (sq_stop) begin
     if (sq_stop_either) begin
@@ -233,7 +225,6 @@ function automatic void stress_reading_end(int unsigned entry, int job);
     stress_step(sq_head_steps, stress_fetch_next);
   end else begin
     stress_fetch_next = entry;
-    stress_fetch_either = stress_jobs[job].kind == STRESS_EARLY;
   end
 endfunction
 
@@ -281,8 +272,8 @@ function automatic void stress_completion(int unsigned entry);
   stress_jobs[job].done = 1;
 
   // A rejected descriptor leaves admission only once its completion is queued, so rejections
-  // complete in ring order. Anything else is decided once the whole entry has arrived without
-  // an error response.
+  // complete in ring order. An early rejection comes from a first beat with an OKAY response,
+  // and anything else is decided once the whole entry has arrived without an error response.
   if (stress_jobs[job].kind inside {STRESS_EARLY, STRESS_ADMISSION}) begin
     if (job < stress_last_rejection) begin
       check(0, $sformatf("rejection of %s completed after that of %s, which follows it in the ring",
@@ -300,6 +291,11 @@ function automatic void stress_completion(int unsigned entry);
                                                  $sformatf("failed on beat %0d", stress_jobs[job].error_beat),
                                                  $sformatf("ended at cycle %0d", stress_jobs[job].read_end)))));
     end
+  end else if (stress_jobs[job].error_beat == 0 || cq_valid_from[entry] < stress_jobs[job].first_beat) begin
+    check(0, $sformatf("%s completed %s at cycle %0d, the first beat of its latest reading %s at cycle %0d",
+                       stress_where(ring_index), status_name(status), cq_valid_from[entry],
+                       stress_text(stress_jobs[job].error_beat == 0, "failed", "arrived"),
+                       stress_jobs[job].first_beat));
   end
   if (stress_jobs[job].kind != STRESS_EARLY || !(status inside {ST_INVALID, 7})) return;
 
@@ -690,8 +686,7 @@ endtask
 task automatic stress_check_head();
   logic [31:0] data;
   host.read(REG_SQ_HEAD, data);
-  check(data[31:8] == 0 && (stress_recent(sq_head_steps, 32'(data[7:0]))
-        || (stress_fetch_either && 32'(data[7:0]) == (stress_fetch_next + 1) % RING_ENTRIES)), $sformatf(
+  check(data[31:8] == 0 && stress_recent(sq_head_steps, 32'(data[7:0])), $sformatf(
         "SQ_HEAD reads %h, descriptors read to ring index %0d", data, stress_fetch_next));
 endtask
 
