@@ -77,7 +77,6 @@ int unsigned   stress_pool_hash[$];
 int unsigned   stress_fetch_next = 0;
 int unsigned   stress_rung_tail = 0;  // SQ_TAIL as last written
 bit            sq_stop = 0;
-bit            sq_stop_either = 0;  // a RESTART[0] taken in the cycle of the stop
 longint        sq_stop_cycle = -1;
 longint        sq_stop_changed = 0;
 int unsigned   sq_stop_entry = 0;
@@ -89,7 +88,6 @@ int unsigned   cq_tail_model = 0;
 int unsigned   cq_head_model = 0;
 int unsigned   cq_write_next = 0;  // entry of the next completion write
 bit            cq_stop = 0;
-bit            cq_stop_either = 0;
 longint        cq_stop_cycle = -1;
 longint        cq_stop_changed = 0;
 int unsigned   cq_stop_entry = 0;
@@ -181,15 +179,8 @@ function automatic void stress_fetch(int unsigned entry);
     stress_count("rejected entry with a failing first beat read again");
   end
   if (sq_stop) begin
-    if (sq_stop_either) begin
-      sq_stop = 0;
-      sq_stop_either = 0;
-      sq_stop_changed = cycle;
-      stress_count("RESTART[0] in the cycle of the last beat: queue restarted");
-    end else begin
-      check(0, $sformatf("fetch of %s while the submission queue is stopped since cycle %0d",
-                         stress_where(entry), sq_stop_cycle));
-    end
+    check(0, $sformatf("fetch of %s while the submission queue is stopped since cycle %0d", stress_where(entry),
+                       sq_stop_cycle));
   end
   if (!stress_jobs[job].taken) begin
     stress_jobs[job].taken = 1;
@@ -215,7 +206,6 @@ function automatic void stress_reading_end(int unsigned entry, int job);
   stress_sticky[EV_SQ_FETCH_ERROR-1] = 1'b1;
   stress_batch_events++;
   sq_stop = 1;
-  sq_stop_either = 0;
   sq_stop_cycle = cycle;
   sq_stop_changed = cycle;
   sq_stop_entry = entry;
@@ -324,15 +314,8 @@ function automatic void stress_write_address();
                                             cq_write_next));
     cq_write_next = (entry + 1) % RING_ENTRIES;
     if (cq_stop) begin
-      if (cq_stop_either) begin
-        cq_stop = 0;
-        cq_stop_either = 0;
-        cq_stop_changed = cycle;
-        stress_count("RESTART[1] in the cycle of the error response: queue restarted");
-      end else begin
-        check(0, $sformatf("completion entry %0d written while the completion queue is stopped since cycle %0d",
-                           entry, cq_stop_cycle));
-      end
+      check(0, $sformatf("completion entry %0d written while the completion queue is stopped since cycle %0d",
+                         entry, cq_stop_cycle));
     end
   end
 endfunction
@@ -359,7 +342,6 @@ function automatic void stress_write_response();
       stress_sticky[EV_CQ_WRITE_ERROR-1] = 1'b1;
       stress_batch_events++;
       cq_stop = 1;
-      cq_stop_either = 0;
       cq_stop_cycle = cycle;
       cq_stop_changed = cycle;
       cq_stop_entry = entry;
@@ -381,26 +363,24 @@ function automatic void stress_write_response();
 endfunction
 
 // REGISTER WRITES
-// A write is taken in the cycle that completes both its address and its data handshake.
+// A write is taken in the cycle that completes both its address and its data handshake. The
+// monitor takes beats and responses ahead of register writes, so a RESTART taken in the cycle of
+// the last beat or error response finds its queue stopped and restarts it.
 function automatic void stress_register_write(logic [11:0] addr, logic [31:0] data);
   case (addr)
     REG_RESTART: begin
       if (data[0]) begin
         stress_restart_taken[0] = cycle;
-        if (sq_stop && sq_stop_cycle == cycle) sq_stop_either = 1;
-        else if (sq_stop) begin
+        if (sq_stop) begin
           sq_stop = 0;
-          sq_stop_either = 0;
           sq_stop_changed = cycle;
           sq_restart_cycle = cycle;
         end
       end
       if (data[1]) begin
         stress_restart_taken[1] = cycle;
-        if (cq_stop && cq_stop_cycle == cycle) cq_stop_either = 1;
-        else if (cq_stop) begin
+        if (cq_stop) begin
           cq_stop = 0;
-          cq_stop_either = 0;
           cq_stop_changed = cycle;
           cq_restart_cycle = cycle;
         end
@@ -465,7 +445,7 @@ always @(posedge clk) begin
     stress_lite_addr_taken = 0;
     stress_lite_data_taken = 0;
   end else if (stress_watch) begin
-    if (stress_full() || cq_stop || cq_stop_either) stress_excluded++;
+    if (stress_full() || cq_stop) stress_excluded++;
 
     // descriptors taken beyond the completions written while the ring is full
     if (stress_full()) begin
@@ -571,7 +551,7 @@ function automatic bit stress_in_admission(int job);
     return 0;
   end
   return stress_jobs[behind].rung && !stress_jobs[behind].taken && stress_fetch_next == next && !sq_stop
-      && !sq_stop_either && sq_stop_changed < cycle - 1_000 && stress_jobs[job].read_end < cycle - 1_000
+      && sq_stop_changed < cycle - 1_000 && stress_jobs[job].read_end < cycle - 1_000
       && stress_jobs[behind].rung_cycle < cycle - 1_000 && stress_holders_ahead(job) >= contexts;
 endfunction
 
@@ -690,41 +670,20 @@ task automatic stress_check_head();
         "SQ_HEAD reads %h, descriptors read to ring index %0d", data, stress_fetch_next));
 endtask
 
-// STATUS once its stop bits have settled. A RESTART taken in the cycle of its error is resolved
-// by what the bit shows.
+// STATUS once its stop bits have settled
 task automatic stress_check_status();
   logic [31:0] data;
   longint      start = cycle;
   host.read(REG_STATUS, data);
   if (sq_stop_changed <= start - STRESS_SETTLE) begin
-    if (sq_stop_either) begin
-      sq_stop_either = 0;
-      if (!data[STATUS_SQ_STOPPED]) begin
-        sq_stop = 0;
-        sq_stop_changed = cycle;
-      end
-      stress_count(stress_text(data[STATUS_SQ_STOPPED], "RESTART[0] in the cycle of the last beat: queue stopped",
-                               "RESTART[0] in the cycle of the last beat: queue restarted"));
-    end else begin
-      check(data[STATUS_SQ_STOPPED] == sq_stop, $sformatf(
-            "STATUS %h: SQ_STOPPED %0b, expected %0b (fetch error at cycle %0d, RESTART[0] at %0d)", data,
-            data[STATUS_SQ_STOPPED], sq_stop, sq_stop_cycle, stress_restart_taken[0]));
-    end
+    check(data[STATUS_SQ_STOPPED] == sq_stop, $sformatf(
+          "STATUS %h: SQ_STOPPED %0b, expected %0b (fetch error at cycle %0d, RESTART[0] at %0d)", data,
+          data[STATUS_SQ_STOPPED], sq_stop, sq_stop_cycle, stress_restart_taken[0]));
   end
   if (cq_stop_changed <= start - STRESS_SETTLE) begin
-    if (cq_stop_either) begin
-      cq_stop_either = 0;
-      if (!data[STATUS_CQ_STOPPED]) begin
-        cq_stop = 0;
-        cq_stop_changed = cycle;
-      end
-      stress_count(stress_text(data[STATUS_CQ_STOPPED], "RESTART[1] in the cycle of the error response: queue stopped",
-                               "RESTART[1] in the cycle of the error response: queue restarted"));
-    end else begin
-      check(data[STATUS_CQ_STOPPED] == cq_stop, $sformatf(
-            "STATUS %h: CQ_STOPPED %0b, expected %0b (write error at cycle %0d, RESTART[1] at %0d)", data,
-            data[STATUS_CQ_STOPPED], cq_stop, cq_stop_cycle, stress_restart_taken[1]));
-    end
+    check(data[STATUS_CQ_STOPPED] == cq_stop, $sformatf(
+          "STATUS %h: CQ_STOPPED %0b, expected %0b (write error at cycle %0d, RESTART[1] at %0d)", data,
+          data[STATUS_CQ_STOPPED], cq_stop, cq_stop_cycle, stress_restart_taken[1]));
   end
 endtask
 
@@ -909,8 +868,8 @@ task automatic stress_batch(int unsigned number, stress_mode_e mode, bit long_ru
         if (!stress_jobs[i].done) $display("  %s open, %0d readings", stress_where(stress_jobs[i].ring_index),
                                            stress_jobs[i].readings);
       end
-      $display("  SQ stopped %0b (either %0b), CQ stopped %0b (either %0b), ring full %0b, holding %0b",
-               sq_stop, sq_stop_either, cq_stop, cq_stop_either, stress_full(), holding);
+      $display("  SQ stopped %0b, CQ stopped %0b, ring full %0b, holding %0b", sq_stop, cq_stop, stress_full(),
+               holding);
       $display("%0d passed, %0d failed", checks_passed, checks_failed);
       $fatal(1, "watchdog: batch %0d did not finish", number);
     end
@@ -1014,27 +973,26 @@ task automatic stress_batch(int unsigned number, stress_mode_e mode, bit long_ru
 
     // stopped queues, restarted after a while, and RESTARTs of running queues
     if (!(sq_race_armed && stress_reading == sq_race_entry) && !(cq_error_armed && stress_aw_seen(cq_error_entry))) begin
-      if (sq_stop && !sq_stop_either && cycle - sq_stop_cycle > stop_wait) begin
+      if (sq_stop && cycle - sq_stop_cycle > stop_wait) begin
         stress_check_status();
         stress_check_head();
-        if (sq_stop && !sq_stop_either) begin
+        if (sq_stop) begin
           host.write(REG_RESTART, $urandom_range(2, 0) ? 32'h1 : 32'h3);
           stress_count("RESTART[0] of a stopped queue");
         end
         stop_wait = $urandom_range(400, 0);
       end
-      if (cq_stop && !cq_stop_either && cycle - cq_stop_cycle > stop_wait) begin
+      if (cq_stop && cycle - cq_stop_cycle > stop_wait) begin
         stress_check_status();
         stress_check_tail(tail);
         check(tail == cq_stop_entry, $sformatf("CQ_TAIL %0d while entry %0d waits for RESTART[1]", tail,
                                                cq_stop_entry));
-        if (cq_stop && !cq_stop_either) begin
+        if (cq_stop) begin
           host.write(REG_RESTART, $urandom_range(2, 0) ? 32'h2 : 32'h3);
           stress_count("RESTART[1] of a stopped queue");
         end
         stop_wait = $urandom_range(400, 0);
       end
-      if ((sq_stop_either || cq_stop_either) && $urandom_range(3, 0) == 0) stress_check_status();
       if ($urandom_range(49, 0) == 0) begin
         host.write(REG_RESTART, $urandom_range(3, 1));
         stress_count("RESTART of running queues");
@@ -1056,9 +1014,8 @@ task automatic stress_batch(int unsigned number, stress_mode_e mode, bit long_ru
     idle = posted == plan.size();
     for (int i = first_job; i < stress_jobs.size() && idle; i++) if (!stress_jobs[i].done) idle = 0;
     if (idle && cq_error_armed && !stress_aw_seen(cq_error_entry)) stress_clear_completion_error();
-    if (idle && stress_rung_tail == sq_tail && !holding && !sq_stop && !sq_stop_either && !cq_stop
-        && !cq_stop_either && !sq_race_armed && !cq_error_armed && !stress_hold_armed
-        && cq_head_model == cq_tail_model) begin
+    if (idle && stress_rung_tail == sq_tail && !holding && !sq_stop && !cq_stop && !sq_race_armed && !cq_error_armed
+        && !stress_hold_armed && cq_head_model == cq_tail_model) begin
       break;
     end
   end
