@@ -45,6 +45,7 @@ typedef struct {
   bit           done;
   bit           aborted;
   bit           abort_tried;
+  bit           admission_abort;  // aborted while it waited in admission
 } stress_job_t;
 
 typedef struct {
@@ -261,10 +262,12 @@ function automatic void stress_completion(int unsigned entry);
   end
   stress_jobs[job].done = 1;
 
-  // A rejected descriptor leaves admission only once its completion is queued, so rejections
-  // complete in ring order. An early rejection comes from a first beat with an OKAY response,
-  // and anything else is decided once the whole entry has arrived without an error response.
-  if (stress_jobs[job].kind inside {STRESS_EARLY, STRESS_ADMISSION}) begin
+  // A rejected descriptor leaves admission only once its completion is queued, and the entry
+  // behind a descriptor aborted in admission is read after the abort, so rejections and those
+  // aborts complete in ring order. An early rejection comes from a first beat with an OKAY
+  // response, and anything else is decided once the whole entry has arrived without an error
+  // response.
+  if (stress_jobs[job].kind inside {STRESS_EARLY, STRESS_ADMISSION} || stress_jobs[job].admission_abort) begin
     if (job < stress_last_rejection) begin
       check(0, $sformatf("rejection of %s completed after that of %s, which follows it in the ring",
                          stress_where(ring_index), stress_where(stress_jobs[stress_last_rejection].ring_index)));
@@ -648,6 +651,7 @@ task automatic stress_post(int index, bit fetch_error = 0, bit race = 0);
   job.done = 0;
   job.aborted = 0;
   job.abort_tried = 0;
+  job.admission_abort = 0;
   stress_owner[sq_tail] = stress_jobs.size();
   stress_jobs.push_back(job);
   stress_arm_entry(stress_jobs.size() - 1, fetch_error, race);
@@ -933,6 +937,7 @@ task automatic stress_batch(int unsigned number, stress_mode_e mode, bit long_ru
       for (int i = first_job; i < stress_jobs.size(); i++) begin
         if (stress_in_admission(i)) begin
           target = i;
+          stress_jobs[i].admission_abort = 1;
           stress_abort(i, 1);
           stress_count("abort of a descriptor waiting for a context");
           break;
