@@ -568,7 +568,7 @@ endfunction
 bit     sq_race_planned = 0;  // no other beat is held until the race is armed
 bit     sq_race_armed = 0;
 int     sq_race_entry = -1;
-longint sq_race_trigger = -1;  // beat before the held last beat taken
+int     sq_race_job = -1;
 bit     cq_error_armed = 0;
 int     cq_error_entry = -1;
 bit     cq_error_race = 0;
@@ -615,7 +615,7 @@ task automatic stress_arm_entry(int job, bit fetch_error, bit race);
       sq_race_planned = 0;
       sq_race_armed = 1;
       sq_race_entry = sq_tail;
-      sq_race_trigger = -1;
+      sq_race_job = job;
       return;
     end
   end
@@ -874,12 +874,20 @@ task automatic stress_batch(int unsigned number, stress_mode_e mode, bit long_ru
       end
       $display("  SQ stopped %0b, CQ stopped %0b, ring full %0b, holding %0b", sq_stop, cq_stop, stress_full(),
                holding);
+      $display("  %0d of %0d posted, rung to %0d of %0d, race at the last beat %0b, failing completion armed %0b, first beat held %0b",
+               posted, plan.size(), stress_rung_tail, sq_tail, sq_race_armed, cq_error_armed, stress_hold_armed);
       $display("%0d passed, %0d failed", checks_passed, checks_failed);
       $fatal(1, "watchdog: batch %0d did not finish", number);
     end
     stress_wait($urandom_range(160, 16));
 
-    // races first, while their beat or response is held
+    // races first, while their beat or response is held. The host can be busy elsewhere for longer
+    // than the hold of the last beat, so a race whose first reading has ended is dropped.
+    if (sq_race_armed && (stress_jobs[sq_race_job].readings > 1 || stress_jobs[sq_race_job].read_end >= 0)) begin
+      sq_race_armed = 0;
+      stress_count("RESTART[0] race dropped: the held last beat passed first");
+      step($sformatf("RESTART[0] race at %s dropped: the held last beat passed first", stress_where(sq_race_entry)));
+    end
     if (sq_race_armed && stress_reading == sq_race_entry && stall_until > cycle) stress_sq_race();
     if (cq_error_armed && stress_aw_seen(cq_error_entry)) stress_cq_race();
 
