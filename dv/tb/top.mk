@@ -485,7 +485,7 @@ $(TB_DEFAULT) $(TB_NO_PAIRING) $(TB_NO_G1) $(TB_LAYOUT) $(TB_LONG): dv/tb/hbv_tb
 test-top-ring-random: $(TB_DEFAULT)
 	$(TB_DEFAULT) $(SIM_ARGS) +cycles=560000 +test=ring_random
 
-# Outside make test: 60 batches, valid hashes among them, on seeds 1 to 4 (about 10 minutes of CPU
+# Outside make test: 60 batches, valid hashes among them, on seeds 1 to 4 (16 to 24 minutes of CPU
 # a seed)
 RING_RANDOM_SEEDS := 1 2 3 4
 .PHONY: test-top-ring-random-long
