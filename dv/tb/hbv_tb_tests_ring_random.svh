@@ -45,6 +45,7 @@ typedef struct {
   bit           done;
   bit           aborted;
   bit           abort_tried;
+  bit           admission_abort;  // aborted while it waited in admission
 } stress_job_t;
 
 typedef struct {
@@ -75,10 +76,8 @@ int unsigned   stress_pool_hash[$];
 
 // SUBMISSION QUEUE MODEL
 int unsigned   stress_fetch_next = 0;
-bit            stress_fetch_either = 0;  // a rejected entry whose first beat failed: read again or passed
 int unsigned   stress_rung_tail = 0;  // SQ_TAIL as last written
 bit            sq_stop = 0;
-bit            sq_stop_either = 0;  // a RESTART[0] taken in the cycle of the stop
 longint        sq_stop_cycle = -1;
 longint        sq_stop_changed = 0;
 int unsigned   sq_stop_entry = 0;
@@ -89,7 +88,6 @@ int unsigned   cq_tail_model = 0;
 int unsigned   cq_head_model = 0;
 int unsigned   cq_write_next = 0;  // entry of the next completion write
 bit            cq_stop = 0;
-bit            cq_stop_either = 0;
 longint        cq_stop_cycle = -1;
 longint        cq_stop_changed = 0;
 int unsigned   cq_stop_entry = 0;
@@ -165,101 +163,10 @@ function automatic string stress_where(int unsigned entry);
                    stress_jobs[job].tag);
 endfunction
 
-function automatic void stress_owe(int unsigned code, int unsigned info);
-  stress_events.push_back('{code: code, info: info});
-  stress_sticky[code-1] = 1'b1;
-  stress_batch_events++;
-endfunction
-
-function automatic int stress_burst_of(ref stress_burst_t bursts[$], input logic [3:0] id);
-  foreach (bursts[i]) if (bursts[i].id == id) return i;
-  return -1;
-endfunction
-
-// QUEUE STOPS
-// Queue 0 is the submission queue, stopped by a descriptor read with a failing beat, and queue 1
-// the completion queue, stopped by an error response. Each helper takes the stop model of one.
-function automatic string stress_stop_cause(int queue);
-  return queue == 0 ? "the last beat" : "the error response";
-endfunction
-
-function automatic string stress_race_name(int queue);
-  return $sformatf("RESTART[%0d] in the cycle of %s", queue, stress_stop_cause(queue));
-endfunction
-
-function automatic void stress_stop(int queue, int unsigned entry, ref bit stop, ref bit either,
-                                    ref longint stop_cycle, ref longint changed, ref int unsigned stop_entry);
-  stress_owe(queue == 0 ? EV_SQ_FETCH_ERROR : EV_CQ_WRITE_ERROR, entry);
-  stop = 1;
-  either = 0;
-  stop_cycle = cycle;
-  changed = cycle;
-  stop_entry = entry;
-endfunction
-
-function automatic void stress_restart_queue(int queue, ref bit stop, ref bit either, ref longint changed,
-                                             input longint stop_cycle);
-  stress_restart_taken[queue] = cycle;
-  if (stop && stop_cycle == cycle) either = 1;
-  else if (stop) begin
-    stop = 0;
-    either = 0;
-    changed = cycle;
-  end
-endfunction
-
-// A transfer of a stopped queue, which a RESTART taken in the cycle of the stop allows
-function automatic void stress_moved(int queue, int unsigned entry, ref bit stop, ref bit either,
-                                     ref longint changed, input longint stop_cycle);
-  if (!stop) return;
-  if (either) begin
-    stop = 0;
-    either = 0;
-    changed = cycle;
-    stress_count({stress_race_name(queue), ": queue restarted"});
-  end else if (queue == 0) begin
-    check(0, $sformatf("fetch of %s while the submission queue is stopped since cycle %0d",
-                       stress_where(entry), stop_cycle));
-  end else begin
-    check(0, $sformatf("completion entry %0d written while the completion queue is stopped since cycle %0d",
-                       entry, stop_cycle));
-  end
-endfunction
-
-// The stop bit of STATUS once settled. A RESTART taken in the cycle of the stop is resolved by
-// what the bit shows.
-function automatic void stress_settled(int queue, logic [31:0] data, longint start, ref bit stop, ref bit either,
-                                       ref longint changed, input longint stop_cycle);
-  bit shown = data[queue == 0 ? STATUS_SQ_STOPPED : STATUS_CQ_STOPPED];
-  if (changed > start - STRESS_SETTLE) return;
-  if (either) begin
-    either = 0;
-    if (!shown) begin
-      stop = 0;
-      changed = cycle;
-    end
-    stress_count({stress_race_name(queue), stress_text(shown, ": queue stopped", ": queue restarted")});
-  end else begin
-    check(shown == stop, $sformatf("STATUS %h: %s %0b, expected %0b (%s error at cycle %0d, RESTART[%0d] at %0d)",
-                                   data, queue == 0 ? "SQ_STOPPED" : "CQ_STOPPED", shown, stop,
-                                   queue == 0 ? "fetch" : "write", stop_cycle, queue, stress_restart_taken[queue]));
-  end
-endfunction
-
-// A RESTART offered near a stop, counted by where it was taken
-task automatic stress_race_placed(int queue, longint delta);
-  string restart = $sformatf("RESTART[%0d]", queue);
-  string cause = stress_stop_cause(queue);
-  stress_count(delta < 0 ? {restart, " before ", cause} : delta == 0 ? stress_race_name(queue)
-               : {restart, " after ", cause});
-  if (trace) step($sformatf("%s %0d cycles from %s", restart, delta, cause));
-endtask
-
 // DESCRIPTOR READS
 function automatic void stress_fetch(int unsigned entry);
   int job = stress_owner[entry];
-  bit in_order = entry == stress_fetch_next
-      || (stress_fetch_either && entry == (stress_fetch_next + 1) % RING_ENTRIES);
+  bit in_order = entry == stress_fetch_next;
   if (job < 0 || !stress_jobs[job].rung) begin
     check(0, $sformatf("fetch of %s, which the host has not rung", stress_where(entry)));
     return;
@@ -267,20 +174,45 @@ function automatic void stress_fetch(int unsigned entry);
   if (!in_order) begin
     check(0, $sformatf("fetch of %s, expected ring index %0d", stress_where(entry), stress_fetch_next));
   end
-  if (stress_fetch_either) begin
-    stress_fetch_either = 0;
-    stress_count(stress_text(entry == stress_fetch_next, "rejected entry with a failing first beat read again",
-                             "rejected entry with a failing first beat passed"));
-    if (entry != stress_fetch_next) begin
-      stress_fetch_next = entry;
-      stress_step(sq_head_steps, entry);
-    end
+  if (stress_jobs[job].kind == STRESS_EARLY && stress_jobs[job].error_beat == 0) begin
+    stress_count("rejected entry with a failing first beat read again");
   end
-  stress_moved(0, entry, sq_stop, sq_stop_either, sq_stop_changed, sq_stop_cycle);
+  if (sq_stop) begin
+    check(0, $sformatf("fetch of %s while the submission queue is stopped since cycle %0d", stress_where(entry),
+                       sq_stop_cycle));
+  end
   if (!stress_jobs[job].taken) begin
     stress_jobs[job].taken = 1;
     stress_taken++;
   end
+endfunction
+
+// QUEUE STOPS
+function automatic void stress_stop(int unsigned code, int unsigned entry, ref bit stop, ref longint stop_cycle,
+                                    ref longint changed, ref int unsigned stop_entry);
+  stress_events.push_back('{code: code, info: entry});
+  stress_sticky[code-1] = 1'b1;
+  stress_batch_events++;
+  stop = 1;
+  stop_cycle = cycle;
+  changed = cycle;
+  stop_entry = entry;
+endfunction
+
+function automatic void stress_restart_queue(int queue, ref bit stop, ref longint changed);
+  stress_restart_taken[queue] = cycle;
+  if (stop) begin
+    stop = 0;
+    changed = cycle;
+  end
+endfunction
+
+function automatic void stress_settled(int queue, bit stopped, longint start, bit stop, longint changed,
+                                       longint stop_cycle);
+  if (changed > start - STRESS_SETTLE) return;
+  check(stopped == stop, $sformatf("STATUS: %s_STOPPED %0b, expected %0b (%s at cycle %0d, RESTART[%0d] at %0d)",
+                                   queue ? "CQ" : "SQ", stopped, stop, queue ? "write error" : "fetch error",
+                                   stop_cycle, queue, stress_restart_taken[queue]));
 endfunction
 
 function automatic void stress_reading_end(int unsigned entry, int job);
@@ -297,14 +229,13 @@ function automatic void stress_reading_end(int unsigned entry, int job);
       error_windows.delete(i);
     end
   end
-  stress_stop(0, entry, sq_stop, sq_stop_either, sq_stop_cycle, sq_stop_changed, sq_stop_entry);
+  stress_stop(EV_SQ_FETCH_ERROR, entry, sq_stop, sq_stop_cycle, sq_stop_changed, sq_stop_entry);
   stress_count($sformatf("descriptor fetch error on beat %0d", stress_jobs[job].error_beat));
   if (stress_jobs[job].kind == STRESS_EARLY && stress_jobs[job].error_beat > 0) begin
     stress_fetch_next = (entry + 1) % RING_ENTRIES;
     stress_step(sq_head_steps, stress_fetch_next);
   end else begin
     stress_fetch_next = entry;
-    stress_fetch_either = stress_jobs[job].kind == STRESS_EARLY;
   end
 endfunction
 
@@ -351,10 +282,12 @@ function automatic void stress_completion(int unsigned entry);
   end
   stress_jobs[job].done = 1;
 
-  // A rejected descriptor leaves admission only once its completion is queued, so rejections
-  // complete in ring order. Anything else is decided once the whole entry has arrived without
-  // an error response.
-  if (stress_jobs[job].kind inside {STRESS_EARLY, STRESS_ADMISSION}) begin
+  // A rejected descriptor leaves admission only once its completion is queued, and the entry
+  // behind a descriptor aborted in admission is read after the abort, so rejections and those
+  // aborts complete in ring order. An early rejection comes from a first beat with an OKAY
+  // response, and anything else is decided once the whole entry has arrived without an error
+  // response.
+  if (stress_jobs[job].kind inside {STRESS_EARLY, STRESS_ADMISSION} || stress_jobs[job].admission_abort) begin
     if (job < stress_last_rejection) begin
       check(0, $sformatf("rejection of %s completed after that of %s, which follows it in the ring",
                          stress_where(ring_index), stress_where(stress_jobs[stress_last_rejection].ring_index)));
@@ -371,6 +304,11 @@ function automatic void stress_completion(int unsigned entry);
                                                  $sformatf("failed on beat %0d", stress_jobs[job].error_beat),
                                                  $sformatf("ended at cycle %0d", stress_jobs[job].read_end)))));
     end
+  end else if (stress_jobs[job].error_beat == 0 || cq_valid_from[entry] < stress_jobs[job].first_beat) begin
+    check(0, $sformatf("%s completed %s at cycle %0d, the first beat of its latest reading %s at cycle %0d",
+                       stress_where(ring_index), status_name(status), cq_valid_from[entry],
+                       stress_text(stress_jobs[job].error_beat == 0, "failed", "arrived"),
+                       stress_jobs[job].first_beat));
   end
   if (stress_jobs[job].kind != STRESS_EARLY || !(status inside {ST_INVALID, 7})) return;
 
@@ -385,7 +323,12 @@ function automatic void stress_completion(int unsigned entry);
 endfunction
 
 function automatic void stress_write_address();
-  stress_writes.push_back('{id: m_axi_awid, addr: m_axi_awaddr, beats: 32'(m_axi_awlen) + 1, done: 0});
+  stress_burst_t burst;
+  burst.id = m_axi_awid;
+  burst.addr = m_axi_awaddr;
+  burst.beats = 32'(m_axi_awlen) + 1;
+  burst.done = 0;
+  stress_writes.push_back(burst);
   if (m_axi_awaddr >= CQ_BASE && m_axi_awaddr < STRESS_CQ_END) begin
     int unsigned entry = 32'((m_axi_awaddr - CQ_BASE) / 64'(CPL_BYTES));
     cq_valid_from[entry] = stress_aw_from;
@@ -393,13 +336,22 @@ function automatic void stress_write_address();
     check(entry == cq_write_next, $sformatf("completion written to entry %0d, expected %0d", entry,
                                             cq_write_next));
     cq_write_next = (entry + 1) % RING_ENTRIES;
-    stress_moved(1, entry, cq_stop, cq_stop_either, cq_stop_changed, cq_stop_cycle);
+    if (cq_stop) begin
+      check(0, $sformatf("completion entry %0d written while the completion queue is stopped since cycle %0d",
+                         entry, cq_stop_cycle));
+    end
   end
 endfunction
 
 function automatic void stress_write_response();
-  int          index = stress_burst_of(stress_writes, m_axi_bid);
+  int          index = -1;
   logic [63:0] addr;
+  foreach (stress_writes[i]) begin
+    if (stress_writes[i].id == m_axi_bid) begin
+      index = i;
+      break;
+    end
+  end
   if (index < 0) return;
   addr = stress_writes[index].addr;
   stress_writes.delete(index);
@@ -409,10 +361,15 @@ function automatic void stress_write_response();
     check(entry == cq_tail_model, $sformatf("write response of completion entry %0d, CQ_TAIL at %0d",
                                             entry, cq_tail_model));
     if (m_axi_bresp != RESP_OKAY) begin
-      stress_stop(1, entry, cq_stop, cq_stop_either, cq_stop_cycle, cq_stop_changed, cq_stop_entry);
+      stress_stop(EV_CQ_WRITE_ERROR, entry, cq_stop, cq_stop_cycle, cq_stop_changed, cq_stop_entry);
       cq_write_next = entry;
       stress_count({"completion write ", resp_name(m_axi_bresp)});
-      stress_forget_write_error(addr);
+      foreach (error_windows[i]) begin
+        if (error_windows[i].on_write && error_windows[i].lo == addr) begin
+          error_windows.delete(i);
+          break;
+        end
+      end
     end else begin
       stress_completion(entry);
       cq_tail_model = (entry + 1) % RING_ENTRIES;
@@ -423,12 +380,14 @@ function automatic void stress_write_response();
 endfunction
 
 // REGISTER WRITES
-// A write is taken in the cycle that completes both its address and its data handshake.
+// A write is taken in the cycle that completes both its address and its data handshake. The
+// monitor takes beats and responses ahead of register writes, so a RESTART taken in the cycle of
+// the last beat or error response finds its queue stopped and restarts it.
 function automatic void stress_register_write(logic [11:0] addr, logic [31:0] data);
   case (addr)
     REG_RESTART: begin
-      if (data[0]) stress_restart_queue(0, sq_stop, sq_stop_either, sq_stop_changed, sq_stop_cycle);
-      if (data[1]) stress_restart_queue(1, cq_stop, cq_stop_either, cq_stop_changed, cq_stop_cycle);
+      if (data[0]) stress_restart_queue(0, sq_stop, sq_stop_changed);
+      if (data[1]) stress_restart_queue(1, cq_stop, cq_stop_changed);
     end
     REG_CQ_HEAD: cq_head_model = 32'(data[7:0]);
     REG_SQ_TAIL: begin
@@ -447,9 +406,15 @@ endfunction
 // The monitor's locals live in these functions, because a declaration in an always block is
 // initialized once only.
 function automatic void stress_read_beat();
-  int          index = stress_burst_of(stress_reads, m_axi_rid);
+  int          index = -1;
   logic [63:0] beat;
   bit          last;
+  foreach (stress_reads[i]) begin
+    if (stress_reads[i].id == m_axi_rid) begin
+      index = i;
+      break;
+    end
+  end
   if (index < 0) return;
   beat = (stress_reads[index].addr & ~64'hF) + 64'(stress_reads[index].done * BEAT_BYTES);
   stress_reads[index].done++;
@@ -462,7 +427,12 @@ function automatic void stress_read_beat();
 endfunction
 
 function automatic void stress_read_address();
-  stress_reads.push_back('{id: m_axi_arid, addr: m_axi_araddr, beats: 32'(m_axi_arlen) + 1, done: 0});
+  stress_burst_t burst;
+  burst.id = m_axi_arid;
+  burst.addr = m_axi_araddr;
+  burst.beats = 32'(m_axi_arlen) + 1;
+  burst.done = 0;
+  stress_reads.push_back(burst);
   if (m_axi_araddr >= SQ_BASE && m_axi_araddr < STRESS_SQ_END) begin
     check(m_axi_araddr[5:0] == 0 && m_axi_arlen == 8'(STRESS_LAST_BEAT), $sformatf(
           "descriptor read at %h of %0d beats", m_axi_araddr, m_axi_arlen + 1));
@@ -478,7 +448,7 @@ always @(posedge clk) begin
     stress_lite_addr_taken = 0;
     stress_lite_data_taken = 0;
   end else if (stress_watch) begin
-    if (stress_full() || cq_stop || cq_stop_either) stress_excluded++;
+    if (stress_full() || cq_stop) stress_excluded++;
 
     // descriptors taken beyond the completions written while the ring is full
     if (stress_full()) begin
@@ -584,7 +554,7 @@ function automatic bit stress_in_admission(int job);
     return 0;
   end
   return stress_jobs[behind].rung && !stress_jobs[behind].taken && stress_fetch_next == next && !sq_stop
-      && !sq_stop_either && sq_stop_changed < cycle - 1_000 && stress_jobs[job].read_end < cycle - 1_000
+      && sq_stop_changed < cycle - 1_000 && stress_jobs[job].read_end < cycle - 1_000
       && stress_jobs[behind].rung_cycle < cycle - 1_000 && stress_holders_ahead(job) >= contexts;
 endfunction
 
@@ -598,7 +568,7 @@ endfunction
 bit     sq_race_planned = 0;  // no other beat is held until the race is armed
 bit     sq_race_armed = 0;
 int     sq_race_entry = -1;
-longint sq_race_trigger = -1;  // beat before the held last beat taken
+int     sq_race_job = -1;
 bit     cq_error_armed = 0;
 int     cq_error_entry = -1;
 bit     cq_error_race = 0;
@@ -645,7 +615,7 @@ task automatic stress_arm_entry(int job, bit fetch_error, bit race);
       sq_race_planned = 0;
       sq_race_armed = 1;
       sq_race_entry = sq_tail;
-      sq_race_trigger = -1;
+      sq_race_job = job;
       return;
     end
   end
@@ -681,6 +651,7 @@ task automatic stress_post(int index, bit fetch_error = 0, bit race = 0);
   job.done = 0;
   job.aborted = 0;
   job.abort_tried = 0;
+  job.admission_abort = 0;
   stress_owner[sq_tail] = stress_jobs.size();
   stress_jobs.push_back(job);
   stress_arm_entry(stress_jobs.size() - 1, fetch_error, race);
@@ -699,17 +670,17 @@ endtask
 task automatic stress_check_head();
   logic [31:0] data;
   host.read(REG_SQ_HEAD, data);
-  check(data[31:8] == 0 && (stress_recent(sq_head_steps, 32'(data[7:0]))
-        || (stress_fetch_either && 32'(data[7:0]) == (stress_fetch_next + 1) % RING_ENTRIES)), $sformatf(
+  check(data[31:8] == 0 && stress_recent(sq_head_steps, 32'(data[7:0])), $sformatf(
         "SQ_HEAD reads %h, descriptors read to ring index %0d", data, stress_fetch_next));
 endtask
 
+// STATUS once its stop bits have settled
 task automatic stress_check_status();
   logic [31:0] data;
   longint      start = cycle;
   host.read(REG_STATUS, data);
-  stress_settled(0, data, start, sq_stop, sq_stop_either, sq_stop_changed, sq_stop_cycle);
-  stress_settled(1, data, start, cq_stop, cq_stop_either, cq_stop_changed, cq_stop_cycle);
+  stress_settled(0, data[STATUS_SQ_STOPPED], start, sq_stop, sq_stop_changed, sq_stop_cycle);
+  stress_settled(1, data[STATUS_CQ_STOPPED], start, cq_stop, cq_stop_changed, cq_stop_cycle);
 endtask
 
 // Pop the error log and match each entry with an event owed, in any order
@@ -740,7 +711,9 @@ task automatic stress_abort(int job, bit reaches);
     expected[stress_jobs[job].tag].alt_status = ST_FROM_CASE;
     stress_jobs[job].aborted = 1;
   end else begin
-    stress_owe(EV_ABORT_UNKNOWN_TAG, stress_jobs[job].tag);
+    stress_events.push_back('{code: EV_ABORT_UNKNOWN_TAG, info: stress_jobs[job].tag});
+    stress_sticky[EV_ABORT_UNKNOWN_TAG-1] = 1'b1;
+    stress_batch_events++;
   end
   abort(stress_jobs[job].tag);
 endtask
@@ -755,7 +728,13 @@ task automatic stress_sq_race();
   sq_race_armed = 0;
   wait_cycles(4);
   while (stress_reading == sq_race_entry && cycle < let_go + 2_000) @(posedge clk);
-  if (sq_stop_cycle >= let_go - 8) stress_race_placed(0, stress_restart_taken[0] - sq_stop_cycle);
+  if (sq_stop_cycle >= let_go - 8) begin
+    longint delta = stress_restart_taken[0] - sq_stop_cycle;
+    stress_count(stress_text(delta < 0, "RESTART[0] before the last beat",
+                             stress_text(delta == 0, "RESTART[0] in the cycle of the last beat",
+                                         "RESTART[0] after the last beat")));
+    if (trace) step($sformatf("RESTART[0] %0d cycles from the last beat", delta));
+  end
 endtask
 
 // RESTART at a held error response, let go after its hold
@@ -776,7 +755,13 @@ task automatic stress_cq_race();
     while (cq_stop_cycle < let_go && cycle - waited < 2_000) @(posedge clk);
     check(cq_stop_cycle >= let_go, $sformatf("no error response of completion entry %0d within 2,000 cycles",
                                               cq_error_entry));
-    stress_race_placed(1, stress_restart_taken[1] - cq_stop_cycle);
+    begin
+      longint delta = stress_restart_taken[1] - cq_stop_cycle;
+      stress_count(stress_text(delta < 0, "RESTART[1] before the error response",
+                               stress_text(delta == 0, "RESTART[1] in the cycle of the error response",
+                                           "RESTART[1] after the error response")));
+      if (trace) step($sformatf("RESTART[1] %0d cycles from the error response", delta));
+    end
   end
 endtask
 
@@ -792,17 +777,14 @@ task automatic stress_arm_completion_error(bit race);
   cq_error_hold = race || $urandom_range(1, 0) ? $urandom_range(400, 10) : 0;
 endtask
 
-function automatic void stress_forget_write_error(logic [63:0] addr);
+task automatic stress_clear_completion_error();
+  logic [63:0] addr = CQ_BASE + 64'(cq_error_entry * CPL_BYTES);
   foreach (error_windows[i]) begin
     if (error_windows[i].on_write && error_windows[i].lo == addr) begin
       error_windows.delete(i);
       break;
     end
   end
-endfunction
-
-task automatic stress_clear_completion_error();
-  stress_forget_write_error(CQ_BASE + 64'(cq_error_entry * CPL_BYTES));
   write_hold = 0;
   cq_error_armed = 0;
 endtask
@@ -882,14 +864,22 @@ task automatic stress_batch(int unsigned number, stress_mode_e mode, bit long_ru
         if (!stress_jobs[i].done) $display("  %s open, %0d readings", stress_where(stress_jobs[i].ring_index),
                                            stress_jobs[i].readings);
       end
-      $display("  SQ stopped %0b (either %0b), CQ stopped %0b (either %0b), ring full %0b, holding %0b",
-               sq_stop, sq_stop_either, cq_stop, cq_stop_either, stress_full(), holding);
+      $display("  SQ stopped %0b, CQ stopped %0b, ring full %0b, holding %0b", sq_stop, cq_stop, stress_full(),
+               holding);
+      $display("  %0d of %0d posted, rung to %0d of %0d, race at the last beat %0b, failing completion armed %0b, first beat held %0b",
+               posted, plan.size(), stress_rung_tail, sq_tail, sq_race_armed, cq_error_armed, stress_hold_armed);
       $display("%0d passed, %0d failed", checks_passed, checks_failed);
       $fatal(1, "watchdog: batch %0d did not finish", number);
     end
     stress_wait($urandom_range(160, 16));
 
-    // races first, while their beat or response is held
+    // races first, while their beat or response is held. The host can be busy elsewhere for longer
+    // than the hold of the last beat, so a race whose first reading has ended is dropped.
+    if (sq_race_armed && (stress_jobs[sq_race_job].readings > 1 || stress_jobs[sq_race_job].read_end >= 0)) begin
+      sq_race_armed = 0;
+      stress_count("RESTART[0] race dropped: the held last beat passed first");
+      step($sformatf("RESTART[0] race at %s dropped: the held last beat passed first", stress_where(sq_race_entry)));
+    end
     if (sq_race_armed && stress_reading == sq_race_entry && stall_until > cycle) stress_sq_race();
     if (cq_error_armed && stress_aw_seen(cq_error_entry)) stress_cq_race();
 
@@ -947,6 +937,7 @@ task automatic stress_batch(int unsigned number, stress_mode_e mode, bit long_ru
       for (int i = first_job; i < stress_jobs.size(); i++) begin
         if (stress_in_admission(i)) begin
           target = i;
+          stress_jobs[i].admission_abort = 1;
           stress_abort(i, 1);
           stress_count("abort of a descriptor waiting for a context");
           break;
@@ -987,27 +978,26 @@ task automatic stress_batch(int unsigned number, stress_mode_e mode, bit long_ru
 
     // stopped queues, restarted after a while, and RESTARTs of running queues
     if (!(sq_race_armed && stress_reading == sq_race_entry) && !(cq_error_armed && stress_aw_seen(cq_error_entry))) begin
-      if (sq_stop && !sq_stop_either && cycle - sq_stop_cycle > stop_wait) begin
+      if (sq_stop && cycle - sq_stop_cycle > stop_wait) begin
         stress_check_status();
         stress_check_head();
-        if (sq_stop && !sq_stop_either) begin
+        if (sq_stop) begin
           host.write(REG_RESTART, $urandom_range(2, 0) ? 32'h1 : 32'h3);
           stress_count("RESTART[0] of a stopped queue");
         end
         stop_wait = $urandom_range(400, 0);
       end
-      if (cq_stop && !cq_stop_either && cycle - cq_stop_cycle > stop_wait) begin
+      if (cq_stop && cycle - cq_stop_cycle > stop_wait) begin
         stress_check_status();
         stress_check_tail(tail);
         check(tail == cq_stop_entry, $sformatf("CQ_TAIL %0d while entry %0d waits for RESTART[1]", tail,
                                                cq_stop_entry));
-        if (cq_stop && !cq_stop_either) begin
+        if (cq_stop) begin
           host.write(REG_RESTART, $urandom_range(2, 0) ? 32'h2 : 32'h3);
           stress_count("RESTART[1] of a stopped queue");
         end
         stop_wait = $urandom_range(400, 0);
       end
-      if ((sq_stop_either || cq_stop_either) && $urandom_range(3, 0) == 0) stress_check_status();
       if ($urandom_range(49, 0) == 0) begin
         host.write(REG_RESTART, $urandom_range(3, 1));
         stress_count("RESTART of running queues");
@@ -1029,9 +1019,8 @@ task automatic stress_batch(int unsigned number, stress_mode_e mode, bit long_ru
     idle = posted == plan.size();
     for (int i = first_job; i < stress_jobs.size() && idle; i++) if (!stress_jobs[i].done) idle = 0;
     if (idle && cq_error_armed && !stress_aw_seen(cq_error_entry)) stress_clear_completion_error();
-    if (idle && stress_rung_tail == sq_tail && !holding && !sq_stop && !sq_stop_either && !cq_stop
-        && !cq_stop_either && !sq_race_armed && !cq_error_armed && !stress_hold_armed
-        && cq_head_model == cq_tail_model) begin
+    if (idle && stress_rung_tail == sq_tail && !holding && !sq_stop && !cq_stop && !sq_race_armed && !cq_error_armed
+        && !stress_hold_armed && cq_head_model == cq_tail_model) begin
       break;
     end
   end
