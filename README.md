@@ -273,7 +273,7 @@ targets of their own. The table gives these and the other targets outside CI.
 | `make test-top-no-g1` | the whole test of the build without G1, which CI runs only on the copy of mutant row M33 |
 | `make test-top-restart-full` | the whole RESTART sweep (14 cycles before to 8 after each error response, and RESTART of running queues with jobs in flight) in the builds without G1 and without pairing, where `make test-top-restart` runs offsets −3 to +2 there and the whole sweep in the default build only. It passed on the current RTL (62,700 checks in each build, about 350 s of CPU for the two) |
 | `make test-top-stall-desc-no-g1-full` | the descriptors behind sixteen HASH_G2 jobs and all 29 fetch-error placements in the build without G1, which `make test-top-stall-desc` leaves out there. It passed on the current RTL (19,352 checks, 263,117 cycles, about 600 s of CPU) |
-| `make test-top-ring-random-long` | 60 random batches where `make test-top-ring-random` runs 16, with valid HASH_G2 and HASH_G1 jobs among them, on seeds 1 to 4 |
+| `make test-top-ring-random-long` | 60 random batches where `make test-top-ring-random` runs 16, with valid HASH_G2 and HASH_G1 jobs among them, on seeds 1 to 4. It passed on the current RTL (116,808 to 161,288 checks and 2.5 to 3.1 million cycles a seed, 940 to 1,410 s of CPU a seed on a loaded machine), with INVALID and BAD_LENGTH at most 475 cycles from the entry's first beat to the completion, less the cycles in which the completion ring was full or its queue stopped |
 | `make test-top-drain-ports-wide` | DRAIN from 12 cycles before to 6 cycles after each burst of `make test-top-drain-ports`, with every result write and its 4 KiB split in all three builds and the later readings of keys and records in the verify commands. It passed on the current RTL in all three builds (221,404, 87,834 and 110,993 checks, about 9,300 s of CPU on a loaded machine) |
 | `make test-top-stall-seeds` | `make test-top-stall-probe` and `make test-top-stall-reject` on seeds 2 to 5 in every build that takes them (about 540 s of CPU for the four seeds, `make test-top-stall-seed-<n>` for one) |
 | `make test-top-stall-write` | flag, range and length faults of CHECK_G1, CHECK_G2 and VERIFY_AGG and VERIFY_BATCH records, each deciding beat let go at offsets across a completion write of another job and the results of a HASH_G1 and a split HASH_G2, some with the write response held (102 placements, 343 s of CPU) |
