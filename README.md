@@ -149,8 +149,8 @@ busy output, which the table refusals read and none of these runs uses.
 | hbv_top at four contexts with hbv_drbg, hbv_fmul as a macro, die 770 by 678 um: cells, area, utilisation; WC and BC setup / hold after detailed routing and extraction, router DRC, unrouted nets | 579,572 cells without fill and 157 macros, 313,818.0 um², 60.8%; WC +66.08 / +59.92 ps, BC +814.39 / +6.28 ps, 0 DRC, 0 unrouted. The worst WC setup path ends in `u_xmd`, the worst port at `s_axil_wready` (+406.07 ps). The floorplan centres the operand store on hbv_fmul's pins and places the ports at least 0.5 um apart, and placement fills the core to a density of 0.45 | no negative slack, 0, 0 | `make pnr-top` |
 | Equivalence of the units of both layout builds (19 jobs, hbv_drbg among them), then the routed netlists against the joined netlists | 19 of 19 unit jobs, 21 of 21 in `make eqv-routed`: routed hbv_fmul 72,333 registers paired and 4,166 unpaired, routed hbv_top 57,286 paired and 745 unpaired, each unpaired register read only by cells that layout removed | every job proved | `make eqv`, `make eqv-routed` |
 | Gate-level runs: reset from unknown state, one HASH_G2, one HASH_G1, on the stitched four-context netlists and on the default netlist of `make synth` | all six pass; HASH_G2 73,434 cycles, HASH_G1 34,720 cycles, every control output known after reset | pass | `make gl-reset`, `make gl-hash`, `make gl-hash-g1`, `make gl-reset-default`, `make gl-hash-default`, `make gl-hash-g1-default` |
-| Mutants | 48 rows: 41 killed, 6 proved equivalent, 1 waived (M51) | every row killed, proved or waived (at most two) | `make mutants` |
-| Line / branch coverage of `rtl/` over the runs of `make test` | 2,061 of 2,062 lines, 1,387 of 1,387 branches; 34 cover points listed with their reason, every other point hit | at least 90% / 90% | `make coverage` |
+| Mutants | 52 rows: 44 killed, 7 proved equivalent, 1 waived (M51) | every row killed, proved or waived (at most two) | `make mutants` |
+| Line / branch coverage of `rtl/` over the runs of `make test` | 2,072 of 2,073 lines, 1,399 of 1,399 branches; 34 cover points listed with their reason, every other point hit | at least 90% / 90% | `make coverage` |
 | [r]pk with affine conversion, multiplier slots, on the ideal field engine | 1,009 (r = 2^63) to 1,412 (2^64 − 1) | none (about 1,450 budgeted) | `make test-g1` |
 | [r]σ into the sum, multiplier slots, on the ideal field engine | 1,458 (r = 2^63) to 2,574 (2^64 − 1), about 2,295 for a random scalar | none (about 2,500 budgeted) | `make test-g2` |
 | Signature check of a record (decompression, subgroup check, STORE), multiplier slots | 3,484 | none (about 3,300 budgeted, design review, Review of batch verification) | `make test-g2` |
@@ -240,16 +240,21 @@ for `make test` includes them, and `make formal` then only reports. It must
 pass well inside 120 minutes on two cores, and we aim at half an hour on the
 eight cores of this machine.
 
-Runs of the current tree, each on a clean clone with an empty HOME:
+Runs on a clean clone with an empty HOME:
 
 | Run | Time per check | Result |
 |---|---|---|
-| Eight cores, alone on the machine (tree 3c4acc0) | lint 36 s, test 1,329 s, elab 3 s, coverage 5 s, formal 0 s, mutants 525 s | "6 passed, 0 failed" in 31 min 40 s, 233 min of CPU (user and system) |
-| Two cores (taskset, cores 0 and 1), the other six cores loaded (tree 85ce47a, before the short forms of the batch and pool-abort tests and the cached build of mutant row M33) | lint 53 s, test 5,533 s, elab 3 s, coverage 5 s, formal 0 s, mutants 2,006 s | "6 passed, 0 failed" in 126 min 51 s, 250 min of CPU |
+| Eight cores, alone on the machine (tree ce35159, whose RTL and tests are those of the current tree) | lint 52 s, test 2,604 s, elab 5 s, coverage 8 s, formal 0 s, mutants 1,248 s | "5 passed, 1 failed" in 65 min 21 s, 440 min of CPU (user and system). Coverage failed on two exclusions whose line numbers the RTL had moved; with them mended, `make coverage` on the same runs passes |
+| Eight cores, alone on the machine (tree 3c4acc0, before the descriptor head checks and their tests) | lint 36 s, test 1,329 s, elab 3 s, coverage 5 s, formal 0 s, mutants 525 s | "6 passed, 0 failed" in 31 min 40 s, 233 min of CPU |
+| Two cores (taskset, cores 0 and 1), the other six cores loaded (tree 85ce47a) | lint 53 s, test 5,533 s, elab 3 s, coverage 5 s, formal 0 s, mutants 2,006 s | "6 passed, 0 failed" in 126 min 51 s, 250 min of CPU |
 
-A top-level run alone on an idle core took the same CPU time as in the loaded
-two-core run, so that run is CPU-bound, and two cores need about half the CPU
-time of the eight-core run. The two-core time is over the aim (Known issues).
+The runs of tree ce35159 were made on a slower machine than the two below it
+(`make test-top-ring-random` took 98 s of CPU there, alone on an idle machine,
+against 62 s on the other). A two-core run of tree ae143c8 on that machine,
+with the other six cores loaded, was stopped after 2 h 8 min still in `make
+test`. The top-level runs are CPU-bound, so two cores need about half the CPU
+time of an eight-core run, about 220 minutes on that machine. The two-core
+time is over the limit (Known issues).
 
 `make test` starts the longest top-level runs first (`LONG_TESTS` in the
 Makefile), and the formal runs take the job slots that the tests leave idle.
@@ -324,7 +329,7 @@ twice, and VERIFY_AGG OK and INVALID.
 | The DRBG's known-answer test does not exercise C | the compared Hashgen block depends on V alone. The stream comparison of `make test-drbg` and the top-level scalar checker do exercise C |
 | The DRBG tests run in the default build only | the four-context layout build has no scalar checker, so `make test-top-drbg-*` and the batch tests are not run there |
 | Batch aborts aimed only in part | the top-level tests aim their aborts of a VERIFY_BATCH at its per-record rows (waiting for its scalar, during a generate, mid-ladder), and `make test-top-uninst-race` also aborts one in its signature pass. The cover points of an abort in its ten other phase rows are listed as unhit in the coverage exclusions |
-| CI on two cores takes about 120 minutes, over the aim and at the limit | `.ci/run` took 126 min 51 s on two cores of tree 85ce47a (CI time), over the 120-minute limit. The current tree needs 233 min of CPU on eight cores, so about 117 minutes on two, with no margin. Most of it is the top-level simulations (about 6,400 s of CPU) and the cold builds of the top-level testbenches. Not cut further |
+| CI on two cores is over the 120-minute limit | `.ci/run` took 126 min 51 s on two cores of tree 85ce47a (CI time). The current tree needs 440 min of CPU on the eight cores of the slower machine, so about 220 minutes on two of them. Most of it is the top-level simulations and the cold builds of the top-level testbenches (the default testbench alone takes about 45 min of CPU to build). Not cut |
 | Mutant M51 is waived | its fault changes the reset value of a DRBG flag that the idle state clears before any use (dv/mutants/known_survivors.txt); no proof was run |
 
 ## Release
