@@ -45,7 +45,7 @@ make lint test elab coverage formal mutants
 | `make coverage` | merges the coverage files of the last `make test` and reports lines, branches and cover points (no simulation of its own) |
 | `make formal` | the proofs of `dv/formal` and the same properties as concurrent SVA in simulator runs |
 | `make formal-deep` | the proofs too long for CI (`sched.deep`, `sched.reach`, `jobs.commit`), outside `make formal` |
-| `make mutants` | all 48 mutant rows (deliberate faults, each applied to a copy of the tree), with the equivalence proofs of the surviving mutants beside them |
+| `make mutants` | all 52 mutant rows (deliberate faults, each applied to a copy of the tree), with the equivalence proofs of the surviving mutants beside them |
 | `make mutant-proofs` | the equivalence proofs of the surviving mutants alone |
 | `make synth`, `make synth-<unit>` | synthesis of the whole default build, or of one unit, at the ASAP7 slow corner, 2.5 ns, with its report |
 | `make pnr` | layout of hbv_fmul alone and of the four-context build around it, each from the proved unit netlists of `make eqv` joined into one, with the report of each |
