@@ -244,16 +244,16 @@ Runs on a clean clone with an empty HOME:
 
 | Run | Time per check | Result |
 |---|---|---|
-| Eight cores, alone on the machine (tree ce35159, whose RTL and tests are those of the current tree) | lint 52 s, test 2,604 s, elab 5 s, coverage 8 s, formal 0 s, mutants 1,248 s | "5 passed, 1 failed" in 65 min 21 s, 440 min of CPU (user and system). Coverage failed on two exclusions whose line numbers the RTL had moved; with them mended, `make coverage` on the same runs passes |
+| Eight cores, alone on the machine (tree fdf34a2) | lint 40 s, test 2,409 s, elab 5 s, coverage 8 s, formal 0 s, mutants 1,169 s | "6 passed, 0 failed" in 60 min 34 s, 402 min of CPU (user and system) |
 | Eight cores, alone on the machine (tree 3c4acc0, before the descriptor head checks and their tests) | lint 36 s, test 1,329 s, elab 3 s, coverage 5 s, formal 0 s, mutants 525 s | "6 passed, 0 failed" in 31 min 40 s, 233 min of CPU |
 | Two cores (taskset, cores 0 and 1), the other six cores loaded (tree 85ce47a) | lint 53 s, test 5,533 s, elab 3 s, coverage 5 s, formal 0 s, mutants 2,006 s | "6 passed, 0 failed" in 126 min 51 s, 250 min of CPU |
 
-The runs of tree ce35159 were made on a slower machine than the two below it
+The run of tree fdf34a2 was made on a slower machine than the two below it
 (`make test-top-ring-random` took 98 s of CPU there, alone on an idle machine,
 against 62 s on the other). A two-core run of tree ae143c8 on that machine,
 with the other six cores loaded, was stopped after 2 h 8 min still in `make
 test`. The top-level runs are CPU-bound, so two cores need about half the CPU
-time of an eight-core run, about 220 minutes on that machine. The two-core
+time of an eight-core run, about 200 minutes on that machine. The two-core
 time is over the limit (Known issues).
 
 `make test` starts the longest top-level runs first (`LONG_TESTS` in the
@@ -329,7 +329,7 @@ twice, and VERIFY_AGG OK and INVALID.
 | The DRBG's known-answer test does not exercise C | the compared Hashgen block depends on V alone. The stream comparison of `make test-drbg` and the top-level scalar checker do exercise C |
 | The DRBG tests run in the default build only | the four-context layout build has no scalar checker, so `make test-top-drbg-*` and the batch tests are not run there |
 | Batch aborts aimed only in part | the top-level tests aim their aborts of a VERIFY_BATCH at its per-record rows (waiting for its scalar, during a generate, mid-ladder), and `make test-top-uninst-race` also aborts one in its signature pass. The cover points of an abort in its ten other phase rows are listed as unhit in the coverage exclusions |
-| CI on two cores is over the 120-minute limit | `.ci/run` took 126 min 51 s on two cores of tree 85ce47a (CI time). The current tree needs 440 min of CPU on the eight cores of the slower machine, so about 220 minutes on two of them. Most of it is the top-level simulations and the cold builds of the top-level testbenches (the default testbench alone takes about 45 min of CPU to build). Not cut |
+| CI on two cores is over the 120-minute limit | `.ci/run` took 126 min 51 s on two cores of tree 85ce47a (CI time). The current tree needs 402 min of CPU on the eight cores of the slower machine, so about 200 minutes on two of them. Most of it is the top-level simulations and the cold builds of the top-level testbenches (the default testbench alone takes about 45 min of CPU to build). Not cut |
 | Mutant M51 is waived | its fault changes the reset value of a DRBG flag that the idle state clears before any use (dv/mutants/known_survivors.txt); no proof was run |
 
 ## Release
